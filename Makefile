@@ -1,0 +1,98 @@
+# Unau-BF build, lint and test targets.
+
+SHELL := /bin/bash
+BUILD ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_FILES := $(shell grep -v '^\s*$$' rtl/ubf.f)
+SHIPPED_BUILDS := large small
+ALL_BUILDS := large small proof
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 --output-split 20000 -j 2
+SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
+
+.PHONY: all check lint elab test unit top top-build formal clean
+
+all: check
+
+# The checks that CI runs
+check: lint elab test
+
+# ---------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each shipped build
+# ---------------------------------------------------------------------------
+
+lint:
+	@set -e; for build in $(SHIPPED_BUILDS); do \
+		echo "verilator lint: $$build"; \
+		$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/ubf.f \
+			rtl/top/ubf_top_$$build.sv --top-module ubf_top_$$build; \
+		echo "slang: $$build"; \
+		$(SLANG) -q -f rtl/ubf.f rtl/top/ubf_top_$$build.sv --top ubf_top_$$build \
+			-Wextra -Werror; \
+	done
+	@echo "lint: passed"
+
+# ---------------------------------------------------------------------------
+# Elaboration: Yosys reads every build and rejects latches, loops, undriven and
+# multiply driven nets
+# ---------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for build in $(ALL_BUILDS); do \
+		echo "yosys elab: $$build"; \
+		$(YOSYS) -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl -- $$build $(RTL_FILES) \
+			|| { tail -30 $(BUILD)/elab/$$build.log; exit 1; }; \
+	done
+	@echo "elab: passed"
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+
+test:
+	scripts/run_tests.sh all
+
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard $(RTL_FILES)) $(wildcard dv/unit/*/*.sv) $(wildcard dv/common/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+# One unit test: make unit UNIT=name
+unit: $(BUILD)/unit/$(UNIT)/Vtb
+	@if [ -f dv/unit/$(UNIT)/gen.py ]; then $(PYTHON) dv/unit/$(UNIT)/gen.py $(BUILD)/unit/$(UNIT); fi
+	cd $(BUILD)/unit/$(UNIT) && ./Vtb $(SIM_RUN_FLAGS) $(ARGS) > run.log 2>&1; \
+		status=$$?; cat run.log; \
+		[ $$status -eq 0 ] && grep -q "TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|TEST FAILED" run.log
+
+# Top-level testbench, compiled once per build: make top-build CONFIG=large
+CONFIG ?= large
+TOP_DEFINES_large :=
+TOP_DEFINES_small := +define+UBF_BUILD_SMALL
+
+top-build: $(BUILD)/top_$(CONFIG)/Vtb_top
+
+$(BUILD)/top_$(CONFIG)/Vtb_top: $(wildcard $(RTL_FILES)) $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/files.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_DEFINES_$(CONFIG)) -f dv/top/files.f --top-module tb_top \
+		-Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+# One top-level test: make top TEST=name CONFIG=large CASE=case-or-dash
+CASE ?= -
+top: top-build
+	@mkdir -p $(BUILD)/top_runs/$(TEST)
+	@if [ "$(CASE)" != "-" ]; then \
+		$(PYTHON) dv/model/make_case.py --case $(CASE) --build $(CONFIG) --out $(BUILD)/top_runs/$(TEST) \
+			|| exit 1; fi
+	cd $(BUILD)/top_runs/$(TEST) && $(abspath $(BUILD))/top_$(CONFIG)/Vtb_top $(SIM_RUN_FLAGS) \
+		+test=$(TEST) +case=. $(PLUSARGS) > run.log 2>&1; \
+		status=$$?; tail -30 run.log; \
+		[ $$status -eq 0 ] && grep -q "TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|TEST FAILED" run.log
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,308 @@
+Interface specification
+=======================
+
+Unau-BF is a receive beamformer for 12-bit ultrasound front ends. Every sample
+period of the front end (37.5 MSPS) it takes one sample per channel, and for
+each of its beams it forms one focused, apodized and summed output sample per
+output step. The output leaves as IQ or RF lines, written over AXI into line
+blocks in external memory. All focusing delays are computed on the fly, so the
+host only programs a geometry per firing.
+
+This document specifies what is seen at the ports and in memory. The units'
+own behaviour, which verification also needs, is specified in the documents
+named in each section: Register specification, Sequencer specification, Delay
+generator specification, Lane specification, Ingress specification, Summation
+and IQ specification, and Output path specification.
+
+Builds
+------
+
+One configuration struct (``ubf_cfg_t`` in ``ubf_pkg``) sets every size. The
+top level ``ubf_top`` takes it as the parameter ``Cfg``, together with the
+request and response types of its APB and AXI ports.
+
+=========================  ========  ========  =========
+Field                      Large     Small     Proof
+=========================  ========  ========  =========
+Channels                   128       64        4
+Beams                      8         4         2
+Lanes                      64        16        2
+Channels per lane          2         4         2
+Pairs per lane (of 16)     16        16        4
+Ring depth (samples)       512       512       32
+Firing descriptors         1,024     1,024     4
+Output FIFO (beats)        768       768       32
+=========================  ========  ========  =========
+
+The core clock runs at sixteen times the sample rate, so a sample period has
+sixteen cycles, called slots. Slot ``s`` of lane ``l`` serves channel
+``l * channels_per_lane + s / beams`` and beam ``s % beams``. In the proof
+build the slots past the fourth are idle.
+
+Ports
+-----
+
+=====================  =====  ==========================  ==================================================
+Port                   Dir    Type or width               Description
+=====================  =====  ==========================  ==================================================
+``clk``                in     1                           Core clock, 600 MHz, 16 times the sample rate
+``rst_n``              in     1                           Core reset, active low, asynchronous assertion
+``pclk``               in     1                           APB clock, asynchronous to ``clk``
+``presetn``            in     1                           APB reset, active low, asynchronous assertion
+``apb_req_i``          in     ``apb_req_t``               APB4 request (16-bit address, 32-bit data, PSTRB)
+``apb_resp_o``         out    ``apb_resp_t``              APB4 response (PREADY, PRDATA, PSLVERR)
+``axi_req_o``          out    ``axi_req_t``               AXI4 master request channels (AW, W, B ready, AR, R ready)
+``axi_resp_i``         in     ``axi_resp_t``              AXI4 master response channels
+``afe_sample_i``       in     channels x 12               Per-channel two's-complement sample
+``afe_valid_i``        in     channels                    Per-channel strobe, one per sample period
+``trigger_i``          in     1                           Firing trigger, one-cycle pulse
+``trigger_index_i``    in     10                          Descriptor index of the firing, valid with the pulse
+``irq_o``              out    1                           Level interrupt, OR of the enabled status bits
+=====================  =====  ==========================  ==================================================
+
+Every port except the APB pair is in the ``clk`` domain. The AXI port has
+128-bit data and 32-bit addresses. The write ID and the read ID are both 0, so
+responses return in order.
+
+Clocks and resets
+-----------------
+
+Each domain has its own active-low asynchronous reset, released synchronously
+inside the block. The register file and all datapath state live in the ``clk``
+domain. The APB side forwards one access at a time across a request and
+acknowledge handshake and holds PREADY low until the core side answers.
+
+``rst_n`` alone
+   The datapath returns to idle, every register returns to its reset value,
+   any firing in progress is dropped and the AXI master drives no valid. The
+   AXI link belongs to the ``clk`` reset domain, so the subordinate on it must
+   be reset with ``rst_n``, because a burst that was cut in half cannot be
+   finished or forgotten by one side alone. While ``rst_n`` is held, APB
+   accesses complete with PSLVERR, and triggers and samples are ignored. An
+   APB access pending when ``rst_n`` falls completes with PSLVERR.
+
+``presetn`` alone
+   The APB side drops its pending access and returns PREADY for no further
+   transfer until the reset ends. The core side finishes any access it had
+   already started, so a write either lands whole or not at all. The
+   handshake comes back in step after either reset.
+
+Quiescing before a reset of the block alone
+   Software clears ENABLE and waits for STATE.IDLE, which is set once no
+   firing, FIFO entry or outstanding AXI transaction remains. ``rst_n`` can
+   then be asserted without touching the memory system.
+
+Every case is specified in full in the Register specification, section
+Resets, and each is tested alone, in mid-traffic, with an access in the first
+cycle after the reset ends.
+
+Sample timing
+-------------
+
+After ``rst_n`` the timebase holds still until the first AFE strobe. Slot 0
+then falls eight cycles after that strobe, and from there the slot and period
+counters run freely. Period 0 is the period that starts at that point. The
+ingress assembles one sample frame per period from the strobes that arrive in
+a window around their expected phase, and numbers the frame with its period.
+A channel whose strobe is missing, doubled or outside the window raises
+ALIGN_ERROR for that channel. The exact window, the largest skew between
+channels, and the mapping from a strobe's cycle to its frame index are given
+in the Ingress specification.
+
+Timing of a firing
+------------------
+
+The sequencer accepts a trigger when ENABLE is set, no step of the previous
+firing remains, and a line context is free. The sample period in which the
+pulse arrives is the trigger period T. W (capture delay), L (output lag), n0
+(start depth), N (sample count), S (step rate) and dr (range step) come from
+the descriptor.
+
+================================================================  ===========================
+Event                                                             Sample period
+================================================================  ===========================
+Trigger accepted, descriptor read, firing context captured        T
+Delay initialization of every channel-beam pair starts            T
+Capture opens (firing sample index m = 0 is the frame of T + W)   T + W
+Step pacing starts                                                T + W + L
+Output step j (depth index n = n0 + j), j = 0 to N - 1            the period in which the pacing accumulator carries for the (j + 1)th time
+Next trigger can be accepted                                      the period after step N - 1
+================================================================  ===========================
+
+From T + W + L on, the sequencer adds S (at most 1.0) to a pacing accumulator
+each period and issues a step in each period where it carries, so S = 1.0
+gives one step per period. In a period without a step nothing in the lanes
+advances.
+
+The range of output step j is ``r(j) = (n0 + j) * dr`` in sample units
+(c / fs). With dr = 0.5 this is the usual depth axis of one output sample per
+input sample. A larger dr is needed when the delay grows by less than one
+sample per step, as it does for a steered plane wave received on unsteered
+lines: at 30 degrees the delay grows by ``dr * (1 + cos 30)`` per step, so dr
+must be at least 0.536 for the read point to keep pace with the write point,
+and S = 1 / (1.866 dr) then holds the lag constant. All angles of a compounded
+frame must use the same dr.
+
+The delay of channel e and beam b at step j, in samples from capture
+opening, is
+
+.. code-block:: text
+
+   tau = T0 + b * dT0 + j * T1 + sqrt(r^2 - 2 r a sin(theta) + a^2)
+   a   = x_e - (x0 + b * dx)
+   x_e = (e - C / 2) * pitch
+
+with C the channel count. Every term is a programmed fixed-point value, and
+the delay is rounded once to 1/16 sample. Its four interpolation taps are the
+samples ``m0 + q - 1`` to ``m0 + q + 2``, where m0 is the global index of the
+frame of period T + W and ``q + p / 16`` is the rounded delay. The Delay
+generator specification gives every format and the error budget.
+
+A descriptor is rejected at acceptance, and the firing skipped with
+DESCRIPTOR_ERROR, when N is 0, n0 + N exceeds 16,384, W + L is below the
+initialization time of the build, S is 0 or above 1.0, or dr is 0 or above
+1.0. Taps that leave the ring at run time contribute zero and are reported as
+WINDOW_ERROR. The smallest legal W + L of each build is given in the Delay
+generator specification.
+
+Firing descriptor
+-----------------
+
+The table holds one 256-bit descriptor per firing index, as eight 32-bit words
+at ``0x8000 + 32 * index + 4 * word``. Reserved bits are written as zero.
+
+====  ========  ===================  ===========  ===================================================
+Word  Bits      Field                Format       Meaning
+====  ========  ===================  ===========  ===================================================
+0     19:0      ``beam_origin``      Q11.8        Lateral origin x0 of beam 0, samples
+0     23:20     ``angle``            4 bits       Angle index written to the header
+0     24        ``accumulate``       1 bit        Compounding: add onto the partial line
+0     25        ``frame_end``        1 bit        Last firing of a frame
+1     19:0      ``beam_spacing``     Q11.8        Lateral spacing dx between beams
+1     29:20     ``line_slot``        10 bits      Line block index in the output frame
+2     31:0      ``tx_offset``        Q16.16       Transmit term T0
+3     23:0      ``tx_beam_offset``   Q8.16        Transmit term per beam dT0
+4     19:0      ``tx_slope``         Q4.16        Transmit term per step T1
+4     28:20     ``range_step``       UQ1.8        Range step dr
+5     13:0      ``start_depth``      14 bits      Start depth index n0
+5     30:16     ``sample_count``     15 bits      Number of output steps N
+6     15:0      ``capture_delay``    16 bits      W, sample periods
+6     31:16     ``output_lag``       16 bits      L, sample periods
+7     13:0      ``sin_theta``        Q1.12        Receive steering sin(theta)
+7     31:16     ``step_rate``        UQ1.15       Step rate S
+====  ========  ===================  ===========  ===================================================
+
+Signed fields are two's complement. The software header carries the same
+layout as masks and shifts.
+
+Registers
+---------
+
+The register map, the reset values and the access types are given in the
+Register specification. Datapath settings are written to live registers.
+Software sets SHADOW_COMMIT when a consistent set is in place, and the live
+set is copied to the shadow set at the next trigger acceptance, which also
+clears the bit. A trigger accepted without a pending commit keeps the previous
+shadow set. Reads return the live value. Every setting a firing uses travels
+with it from acceptance, so the tail of one firing always finishes with its
+own settings while the next one starts.
+
+Line block in memory
+--------------------
+
+Each accepted firing writes one block at ``OUTPUT_BASE + line_slot *
+OUTPUT_STRIDE``. Both registers must be multiples of 16 bytes, and the stride
+must hold the header beat and every data beat of the line. Data beats follow
+the header from byte 16. For each output depth, the beams are stored together,
+beam 0 first, with 32 bits per beam in IQ mode (I in bits 15:0, Q in bits
+31:16) and 16 bits per beam in RF mode, packed little-endian into 128-bit
+beats. A final partial beat is padded with zeros.
+
+For example, a large-build line in IQ mode has two beats per output depth
+(eight beams of 32 bits), and in RF mode one. A small-build line in RF mode
+packs two depths into each beat.
+
+The header is beat 0. It is written last, after every data burst of its line
+has its B response, so it carries the line's final status.
+
+====  ========  ====================================================================
+Word  Bits      Field
+====  ========  ====================================================================
+0     15:0      Valid data beats written
+0     31:16     Frame number
+1     9:0       Firing index
+1     13:10     Angle index
+1     14        Accumulate flag of the descriptor
+1     15        Frame-end flag of the descriptor
+1     25:16     Line slot
+2     0         OVERFLOW: the output FIFO was full and the rest of the line was dropped
+2     1         WRITE_ERROR: a data burst of the line had an error response
+2     2         READ_ERROR: a compounding read of the line had an error response
+2     3         WINDOW_ERROR: a pair with nonzero weight read outside the ring window
+2     4         ANGLE_SEQUENCE: the partial line was not the previous angle of the frame
+2     5         SATURATED: a compounded sum saturated
+2     8         RF mode
+2     10:9      Decimation, log2
+2     15:12     Beams
+2     31:16     Expected data beats of the complete line
+3     13:0      Start depth n0
+3     30:16     Sample count N
+====  ========  ====================================================================
+
+Writes are INCR bursts of 16-byte beats, at most 16 beats long, that never
+cross a 4 KB boundary, with every strobe set. The Output path specification
+gives the burst order and the FIFO sizing case.
+
+Where requests meet
+-------------------
+
+Descriptor table, APB against the sequencer
+   The table is one single-port RAM. An APB access to it waits while the
+   sequencer reads a descriptor for a trigger. A descriptor fetched while
+   software rewrites it may hold old or new content in each word, so software
+   must not rewrite a descriptor that can be triggered. The Sequencer
+   specification gives the exact order.
+
+Register write against a trigger acceptance
+   A live register written in the same cycle as an acceptance with
+   SHADOW_COMMIT pending is either in the copied set or not, depending on
+   whether the write lands in the core domain before the acceptance cycle.
+   Software avoids the race by finishing the whole set before it writes
+   SHADOW_COMMIT, because the commit is the last write and lands after the
+   others. SHADOW_COMMIT written in the acceptance cycle takes effect at the
+   next acceptance.
+
+Trigger against a firing in progress
+   A trigger while steps of the previous firing remain is ignored and counted
+   (TRIGGER_OVERRUN). A trigger while ENABLE is clear is ignored and counted
+   (TRIGGER_DISABLED). Every trigger's descriptor is still read, and its
+   frame-end flag still advances the frame number, so a firing after ignored
+   triggers never joins a stale frame.
+
+Trigger against the line contexts
+   Four lines can be in flight between acceptance and the B response of their
+   header. A trigger that finds no free context is skipped and reported as
+   CONTEXT_FULL.
+
+Compounding read against a write of the same line slot
+   Compounding is not built yet. When it is, a line is never read while a
+   write to that line slot from an earlier firing is queued or has not had its
+   B response.
+
+Errors
+------
+
+======================================================  ========================================  ==============================================
+Condition                                               Action                                    Report
+======================================================  ========================================  ==============================================
+Trigger while steps remain                              Ignored                                   TRIGGER_OVERRUN and count
+Trigger while ENABLE is clear                           Ignored                                   TRIGGER_DISABLED and count
+Invalid descriptor                                      Firing skipped at acceptance              DESCRIPTOR_ERROR and count
+No free line context                                    Firing skipped at acceptance              CONTEXT_FULL
+Tap outside the ring window with nonzero weight         Pair contributes zero                     WINDOW_ERROR, count and header
+Missing, double or misplaced strobe                     Zero sample, or second strobe dropped     ALIGN_ERROR per channel
+Full-scale input sample                                 Passed on                                 Per-channel saturation counter
+Output FIFO full                                        Rest of the line dropped                  OVERFLOW, count, valid length in the header
+AXI write error response                                Data undefined, line carries on           WRITE_ERROR, address capture, header
+Unmapped APB address, or access while ``clk`` is reset  No effect                                 PSLVERR
+======================================================  ========================================  ==============================================

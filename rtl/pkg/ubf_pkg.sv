@@ -1,0 +1,502 @@
+// Unau-BF build configuration, bus structs and the types passed between units.
+package ubf_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build configuration
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    int unsigned channels;
+    int unsigned beams;
+    int unsigned lanes;
+    int unsigned ring_depth;
+    int unsigned descriptors;
+    int unsigned fifo_beats;
+  } ubf_cfg_t;
+
+  localparam ubf_cfg_t UBF_LARGE = '{
+      channels: 128,
+      beams: 8,
+      lanes: 64,
+      ring_depth: 512,
+      descriptors: 1024,
+      fifo_beats: 768
+  };
+
+  localparam ubf_cfg_t UBF_SMALL = '{
+      channels: 64,
+      beams: 4,
+      lanes: 16,
+      ring_depth: 512,
+      descriptors: 1024,
+      fifo_beats: 768
+  };
+
+  // Sixteen slots are kept so the delay loop is the shipped one; 12 slots idle.
+  localparam ubf_cfg_t UBF_PROOF = '{
+      channels: 4,
+      beams: 2,
+      lanes: 2,
+      ring_depth: 32,
+      descriptors: 4,
+      fifo_beats: 32
+  };
+
+  // ---------------------------------------------------------------------------
+  // Fixed sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned SAMPLE_W = 12;
+  localparam int unsigned PHASE_W = 4;
+  // Absolute sample index, compared modulo 2**SAMPLE_INDEX_W.
+  localparam int unsigned SAMPLE_INDEX_W = 16;
+  localparam int unsigned FIRING_INDEX_W = 10;
+
+  // Geometry formats (distances in sample units c / fs)
+  localparam int unsigned POS_W = 20;  // signed Q11.8
+  localparam int unsigned POS_FRAC = 8;
+  localparam int unsigned PITCH_W = 12;  // unsigned Q4.8
+  localparam int unsigned SIN_W = 14;  // signed Q1.12
+  localparam int unsigned SIN_FRAC = 12;
+  localparam int unsigned RANGE_STEP_W = 9;  // unsigned Q1.8
+  localparam int unsigned RANGE_STEP_FRAC = 8;
+  localparam int unsigned TX_FRAC = 16;
+  localparam int unsigned TX_T0_W = 32;  // signed Q16.16
+  localparam int unsigned TX_DT0_W = 24;  // signed Q8.16
+  localparam int unsigned TX_T1_W = 20;  // signed Q4.16
+  localparam int unsigned DEPTH_W = 14;
+  localparam int unsigned DEPTH_MAX = 1 << DEPTH_W;
+  localparam int unsigned COUNT_W = 15;
+  localparam int unsigned WAIT_W = 16;
+  localparam int unsigned RATE_W = 16;  // unsigned Q1.15
+  localparam int unsigned RATE_ONE = 1 << (RATE_W - 1);
+  localparam int unsigned ANGLE_W = 4;
+  localparam int unsigned LINE_SLOT_W = 10;
+  localparam int unsigned FRAME_W = 16;
+
+  // Apodization formats
+  localparam int unsigned WINDOW_ENTRIES = 64;
+  localparam int unsigned WINDOW_INDEX_W = 6;
+  localparam int unsigned WEIGHT_W = 16;  // unsigned Q1.15
+  localparam int unsigned APERTURE_SLOPE_W = 16;  // unsigned Q0.16, 1 / (2 F#)
+  localparam int unsigned APERTURE_MIN_W = 16;  // unsigned Q12.4
+  localparam int unsigned APOD_GAIN_MANT_W = 12;  // unsigned Q1.11, normalized
+  localparam int unsigned APOD_GAIN_SHIFT_W = 5;
+
+  // Datapath widths
+  localparam int unsigned LANE_OUT_W = 18;  // signed, 4 fraction bits below the sample LSB
+  localparam int unsigned OUT_SAMPLE_W = 16;
+  localparam int unsigned FILTER_TAPS = 16;
+  localparam int unsigned FILTER_COEFS = FILTER_TAPS / 2;
+  localparam int unsigned FILTER_COEF_W = 16;  // signed Q1.15
+  localparam int unsigned NCO_W = 32;
+  localparam int unsigned GAIN_SHIFT_W = 4;
+  localparam int unsigned DECIM_W = 2;  // log2 of the decimation factor
+
+  localparam int unsigned MAX_CHANNELS = 128;
+  localparam int unsigned SAT_COUNT_W = 16;
+  localparam int unsigned DC_SHIFT_W = 4;
+
+  localparam int unsigned CONTEXTS = 4;
+  localparam int unsigned CONTEXT_INDEX_W = 2;
+
+  // Buses
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_BEAT_BYTES = AXI_DATA_W / 8;
+
+  // ---------------------------------------------------------------------------
+  // Derived sizes
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned clog2_min1(input int unsigned value);
+    return (value <= 2) ? 1 : $clog2(value);
+  endfunction
+
+  function automatic int unsigned channels_per_lane(input ubf_cfg_t cfg);
+    return cfg.channels / cfg.lanes;
+  endfunction
+
+  function automatic int unsigned pairs_per_lane(input ubf_cfg_t cfg);
+    return channels_per_lane(cfg) * cfg.beams;
+  endfunction
+
+  function automatic int unsigned channel_w(input ubf_cfg_t cfg);
+    return clog2_min1(cfg.channels);
+  endfunction
+
+  function automatic int unsigned beam_w(input ubf_cfg_t cfg);
+    return clog2_min1(cfg.beams);
+  endfunction
+
+  function automatic int unsigned lane_w(input ubf_cfg_t cfg);
+    return clog2_min1(cfg.lanes);
+  endfunction
+
+  function automatic int unsigned ring_index_w(input ubf_cfg_t cfg);
+    return $clog2(cfg.ring_depth);
+  endfunction
+
+  function automatic int unsigned descriptor_index_w(input ubf_cfg_t cfg);
+    return clog2_min1(cfg.descriptors);
+  endfunction
+
+  // Sum of every channel of one beam, wide enough that it cannot overflow.
+  function automatic int unsigned beam_sum_w(input ubf_cfg_t cfg);
+    return LANE_OUT_W + $clog2(cfg.channels);
+  endfunction
+
+  function automatic bit cfg_is_legal(input ubf_cfg_t cfg);
+    return (cfg.lanes * channels_per_lane(cfg) == cfg.channels) &&
+        (pairs_per_lane(cfg) <= SLOTS) && (cfg.ring_depth % 8 == 0) &&
+        (cfg.beams >= 1) && (cfg.beams <= 8);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot map
+  // ---------------------------------------------------------------------------
+
+  function automatic bit slot_active(input ubf_cfg_t cfg, input int unsigned slot);
+    return slot < pairs_per_lane(cfg);
+  endfunction
+
+  function automatic int unsigned slot_channel(input ubf_cfg_t cfg, input int unsigned lane,
+                                               input int unsigned slot);
+    return lane * channels_per_lane(cfg) + slot / cfg.beams;
+  endfunction
+
+  function automatic int unsigned slot_beam(input ubf_cfg_t cfg, input int unsigned slot);
+    return slot % cfg.beams;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB4
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [2:0]            pprot;
+    logic                  psel;
+    logic                  penable;
+    logic                  pwrite;
+    logic [APB_DATA_W-1:0] pwdata;
+    logic [3:0]            pstrb;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic                  pready;
+    logic [APB_DATA_W-1:0] prdata;
+    logic                  pslverr;
+  } apb_resp_t;
+
+  // ---------------------------------------------------------------------------
+  // AXI4
+  // ---------------------------------------------------------------------------
+
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic                  lock;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+    logic [3:0]            qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } axi_r_t;
+
+  typedef struct packed {
+    axi_ax_t aw;
+    logic    aw_valid;
+    axi_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+    axi_ax_t ar;
+    logic    ar_valid;
+    logic    r_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+    logic   ar_ready;
+    axi_r_t r;
+    logic   r_valid;
+  } axi_resp_t;
+
+  // ---------------------------------------------------------------------------
+  // Firing descriptor, 256 bits in eight 32-bit words, word 0 in bits 31:0
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned DESC_W = 256;
+  localparam int unsigned DESC_WORDS = DESC_W / 32;
+
+  typedef struct packed {
+    // word 7
+    logic [RATE_W-1:0]               step_rate;
+    logic [15-SIN_W:0]               reserved_7;
+    logic [SIN_W-1:0]                sin_theta;
+    // word 6
+    logic [WAIT_W-1:0]               output_lag;
+    logic [WAIT_W-1:0]               capture_delay;
+    // word 5
+    logic [15-COUNT_W:0]             reserved_5a;
+    logic [COUNT_W-1:0]              sample_count;
+    logic [15-DEPTH_W:0]             reserved_5b;
+    logic [DEPTH_W-1:0]              start_depth;
+    // word 4
+    logic [31-TX_T1_W-RANGE_STEP_W:0] reserved_4;
+    logic [RANGE_STEP_W-1:0]         range_step;
+    logic [TX_T1_W-1:0]              tx_slope;
+    // word 3
+    logic [31-TX_DT0_W:0]            reserved_3;
+    logic [TX_DT0_W-1:0]             tx_beam_offset;
+    // word 2
+    logic [TX_T0_W-1:0]              tx_offset;
+    // word 1
+    logic [31-POS_W-LINE_SLOT_W:0]   reserved_1;
+    logic [LINE_SLOT_W-1:0]          line_slot;
+    logic [POS_W-1:0]                beam_spacing;
+    // word 0
+    logic [31-POS_W-ANGLE_W-2:0]     reserved_0;
+    logic                            frame_end;
+    logic                            accumulate;
+    logic [ANGLE_W-1:0]              angle;
+    logic [POS_W-1:0]                beam_origin;
+  } ubf_desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Shadowed settings, copied from the live set at trigger acceptance
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [PITCH_W-1:0]          element_pitch;
+    logic [APERTURE_SLOPE_W-1:0] aperture_slope;
+    logic [APERTURE_MIN_W-1:0]   aperture_min;
+    logic [MAX_CHANNELS-1:0]     dead_mask;
+    logic [WINDOW_ENTRIES-1:0][WEIGHT_W-1:0] window;
+  } ubf_lane_settings_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]    output_base;
+    logic [AXI_ADDR_W-1:0]    output_stride;
+    logic                     rf_mode;
+    logic [DECIM_W-1:0]       decimation;
+    logic [GAIN_SHIFT_W-1:0]  gain_shift;
+    logic [NCO_W-1:0]         nco_step;
+    logic [FILTER_COEFS-1:0][FILTER_COEF_W-1:0] filter_coef;
+  } ubf_line_settings_t;
+
+  // ---------------------------------------------------------------------------
+  // Firing contexts
+  // ---------------------------------------------------------------------------
+
+  // Everything the lanes, the delay generator and the apodization use.
+  typedef struct packed {
+    logic [POS_W-1:0]          beam_origin;
+    logic [POS_W-1:0]          beam_spacing;
+    logic [SIN_W-1:0]          sin_theta;
+    logic [TX_T0_W-1:0]        tx_offset;
+    logic [TX_DT0_W-1:0]       tx_beam_offset;
+    logic [TX_T1_W-1:0]        tx_slope;
+    logic [RANGE_STEP_W-1:0]   range_step;
+    logic [DEPTH_W-1:0]        start_depth;
+    logic [SAMPLE_INDEX_W-1:0] capture_index;
+    ubf_lane_settings_t        settings;
+  } ubf_lane_ctx_t;
+
+  // Everything the IQ demodulator and the output writer use for one line.
+  typedef struct packed {
+    logic [FIRING_INDEX_W-1:0] firing_index;
+    logic [FRAME_W-1:0]        frame;
+    logic [ANGLE_W-1:0]        angle;
+    logic                      accumulate;
+    logic                      frame_end;
+    logic [LINE_SLOT_W-1:0]    line_slot;
+    logic [DEPTH_W-1:0]        start_depth;
+    logic [COUNT_W-1:0]        sample_count;
+    ubf_line_settings_t        settings;
+  } ubf_line_ctx_t;
+
+  // ---------------------------------------------------------------------------
+  // Timebase
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                      running;
+    logic [SLOT_W-1:0]         slot;
+    logic                      period_start;
+    logic [SAMPLE_INDEX_W-1:0] period;
+  } ubf_time_t;
+
+  // ---------------------------------------------------------------------------
+  // Step pacing, issued by the sequencer once per sample period
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                       init_start;
+    logic                       step;
+    logic                       first;
+    logic                       last;
+    logic [COUNT_W-1:0]         index;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+  } ubf_step_t;
+
+  // Tag carried alongside one slot's data through the lanes and the sum.
+  typedef struct packed {
+    logic                       valid;
+    logic [SLOT_W-1:0]          slot;
+    logic                       first;
+    logic                       last;
+    logic [COUNT_W-1:0]         index;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+  } ubf_slot_tag_t;
+
+  // One beam's sum for one output step.
+  typedef struct packed {
+    logic                       valid;
+    logic [2:0]                 beam;
+    logic                       first;
+    logic                       last;
+    logic [COUNT_W-1:0]         index;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+    logic                       window_error;
+  } ubf_beam_tag_t;
+
+  // One beam's output value: {Q, I} in IQ mode, RF in the low half in RF mode.
+  typedef struct packed {
+    logic                       valid;
+    logic [2:0]                 beam;
+    logic                       first;
+    logic                       last;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+    logic                       window_error;
+    logic [2*OUT_SAMPLE_W-1:0]  data;
+  } ubf_out_sample_t;
+
+  // Read position of one pair: taps index - 1 to index + 2 at the given phase.
+  typedef struct packed {
+    logic                      valid;
+    logic [SAMPLE_INDEX_W-1:0] index;
+    logic [PHASE_W-1:0]        phase;
+  } ubf_tap_t;
+
+  // ---------------------------------------------------------------------------
+  // Apodization terms broadcast by the beam geometry for each slot
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [POS_W-1:0]             centre;
+    logic [APOD_GAIN_MANT_W-1:0]  gain_mant;
+    logic [APOD_GAIN_SHIFT_W-1:0] gain_shift;
+  } ubf_apod_bcast_t;
+
+  // ---------------------------------------------------------------------------
+  // Register access from the APB bridge, in the clk domain
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0]            strb;
+  } ubf_reg_req_t;
+
+  typedef struct packed {
+    logic                  ready;
+    logic [APB_DATA_W-1:0] rdata;
+    logic                  error;
+  } ubf_reg_rsp_t;
+
+  // Descriptor table access from the register file to the sequencer
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [12:0]           word;
+    logic [APB_DATA_W-1:0] wdata;
+  } ubf_desc_req_t;
+
+  typedef struct packed {
+    logic                  ready;
+    logic [APB_DATA_W-1:0] rdata;
+  } ubf_desc_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Output writer to AXI master
+  // ---------------------------------------------------------------------------
+
+  // The low FIRING_INDEX_W bits of a write tag hold the firing index.
+  localparam int unsigned WR_TAG_W = 16;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [3:0]            len;
+    logic [WR_TAG_W-1:0]   tag;
+  } ubf_wr_cmd_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } ubf_wr_data_t;
+
+  typedef struct packed {
+    logic                error;
+    logic [WR_TAG_W-1:0] tag;
+  } ubf_wr_resp_t;
+
+  // ---------------------------------------------------------------------------
+  // Events and status towards the register file
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic trigger_overrun;
+    logic trigger_disabled;
+    logic descriptor_error;
+    logic context_full;
+    logic window_error;
+    logic overflow;
+    logic write_error;
+    logic read_error;
+    logic angle_sequence;
+    logic line_done;
+  } ubf_events_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]     address;
+    logic [FIRING_INDEX_W-1:0] firing_index;
+  } ubf_error_capture_t;
+
+endpackage

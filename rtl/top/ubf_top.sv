@@ -1,0 +1,350 @@
+// Unau-BF receive beamformer top level.
+//
+// Samples enter through the ingress and are written into the lane rings every
+// period. The sequencer accepts a trigger, the delay initialization loads every
+// pair, and from step 0 the lanes delay, interpolate and weight one pair per slot.
+// The channel sum, IQ demodulator and output writer carry each line to AXI.
+module ubf_top
+  import ubf_pkg::*;
+#(
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    parameter type apb_req_t = ubf_pkg::apb_req_t,
+    parameter type apb_resp_t = ubf_pkg::apb_resp_t,
+    parameter type axi_req_t = ubf_pkg::axi_req_t,
+    parameter type axi_resp_t = ubf_pkg::axi_resp_t
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               pclk,
+    input  logic                               presetn,
+    // APB4 slave
+    input  apb_req_t                           apb_req_i,
+    output apb_resp_t                          apb_resp_o,
+    // AXI4 master
+    output axi_req_t                           axi_req_o,
+    input  axi_resp_t                          axi_resp_i,
+    // AFE deserializers
+    input  logic      [Cfg.channels-1:0][SAMPLE_W-1:0] afe_sample_i,
+    input  logic      [Cfg.channels-1:0]               afe_valid_i,
+    // Transmit controller
+    input  logic                               trigger_i,
+    input  logic      [FIRING_INDEX_W-1:0]     trigger_index_i,
+    output logic                               irq_o
+);
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned ChannelsPerLane = channels_per_lane(Cfg);
+  localparam int unsigned LaneW = lane_w(Cfg);
+  localparam int unsigned BeamSumW = beam_sum_w(Cfg);
+
+  // Register access
+  ubf_reg_req_t reg_req;
+  ubf_reg_rsp_t reg_rsp;
+  ubf_desc_req_t desc_req;
+  ubf_desc_rsp_t desc_rsp;
+
+  // Settings and status
+  logic enable;
+  logic [DC_SHIFT_W-1:0] dc_shift;
+  ubf_lane_settings_t lane_settings;
+  ubf_line_settings_t line_settings;
+  logic accept;
+  ubf_events_t sequencer_events;
+  ubf_events_t lane_events;
+  ubf_events_t writer_events;
+  ubf_events_t axi_events;
+  ubf_events_t events;
+  ubf_error_capture_t write_error_capture;
+  ubf_error_capture_t read_error_capture;
+  logic [Cfg.channels-1:0] align_error;
+  logic [Cfg.channels-1:0][SAT_COUNT_W-1:0] sat_count;
+  logic [Cfg.channels-1:0] sat_clear;
+  logic sequencer_busy;
+  logic writer_busy;
+  logic axi_busy;
+  logic idle;
+  logic [FRAME_W-1:0] frame;
+  logic [FIRING_INDEX_W-1:0] last_firing;
+
+  // Timebase and samples
+  ubf_time_t time_now;
+  logic strobe_seen;
+  logic frame_valid;
+  logic [SAMPLE_INDEX_W-1:0] frame_index;
+  logic [Cfg.channels-1:0][SAMPLE_W-1:0] frame_sample;
+
+  // Firing control
+  ubf_step_t step;
+  ubf_lane_ctx_t lane_ctx;
+  ubf_lane_ctx_t init_ctx;
+  ubf_line_ctx_t [CONTEXTS-1:0] line_ctx;
+  logic ctx_release;
+  logic [CONTEXT_INDEX_W-1:0] ctx_release_index;
+
+  // Lane broadcast
+  ubf_delay_pkg::delay_bcast_t delay_bcast;
+  ubf_delay_pkg::delay_load_t delay_load;
+  ubf_apod_bcast_t apod_bcast;
+  ubf_slot_tag_t slot_tag;
+  logic init_busy;
+
+  // Lane outputs
+  logic signed [Lanes-1:0][LANE_OUT_W-1:0] lane_out;
+  logic [Lanes-1:0] lane_window_error;
+  ubf_slot_tag_t [Lanes-1:0] lane_tag;
+
+  // Summation and line path
+  logic signed [BeamSumW-1:0] beam_sum;
+  ubf_beam_tag_t beam_tag;
+  ubf_out_sample_t out_sample;
+
+  // Writer to AXI master
+  logic wr_cmd_valid;
+  logic wr_cmd_ready;
+  ubf_wr_cmd_t wr_cmd;
+  logic wr_data_valid;
+  logic wr_data_ready;
+  ubf_wr_data_t wr_data;
+  logic wr_resp_valid;
+  ubf_wr_resp_t wr_resp;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  ubf_apb_bridge #(
+      .apb_req_t (apb_req_t),
+      .apb_resp_t(apb_resp_t)
+  ) u_apb_bridge (
+      .pclk      (pclk),
+      .presetn   (presetn),
+      .apb_req_i (apb_req_i),
+      .apb_resp_o(apb_resp_o),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_req_o (reg_req),
+      .reg_rsp_i (reg_rsp)
+  );
+
+  ubf_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_req_i            (reg_req),
+      .reg_rsp_o            (reg_rsp),
+      .desc_req_o           (desc_req),
+      .desc_rsp_i           (desc_rsp),
+      .enable_o             (enable),
+      .dc_shift_o           (dc_shift),
+      .lane_settings_o      (lane_settings),
+      .line_settings_o      (line_settings),
+      .accept_i             (accept),
+      .events_i             (events),
+      .write_error_capture_i(write_error_capture),
+      .read_error_capture_i (read_error_capture),
+      .align_error_i        (align_error),
+      .sat_count_i          (sat_count),
+      .sat_clear_o          (sat_clear),
+      .idle_i               (idle),
+      .busy_i               (sequencer_busy),
+      .timebase_running_i   (time_now.running),
+      .frame_i              (frame),
+      .last_firing_i        (last_firing),
+      .irq_o                (irq_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Timebase and ingress
+  // ---------------------------------------------------------------------------
+
+  ubf_timebase u_timebase (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .strobe_seen_i(strobe_seen),
+      .time_o       (time_now)
+  );
+
+  ubf_ingress #(
+      .Cfg(Cfg)
+  ) u_ingress (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .afe_sample_i  (afe_sample_i),
+      .afe_valid_i   (afe_valid_i),
+      .time_i        (time_now),
+      .dc_shift_i    (dc_shift),
+      .strobe_seen_o (strobe_seen),
+      .frame_valid_o (frame_valid),
+      .frame_index_o (frame_index),
+      .frame_sample_o(frame_sample),
+      .align_error_o (align_error),
+      .sat_count_o   (sat_count),
+      .sat_clear_i   (sat_clear)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Firing control
+  // ---------------------------------------------------------------------------
+
+  ubf_sequencer #(
+      .Cfg(Cfg)
+  ) u_sequencer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .time_i             (time_now),
+      .trigger_i          (trigger_i),
+      .trigger_index_i    (trigger_index_i),
+      .enable_i           (enable),
+      .desc_req_i         (desc_req),
+      .desc_rsp_o         (desc_rsp),
+      .accept_o           (accept),
+      .lane_settings_i    (lane_settings),
+      .line_settings_i    (line_settings),
+      .init_busy_i        (init_busy),
+      .step_o             (step),
+      .init_ctx_o         (init_ctx),
+      .lane_ctx_o         (lane_ctx),
+      .line_ctx_o         (line_ctx),
+      .ctx_release_i      (ctx_release),
+      .ctx_release_index_i(ctx_release_index),
+      .events_o           (sequencer_events),
+      .busy_o             (sequencer_busy),
+      .frame_o            (frame),
+      .last_firing_o      (last_firing)
+  );
+
+  ubf_delay_init #(
+      .Cfg(Cfg)
+  ) u_delay_init (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .time_i    (time_now),
+      .step_i    (step),
+      .init_ctx_i(init_ctx),
+      .load_o    (delay_load),
+      .busy_o    (init_busy)
+  );
+
+  ubf_beam_geometry #(
+      .Cfg(Cfg)
+  ) u_beam_geometry (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_i       (time_now),
+      .step_i       (step),
+      .lane_ctx_i   (lane_ctx),
+      .delay_bcast_o(delay_bcast),
+      .apod_bcast_o (apod_bcast),
+      .slot_tag_o   (slot_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    ubf_lane #(
+        .Cfg(Cfg)
+    ) u_lane (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .lane_index_i  (LaneW'(lane)),
+        .time_i        (time_now),
+        .frame_valid_i (frame_valid),
+        .frame_index_i (frame_index),
+        .frame_sample_i(frame_sample[lane*ChannelsPerLane+:ChannelsPerLane]),
+        .lane_ctx_i    (lane_ctx),
+        .delay_bcast_i (delay_bcast),
+        .delay_load_i  (delay_load),
+        .apod_bcast_i  (apod_bcast),
+        .slot_tag_i    (slot_tag),
+        .lane_out_o    (lane_out[lane]),
+        .window_error_o(lane_window_error[lane]),
+        .slot_tag_o    (lane_tag[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Summation, demodulation and output
+  // ---------------------------------------------------------------------------
+
+  ubf_channel_sum #(
+      .Cfg(Cfg)
+  ) u_channel_sum (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lane_out_i    (lane_out),
+      .window_error_i(lane_window_error),
+      .slot_tag_i    (lane_tag[0]),
+      .beam_sum_o    (beam_sum),
+      .beam_tag_o    (beam_tag)
+  );
+
+  ubf_iq_demod #(
+      .Cfg(Cfg)
+  ) u_iq_demod (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beam_sum_i(beam_sum),
+      .beam_tag_i(beam_tag),
+      .line_ctx_i(line_ctx),
+      .sample_o  (out_sample)
+  );
+
+  ubf_output_writer #(
+      .Cfg(Cfg)
+  ) u_output_writer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sample_i           (out_sample),
+      .line_ctx_i         (line_ctx),
+      .ctx_release_o      (ctx_release),
+      .ctx_release_index_o(ctx_release_index),
+      .wr_cmd_valid_o     (wr_cmd_valid),
+      .wr_cmd_ready_i     (wr_cmd_ready),
+      .wr_cmd_o           (wr_cmd),
+      .wr_data_valid_o    (wr_data_valid),
+      .wr_data_ready_i    (wr_data_ready),
+      .wr_data_o          (wr_data),
+      .wr_resp_valid_i    (wr_resp_valid),
+      .wr_resp_i          (wr_resp),
+      .events_o           (writer_events),
+      .busy_o             (writer_busy)
+  );
+
+  ubf_axi_master #(
+      .axi_req_t (axi_req_t),
+      .axi_resp_t(axi_resp_t)
+  ) u_axi_master (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .wr_cmd_valid_i       (wr_cmd_valid),
+      .wr_cmd_ready_o       (wr_cmd_ready),
+      .wr_cmd_i             (wr_cmd),
+      .wr_data_valid_i      (wr_data_valid),
+      .wr_data_ready_o      (wr_data_ready),
+      .wr_data_i            (wr_data),
+      .wr_resp_valid_o      (wr_resp_valid),
+      .wr_resp_o            (wr_resp),
+      .axi_req_o            (axi_req_o),
+      .axi_resp_i           (axi_resp_i),
+      .events_o             (axi_events),
+      .write_error_capture_o(write_error_capture),
+      .read_error_capture_o (read_error_capture),
+      .busy_o               (axi_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    lane_events = '0;
+    lane_events.window_error = |lane_window_error;
+  end
+
+  assign events = sequencer_events | lane_events | writer_events | axi_events;
+  assign idle = !sequencer_busy && !init_busy && !writer_busy && !axi_busy;
+
+endmodule

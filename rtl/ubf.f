@@ -1,0 +1,24 @@
+rtl/pkg/ubf_pkg.sv
+rtl/lane/ubf_delay_pkg.sv
+rtl/common/ubf_ram_1r1w.sv
+rtl/common/ubf_ram_1rw.sv
+rtl/common/ubf_sync.sv
+rtl/common/ubf_reset_sync.sv
+rtl/front/ubf_timebase.sv
+rtl/front/ubf_ingress.sv
+rtl/ctrl/ubf_apb_bridge.sv
+rtl/ctrl/ubf_regs.sv
+rtl/ctrl/ubf_sequencer.sv
+rtl/lane/ubf_beam_geometry.sv
+rtl/lane/ubf_delay_init.sv
+rtl/lane/ubf_delay_engine.sv
+rtl/lane/ubf_sample_buffer.sv
+rtl/lane/ubf_interp_coef.sv
+rtl/lane/ubf_interpolator.sv
+rtl/lane/ubf_apodization.sv
+rtl/lane/ubf_lane.sv
+rtl/back/ubf_channel_sum.sv
+rtl/back/ubf_iq_demod.sv
+rtl/output/ubf_output_writer.sv
+rtl/output/ubf_axi_master.sv
+rtl/top/ubf_top.sv
