@@ -1,0 +1,86 @@
+// Apodization unit test on several builds, lanes and sample delays.
+module tb_apodization;
+  import ubf_pkg::*;
+
+  localparam int unsigned Benches = 4;
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic [Benches-1:0] done;
+  int errors[Benches];
+  int checks[Benches];
+
+  apodization_bench #(
+      .Cfg        (UBF_LARGE),
+      .Lane       (0),
+      .SampleDelay(8),
+      .Seed       (3)
+  ) u_large_first (
+      .clk     (clk),
+      .done_o  (done[0]),
+      .errors_o(errors[0]),
+      .checks_o(checks[0])
+  );
+
+  apodization_bench #(
+      .Cfg        (UBF_LARGE),
+      .Lane       (63),
+      .SampleDelay(5),
+      .Seed       (7)
+  ) u_large_last (
+      .clk     (clk),
+      .done_o  (done[1]),
+      .errors_o(errors[1]),
+      .checks_o(checks[1])
+  );
+
+  apodization_bench #(
+      .Cfg        (UBF_SMALL),
+      .Lane       (7),
+      .SampleDelay(11),
+      .Seed       (13)
+  ) u_small (
+      .clk     (clk),
+      .done_o  (done[2]),
+      .errors_o(errors[2]),
+      .checks_o(checks[2])
+  );
+
+  apodization_bench #(
+      .Cfg        (UBF_PROOF),
+      .Lane       (1),
+      .SampleDelay(6),
+      .Seed       (17)
+  ) u_proof (
+      .clk     (clk),
+      .done_o  (done[3]),
+      .errors_o(errors[3]),
+      .checks_o(checks[3])
+  );
+
+  initial begin
+    int total_errors;
+    fork
+      wait (&done);
+      begin
+        repeat (WatchdogCycles) @(posedge clk);
+        $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+        $fatal(1);
+      end
+    join_any
+    total_errors = 0;
+    for (int bench = 0; bench < Benches; bench++) begin
+      total_errors += errors[bench];
+      if (checks[bench] == 0) total_errors++;
+    end
+    if (total_errors != 0) begin
+      $display("TEST FAILED: %0d mismatches or missed cases", total_errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+rtl/pkg/ubf_pkg.sv
+rtl/lane/ubf_delay_pkg.sv
+rtl/common/ubf_ram_1r1w.sv
+rtl/lane/ubf_sample_buffer.sv
+rtl/lane/ubf_interp_coef.sv
+rtl/lane/ubf_interpolator.sv
+rtl/lane/ubf_apodization.sv
+rtl/lane/ubf_lane.sv
+dv/unit/lane/delay_engine_standin.sv
+dv/unit/lane/lane_bench.sv
+dv/unit/lane/tb_lane.sv

@@ -1,0 +1,193 @@
+// One datapath lane: delay engine, sample buffer, interpolator and apodization.
+//
+// Every cycle the lane takes the pair of one slot through a fixed pipeline. The
+// delay engine turns the slot broadcast into a tap position, the sample buffer
+// reads four taps, the interpolator forms the sample at the fractional delay and
+// the apodization weights it. The slot tag travels alongside, so lane_out_o and
+// window_error_o always belong to slot_tag_o.
+module ubf_lane
+  import ubf_pkg::*;
+#(
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    localparam int unsigned ChannelsPerLane = channels_per_lane(Cfg)
+) (
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                        [    lane_w(Cfg)-1:0]               lane_index_i,
+    // Only the running flag is looked at, by an assertion.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ubf_time_t                                                       time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Frames from the ingress
+    input  logic                                                            frame_valid_i,
+    input  logic                        [ SAMPLE_INDEX_W-1:0]               frame_index_i,
+    input  logic                        [ChannelsPerLane-1:0][SAMPLE_W-1:0] frame_sample_i,
+    // Firing context and slot broadcast
+    input  ubf_lane_ctx_t                                                   lane_ctx_i,
+    input  ubf_delay_pkg::delay_bcast_t                                     delay_bcast_i,
+    input  ubf_delay_pkg::delay_load_t                                      delay_load_i,
+    input  ubf_apod_bcast_t                                                 apod_bcast_i,
+    input  ubf_slot_tag_t                                                   slot_tag_i,
+    // Weighted sample of the delayed slot
+    output logic signed                 [     LANE_OUT_W-1:0]               lane_out_o,
+    output logic                                                            window_error_o,
+    output ubf_slot_tag_t                                                   slot_tag_o
+);
+
+  localparam int unsigned ChannelW = clog2_min1(ChannelsPerLane);
+  localparam int unsigned DelayLatency = ubf_delay_pkg::DELAY_LATENCY;
+  localparam int unsigned ReadLatency = 2;
+  localparam int unsigned InterpLatency = 2;
+  localparam int unsigned WeightLatency = 2;
+  localparam int unsigned SampleDelay = DelayLatency + ReadLatency + InterpLatency;
+  localparam int unsigned LaneLatency = SampleDelay + WeightLatency;
+  localparam int unsigned SampleW = SAMPLE_W + 5;
+
+  typedef logic [ChannelW-1:0] channel_t;
+
+  function automatic channel_t channel_of_slot(input logic [SLOT_W-1:0] slot);
+    channel_t channel = '0;
+    for (int c = 1; c < ChannelsPerLane; c++) begin
+      if (32'(slot) >= c * Cfg.beams) channel = channel_t'(c);
+    end
+    return channel;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot tag pipeline
+  // ---------------------------------------------------------------------------
+
+  ubf_slot_tag_t [LaneLatency-1:0] tag_q;
+  logic read_tag_valid;
+  logic [SLOT_W-1:0] read_tag_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+    end else begin
+      tag_q[0] <= slot_tag_i;
+      for (int stage = 1; stage < LaneLatency; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  if (DelayLatency == 0) begin : g_tag_at_read
+    assign read_tag_valid = slot_tag_i.valid;
+    assign read_tag_slot  = slot_tag_i.slot;
+  end else begin : g_tag_at_read_delayed
+    assign read_tag_valid = tag_q[DelayLatency-1].valid;
+    assign read_tag_slot  = tag_q[DelayLatency-1].slot;
+  end
+
+  assign slot_tag_o = tag_q[LaneLatency-1];
+
+  // ---------------------------------------------------------------------------
+  // Delay engine
+  // ---------------------------------------------------------------------------
+
+  ubf_tap_t tap;
+
+  ubf_delay_engine #(
+      .Cfg(Cfg)
+  ) u_delay_engine (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lane_index_i (lane_index_i),
+      .lane_ctx_i   (lane_ctx_i),
+      .delay_bcast_i(delay_bcast_i),
+      .delay_load_i (delay_load_i),
+      .tap_o        (tap)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sample buffer
+  // ---------------------------------------------------------------------------
+
+  logic taps_valid;
+  logic [3:0][SAMPLE_W-1:0] taps;
+
+  ubf_sample_buffer #(
+      .Cfg(Cfg)
+  ) u_sample_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_valid_i (frame_valid_i),
+      .frame_index_i (frame_index_i),
+      .frame_sample_i(frame_sample_i),
+      .read_valid_i  (tap.valid && read_tag_valid),
+      .read_channel_i(channel_of_slot(read_tag_slot)),
+      .read_index_i  (tap.index),
+      .taps_valid_o  (taps_valid),
+      .taps_o        (taps)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Interpolator
+  // ---------------------------------------------------------------------------
+
+  logic [ReadLatency-1:0][PHASE_W-1:0] phase_q;
+  logic [InterpLatency-1:0] sample_ok_q;
+  logic signed [SampleW-1:0] sample;
+
+  always_ff @(posedge clk) begin
+    phase_q[0] <= tap.phase;
+    for (int stage = 1; stage < ReadLatency; stage++) begin
+      phase_q[stage] <= phase_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_ok_q <= '0;
+    end else begin
+      sample_ok_q[0] <= taps_valid;
+      for (int stage = 1; stage < InterpLatency; stage++) begin
+        sample_ok_q[stage] <= sample_ok_q[stage-1];
+      end
+    end
+  end
+
+  ubf_interpolator u_interpolator (
+      .clk     (clk),
+      .taps_i  (taps),
+      .phase_i (phase_q[ReadLatency-1]),
+      .sample_o(sample)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Apodization
+  // ---------------------------------------------------------------------------
+
+  ubf_apodization #(
+      .Cfg        (Cfg),
+      .SampleDelay(SampleDelay)
+  ) u_apodization (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lane_index_i  (lane_index_i),
+      .lane_ctx_i    (lane_ctx_i),
+      .pair_valid_i  (slot_tag_i.valid),
+      .channel_i     (channel_of_slot(slot_tag_i.slot)),
+      .apod_bcast_i  (apod_bcast_i),
+      .sample_i      (sample),
+      .sample_ok_i   (sample_ok_q[InterpLatency-1]),
+      .lane_out_o    (lane_out_o),
+      .window_error_o(window_error_o)
+  );
+
+`ifndef SYNTHESIS
+  frames_need_timebase :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_valid_i |-> time_i.running);
+
+  tap_matches_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) tap.valid == read_tag_valid);
+
+  no_error_without_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) window_error_o |-> slot_tag_o.valid);
+
+  no_output_without_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_tag_o.valid |-> lane_out_o == '0);
+`endif
+
+endmodule
