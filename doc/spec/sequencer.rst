@@ -1,0 +1,240 @@
+Sequencer specification
+=======================
+
+The sequencer turns triggers into firings. It owns the descriptor table, decides
+for every trigger whether it starts a firing, reserves a line context for the
+firing, captures everything the firing will use, and then paces the firing's
+output steps period by period. Every other unit takes its timing from
+``step_o`` and its settings from the contexts, so the sequencer is the only
+place where a firing's timeline is made.
+
+Sample periods and slots come from the timebase (Interface specification,
+Sample timing). Below, t is the cycle in which ``trigger_i`` is high, T is the
+sample period of that cycle, and "the slot-15 edge" of a period is the clock
+edge at the end of its slot-15 cycle, where the next period begins.
+
+Trigger pipeline
+----------------
+
+Every trigger passes through the same four-stage pipeline, whatever its
+outcome, because every trigger's descriptor has to be read for frame counting.
+
+=========  ================================================================
+Cycle      Action
+=========  ================================================================
+t          ``trigger_i`` and ``trigger_index_i`` sampled, T noted
+t + 1      Descriptor read from the table (the port is the fetch's)
+t + 2      Descriptor on the RAM output
+t + 3      Descriptor registered and checked, T + W computed
+t + 4      Outcome decided, line context reserved, frame number advanced
+t + 5      ``accept_o`` or one event pulse in ``events_o``
+t + 6      Shadow settings presented by the register file and captured
+t + 7      ``init_ctx_o`` and ``line_ctx_o[ctx]`` complete
+=========  ================================================================
+
+Triggers can follow each other in consecutive cycles, and each one is decided
+in order. Every cycle in which ``trigger_i`` is high counts as one trigger.
+Only the low log2(descriptors) bits of the index select the descriptor (all ten
+in the shipped builds), while the full index is the firing index in the line
+context and in LAST_FIRING.
+
+Outcome
+~~~~~~~
+
+The first rule that applies decides.
+
+====  ====================================================================  ===================  ============================
+Rule  Condition                                                             Outcome              Event (cycle t + 5)
+====  ====================================================================  ===================  ============================
+1     ENABLE clear, or timebase not running, in cycle t                     Ignored              ``trigger_disabled``
+2     A firing is busy in cycle t, an earlier trigger came in period T,     Ignored              ``trigger_overrun``
+      or an earlier trigger is accepted in cycles t to t + 3
+3     The descriptor fails a check below                                    Skipped              ``descriptor_error``
+4     No line context is free in cycle t + 4                                Skipped              ``context_full``
+5     Otherwise                                                             Accepted             ``accept_o``
+====  ====================================================================  ===================  ============================
+
+A firing is busy from cycle t + 5 of its own trigger until the slot-15 edge
+that ends the period of its step N - 1 (``busy_o``). So a trigger in the
+period of the last step is an overrun, and a trigger in the next period can be
+accepted. Rule 2 also makes a second trigger in a period an overrun, even when
+the first was ignored.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+==============================  =====================================================
+Field                           Rejected when
+==============================  =====================================================
+``sample_count`` N              N = 0
+``start_depth`` n0              n0 + N > 16384
+``capture_delay`` W,            W + L < ``ubf_delay_pkg::init_periods(Cfg)``, with
+``output_lag`` L                W + L computed on 17 bits
+``step_rate`` S                 S = 0 or S > 0x8000 (1.0 in unsigned Q1.15)
+``range_step`` dr               dr = 0 or dr > 256 (1.0 in unsigned Q1.8)
+==============================  =====================================================
+
+No other field is checked. W + L can be as large as 131,070 periods, which is
+longer than the 16-bit period counter, so the sequencer counts periods down
+instead of comparing period numbers.
+
+Frame number
+~~~~~~~~~~~~
+
+The frame number (``frame_o``, STATE.FRAME) advances at the end of cycle t + 4
+of every trigger whose descriptor has ``frame_end`` set, whatever the outcome.
+An accepted firing gets the frame number from before its own advance, so the
+last firing of a frame still carries that frame's number.
+
+Timing of an accepted firing
+----------------------------
+
+===========================================================  ==================================================
+Event                                                        When
+===========================================================  ==================================================
+``accept_o``, ``busy_o`` rises                               cycle t + 5 (period T or T + 1)
+``step_o.init_start`` high, with ``step_o.ctx`` = new ctx    the sixteen cycles of period T + 2
+Capture opens: m = 0 is the frame of period T + W            ``init_ctx_o.capture_index = (T + W) mod 2^16``
+Pacing starts                                                period T + W + L
+Step j (``step_o.step``, ``index`` = j)                      the period in which the accumulator carries for
+                                                             the (j + 1)th time
+``lane_ctx_o`` takes ``init_ctx_o``                          the slot-15 edge that begins the period of step 0
+``busy_o`` falls                                             the slot-15 edge that ends the period of step N - 1
+Next trigger can be accepted                                 the period after step N - 1
+===========================================================  ==================================================
+
+The pacing accumulator has fifteen fraction bits and starts at zero. From
+period T + W + L on, it adds S once per period, and a period whose addition
+carries past 1.0 has a step. With S = 1.0 step j is in period T + W + L + j.
+With S = 0.75 the sums are 0.75, 1.5, 1.25, 1.0, 0.75 and so on, so the first
+period has no step, the next three have one each, and the pattern repeats with
+three steps in every four periods.
+
+``step_o`` is a register that changes only on slot-15 edges, so it is constant
+for the sixteen cycles of the period it describes.
+
+=================  ====================================================================
+Field              Value during a period
+=================  ====================================================================
+``init_start``     1 for period T + 2 of an accepted firing
+``step``           1 if the period has a step
+``first``          1 with step 0
+``last``           1 with step N - 1
+``index``          j of the step, kept from the last step in a period without one
+``ctx``            line context of the firing
+=================  ====================================================================
+
+Firing contexts
+---------------
+
+``init_ctx_o`` is the lane context of the firing being started: the descriptor
+geometry (beam origin and spacing, sin theta, T0, dT0, T1, range step, start
+depth), ``capture_index`` and the shadow lane settings. The descriptor part is
+written at the end of cycle t + 4 and the settings at the end of t + 6, and the
+context stays until the next acceptance. ``lane_ctx_o`` is the copy that the
+lanes use. It changes only at step 0 of a firing and holds through the firing
+and the periods after it.
+
+There are four line contexts. An accepted firing takes the lowest free one.
+``line_ctx_o[ctx]`` holds the firing index, frame number, angle, accumulate and
+frame-end flags, line slot, n0, N and the shadow line settings. It is written
+at the end of t + 4 and t + 6 and holds until the firing is accepted into that
+context again. ``ctx_release_i`` frees ``ctx_release_index_i`` at the end of
+its cycle, so a release in cycle t + 4 is not seen by that decision.
+
+Descriptor table
+----------------
+
+The table holds D descriptors of 256 bits in one single-port RAM. The port
+serves two users, the trigger fetch and one APB word access at a time from
+the register file (``desc_req_i``, ``desc_rsp_o``, Register specification,
+Descriptor words).
+
+A fetch is made in cycle t + 1 and always has the port. An APB read takes the
+port in a cycle without a fetch, and ``desc_rsp_o.ready`` comes in the next
+cycle with the word. Because the RAM has no write mask, an APB word write
+reads the whole entry in a cycle without a fetch, then writes the entry with
+the word replaced in the next cycle and gives ready in that cycle. If a fetch
+takes the port in that second cycle, the write is given up and starts again
+with a new read. So a fetch never sees a word in part, and no word write
+disturbs the other words of its entry.
+
+The order between software and a trigger is therefore exact. A word write
+whose ready is in cycle t or earlier is seen by the trigger of cycle t. A word
+write whose ready is later is not seen by it. A descriptor rewritten word by
+word while it is fetched can thus be old in some words and new in others.
+Software must not rewrite a descriptor that can be triggered, and should use
+another descriptor index for a new geometry. Triggers in consecutive cycles
+hold APB accesses off, which is harmless at the trigger rates of an imaging
+sequence.
+
+Ports
+-----
+
+=======================  ===  =======================  ========================================
+Port                     Dir  Type                     Description
+=======================  ===  =======================  ========================================
+``clk``, ``rst_n``       in   1                        Core clock and reset
+``time_i``               in   ``ubf_time_t``           Timebase (running, slot, period)
+``trigger_i``            in   1                        Trigger
+``trigger_index_i``      in   10                       Descriptor and firing index
+``enable_i``             in   1                        CTRL.ENABLE
+``desc_req_i``           in   ``ubf_desc_req_t``       Descriptor word access
+``desc_rsp_o``           out  ``ubf_desc_rsp_t``       Its answer
+``accept_o``             out  1                        Trigger accepted, cycle t + 5
+``lane_settings_i``      in   ``ubf_lane_settings_t``  Shadow lane settings
+``line_settings_i``      in   ``ubf_line_settings_t``  Shadow line settings
+``init_busy_i``          in   1                        Delay initialization busy, checked only
+``step_o``               out  ``ubf_step_t``           Step of the current period
+``init_ctx_o``           out  ``ubf_lane_ctx_t``       Lane context of the firing being started
+``lane_ctx_o``           out  ``ubf_lane_ctx_t``       Lane context of the firing being stepped
+``line_ctx_o``           out  4 x ``ubf_line_ctx_t``   Line contexts
+``ctx_release_i``        in   1                        Release a line context
+``ctx_release_index_i``  in   2                        Context to release
+``events_o``             out  ``ubf_events_t``         Trigger event pulses, cycle t + 5
+``busy_o``               out  1                        A firing is busy
+``frame_o``              out  16                       Frame number
+``last_firing_o``        out  10                       Index of the last accepted firing
+=======================  ===  =======================  ========================================
+
+Assertions in the RTL check that ``step_o`` moves only on slot-15 edges, that
+acceptance happens only when no firing is busy and takes a free context, that
+only reserved contexts are released, that ``init_busy_i`` is low at step 0, and
+that ``lane_ctx_o`` is constant once a firing has stepped.
+
+Verification
+------------
+
+``tb_sequencer`` runs the small build against a timebase model whose period
+counter wraps early in the test. The expected step periods come from a pacing
+model in the testbench. It passes:
+
+.. code-block:: text
+
+   make unit UNIT=sequencer BUILD=build/control
+
+It covers:
+
+* a trigger before the timebase runs and a trigger while disabled,
+* an accepted firing from each of the sixteen trigger slots, with six step
+  rates between 0.3 and 1.0, checking ``accept_o`` at t + 5, ``init_start``
+  in exactly period T + 2, ``capture_index``, every step's period, index,
+  first and last flags and context, ``busy_o`` through the last step period
+  and low after it, ``lane_ctx_o``, and the captured descriptor fields and
+  settings,
+* overruns while a firing is busy, in the period of its last step, by a
+  second trigger in a period after an ignored first one, by triggers in four
+  consecutive cycles across a period edge, and by a trigger in the decision
+  cycle of an accepted one, and acceptance in the first period after the last
+  step,
+* each rejected field at its limit, and the legal neighbour accepted,
+* the largest W + L (131,070 periods, two wraps of the period counter),
+* four contexts taken, CONTEXT_FULL, and the lowest released one reused,
+* frame counting over accepted, disabled and rejected triggers,
+* an APB word write racing a trigger at nine cycle offsets, with the seen
+  or not seen outcome checked against the cycle of the write's ready and the
+  other words checked intact.
+
+Not covered by this test: a firing at the smallest step rate (one step every
+32,768 periods), which is too long to simulate, and ``init_busy_i``, which is
+tied low.

@@ -1,0 +1,406 @@
+// APB bridge unit test: random clock ratios, each reset alone in mid-access, and the
+// first access after each reset.
+module tb_apb_bridge;
+  import ubf_pkg::*;
+
+  localparam int unsigned Words = 64;
+  localparam int unsigned ErrorBase = 16'h0100;
+  localparam int unsigned WatchdogPicoseconds = 60_000_000;
+
+  logic pclk = 1'b0;
+  logic clk = 1'b0;
+  logic presetn = 1'b1;
+  logic rst_n = 1'b1;
+  apb_req_t apb_req = '0;
+  apb_resp_t apb_resp;
+  ubf_reg_req_t reg_req;
+  ubf_reg_rsp_t reg_rsp = '0;
+
+  // Half periods are kept even and every stimulus change falls on an odd time, so no
+  // input ever moves on a clock edge.
+  int unsigned pclk_half = 10;
+  int unsigned clk_half = 6;
+  bit in_transfer = 1'b0;
+
+  always #(pclk_half) pclk = !pclk;
+  always #(clk_half) clk = !clk;
+
+  ubf_apb_bridge u_dut (
+      .pclk      (pclk),
+      .presetn   (presetn),
+      .apb_req_i (apb_req),
+      .apb_resp_o(apb_resp),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_req_o (reg_req),
+      .reg_rsp_i (reg_rsp)
+  );
+
+  int unsigned errors = 0;
+
+  function automatic void fail(input string message);
+    $display("TEST FAILED: %s (time %0t)", message, $time);
+    errors++;
+    $fatal(1, message);
+  endfunction
+
+  initial begin
+    #(WatchdogPicoseconds);
+    fail("watchdog");
+  end
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] new_value,
+                                        input logic [3:0] strb);
+    logic [31:0] result = old_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) result[b*8+:8] = new_value[b*8+:8];
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Core-side register model with random latency
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+  } access_t;
+
+  logic [31:0] memory[Words];
+  access_t received[$];
+  int unsigned latency_q = 0;
+  logic busy_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_rsp <= '0;
+      busy_q  <= 1'b0;
+    end else begin
+      reg_rsp.ready <= 1'b0;
+      if (reg_req.valid && !busy_q && !reg_rsp.ready) begin
+        busy_q <= 1'b1;
+        latency_q <= $urandom_range(0, 5);
+      end else if (busy_q) begin
+        if (latency_q == 0) begin
+          busy_q <= 1'b0;
+          reg_rsp.ready <= 1'b1;
+          reg_rsp.error <= reg_req.addr >= 16'(ErrorBase);
+          reg_rsp.rdata <= '0;
+          received.push_back('{reg_req.write, reg_req.addr, reg_req.wdata, reg_req.strb});
+          if (reg_req.addr < 16'(ErrorBase)) begin
+            if (reg_req.write) begin
+              memory[reg_req.addr[7:2]] <=
+                  merge(memory[reg_req.addr[7:2]], reg_req.wdata, reg_req.strb);
+            end else begin
+              reg_rsp.rdata <= memory[reg_req.addr[7:2]];
+            end
+          end
+        end else begin
+          latency_q <= latency_q - 1;
+        end
+      end
+    end
+  end
+
+  // The core-side request must be quiet while rst_n is low.
+  always @(posedge clk) if (!rst_n && reg_req.valid) fail("reg_req valid in reset");
+  always @(posedge pclk) if (!presetn && apb_resp.pready) fail("pready in reset");
+
+  // ---------------------------------------------------------------------------
+  // APB master and scoreboard
+  // ---------------------------------------------------------------------------
+
+  typedef enum {
+    Completed,
+    Aborted
+  } outcome_e;
+
+  typedef struct {
+    access_t access;
+    bit may_drop;
+  } sent_t;
+
+  logic [31:0] expected[Words];
+  sent_t sent[$];
+  int unsigned completed = 0;
+  int unsigned dropped = 0;
+
+  // One APB transfer. A presetn reset aborts it; the caller then resolves the word.
+  task automatic apb_transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                              input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
+                              output outcome_e outcome);
+    outcome = Completed;
+    in_transfer = 1'b1;
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = write;
+    apb_req.paddr = addr;
+    apb_req.pwdata = wdata;
+    apb_req.pstrb = write ? strb : 4'b0000;
+    apb_req.pprot = 3'b010;
+    @(posedge pclk);
+    #1;
+    if (!presetn) outcome = Aborted;
+    apb_req.penable = 1'b1;
+    while (outcome == Completed) begin
+      @(posedge pclk);
+      if (!presetn) begin
+        outcome = Aborted;
+      end else if (apb_resp.pready) begin
+        rdata  = apb_resp.prdata;
+        slverr = apb_resp.pslverr;
+        break;
+      end
+    end
+    in_transfer = 1'b0;
+    #1;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  // Checked access: known outcome, updates the expected memory.
+  task automatic checked_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                                input logic [3:0] strb, input bit expect_error_link);
+    logic [31:0] rdata;
+    bit slverr;
+    outcome_e outcome;
+    bit error_expected;
+    error_expected = expect_error_link || addr >= 16'(ErrorBase);
+    if (!expect_error_link) sent.push_back('{'{write, addr, wdata, write ? strb : 4'b0}, 1'b0});
+    apb_transfer(write, addr, wdata, strb, rdata, slverr, outcome);
+    if (outcome != Completed) fail("access aborted without a reset");
+    if (slverr != error_expected) begin
+      fail($sformatf(
+           "addr %h write %0d: pslverr %0d, expected %0d", addr, write, slverr, error_expected));
+    end
+    if (!error_expected) begin
+      if (write) expected[addr[7:2]] = merge(expected[addr[7:2]], wdata, strb);
+      else if (rdata != expected[addr[7:2]]) begin
+        fail($sformatf("read %h: %h, expected %h", addr, rdata, expected[addr[7:2]]));
+      end
+    end
+    completed++;
+  endtask
+
+  task automatic random_access();
+    bit write = $urandom_range(0, 1) == 1;
+    logic [15:0] addr;
+    if ($urandom_range(0, 9) == 0) addr = 16'(ErrorBase + 4 * $urandom_range(0, 63));
+    else addr = 16'(4 * $urandom_range(0, Words - 1));
+    checked_access(write, addr, $urandom(), 4'($urandom_range(0, 15)), 1'b0);
+    repeat ($urandom_range(0, 3)) @(posedge pclk);
+    #1;
+  endtask
+
+  // After an access was cut off, its word holds the old or the whole new value.
+  task automatic resolve(input access_t access);
+    logic [31:0] rdata;
+    bit slverr;
+    outcome_e outcome;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    if (!access.write || access.addr >= 16'(ErrorBase)) return;
+    old_value = expected[access.addr[7:2]];
+    new_value = merge(old_value, access.wdata, access.strb);
+    apb_transfer(1'b0, access.addr, '0, '0, rdata, slverr, outcome);
+    sent.push_back('{'{1'b0, access.addr, 32'h0, 4'b0}, 1'b0});
+    if (slverr || outcome != Completed) fail("read back after reset");
+    if (rdata != old_value && rdata != new_value) begin
+      fail($sformatf(
+           "torn write at %h: %h, old %h, new %h", access.addr, rdata, old_value, new_value));
+    end
+    expected[access.addr[7:2]] = rdata;
+  endtask
+
+  // Every core access matches the next APB access in order; only cut-off ones may be missing.
+  task automatic check_order();
+    while (received.size() > 0) begin
+      if (sent.size() == 0) fail("core access with no APB access");
+      if (sent[0].access.write == received[0].write && sent[0].access.addr == received[0].addr &&
+          (!received[0].write || (sent[0].access.wdata == received[0].wdata &&
+                                  sent[0].access.strb == received[0].strb))) begin
+        void'(sent.pop_front());
+        void'(received.pop_front());
+      end else if (sent[0].may_drop) begin
+        void'(sent.pop_front());
+        dropped++;
+      end else begin
+        fail($sformatf(
+             "core access %h does not match APB access %h", received[0].addr, sent[0].access.addr));
+      end
+    end
+    foreach (sent[k]) if (!sent[k].may_drop) fail("APB access never reached the core");
+    sent.delete();
+  endtask
+
+  task automatic wait_quiet();
+    repeat (40) @(posedge clk);
+    repeat (10) @(posedge pclk);
+    #1;
+  endtask
+
+  // presetn alone, asserted at a random point of an access
+  task automatic presetn_alone();
+    access_t access;
+    logic [31:0] rdata;
+    bit slverr;
+    outcome_e outcome;
+    bit reset_hit = 1'b0;
+    int unsigned delay = 2 * $urandom_range(0, 15 * (clk_half + pclk_half)) + 1;
+    access = '{1'b1, 16'(4 * $urandom_range(0, Words - 1)), $urandom(), 4'($urandom_range(1, 15))};
+    sent.push_back('{access, 1'b1});
+    fork
+      apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
+      begin
+        #(delay);
+        if (in_transfer) begin
+          presetn   = 1'b0;
+          reset_hit = 1'b1;
+        end
+      end
+    join
+    if (!reset_hit) begin
+      // The access finished first; it stands as a normal write.
+      if (slverr) fail("write ended in error");
+      expected[access.addr[7:2]] = merge(expected[access.addr[7:2]], access.wdata, access.strb);
+      sent[$].may_drop = 1'b0;
+      return;
+    end
+    if (outcome != Aborted) fail("access not aborted by presetn");
+    repeat ($urandom_range(0, 3)) @(posedge pclk);
+    #1;
+    presetn = 1'b1;
+
+    // First cycle after the reset ends
+    @(negedge pclk);
+    checked_access(1'b0, access.addr ^ 16'h4, '0, '0, 1'b0);
+    wait_quiet();
+    resolve(access);
+  endtask
+
+  // rst_n alone, asserted at a random point of an access
+  task automatic rst_n_alone();
+    access_t access;
+    logic [31:0] rdata;
+    bit slverr;
+    outcome_e outcome;
+    bit reset_hit = 1'b0;
+    int unsigned delay = 2 * $urandom_range(0, 15 * (clk_half + pclk_half)) + 1;
+    access = '{1'b1, 16'(4 * $urandom_range(0, Words - 1)), $urandom(), 4'($urandom_range(1, 15))};
+    sent.push_back('{access, 1'b1});
+    fork
+      apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
+      begin
+        #(delay);
+        if (in_transfer) begin
+          rst_n = 1'b0;
+          reset_hit = 1'b1;
+        end
+      end
+    join
+    if (!reset_hit) begin
+      if (slverr) fail("write ended in error");
+      expected[access.addr[7:2]] = merge(expected[access.addr[7:2]], access.wdata, access.strb);
+      sent[$].may_drop = 1'b0;
+      return;
+    end
+    if (!slverr) begin
+      // Only possible if the answer was already on its way before the reset.
+      expected[access.addr[7:2]] = merge(expected[access.addr[7:2]], access.wdata, access.strb);
+      sent[$].may_drop = 1'b0;
+    end
+
+    // An access while the core is held in reset answers PSLVERR and reaches nothing.
+    checked_access(1'b0, 16'h0010, '0, '0, 1'b1);
+    repeat ($urandom_range(0, 6)) @(posedge clk);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // First pclk cycle after the reset ends: the bridge has not seen the release yet.
+    @(posedge pclk);
+    #1;
+    checked_access(1'b0, 16'h0010, '0, '0, 1'b1);
+    repeat (4) @(posedge pclk);
+    #1;
+    checked_access(1'b0, 16'h0014, '0, '0, 1'b0);
+    if (slverr) resolve(access);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  int unsigned ratios[8][2] = '{
+      '{10, 6},
+      '{6, 10},
+      '{46, 4},
+      '{4, 46},
+      '{14, 14},
+      '{22, 8},
+      '{8, 26},
+      '{18, 16}
+  };
+
+  initial begin
+    for (int k = 0; k < Words; k++) begin
+      memory[k]   = 32'h1000_0000 + k;
+      expected[k] = 32'h1000_0000 + k;
+    end
+
+    // Power-up: rst_n released first, then an access in the first cycle after presetn
+    #1;
+    presetn = 1'b0;
+    rst_n   = 1'b0;
+    #100;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (10) @(posedge pclk);
+    #1;
+    presetn = 1'b1;
+    @(negedge pclk);
+    checked_access(1'b0, 16'h0000, '0, '0, 1'b0);
+    wait_quiet();
+
+    foreach (ratios[r]) begin
+      pclk_half = ratios[r][0];
+      clk_half  = ratios[r][1];
+      wait_quiet();
+      $display("pclk half period %0d, clk half period %0d", pclk_half, clk_half);
+      repeat (150) random_access();
+      for (int k = 0; k < 12; k++) begin
+        presetn_alone();
+        wait_quiet();
+        repeat (5) random_access();
+        rst_n_alone();
+        wait_quiet();
+        repeat (5) random_access();
+      end
+      check_order();
+    end
+
+    // Random ratios
+    for (int r = 0; r < 6; r++) begin
+      pclk_half = 2 * $urandom_range(1, 20);
+      clk_half  = 2 * $urandom_range(1, 20);
+      wait_quiet();
+      $display("pclk half period %0d, clk half period %0d", pclk_half, clk_half);
+      repeat (100) random_access();
+      for (int k = 0; k < 6; k++) begin
+        presetn_alone();
+        wait_quiet();
+        rst_n_alone();
+        wait_quiet();
+        random_access();
+      end
+      check_order();
+    end
+
+    $display("%0d accesses completed, %0d cut off before reaching the core", completed, dropped);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

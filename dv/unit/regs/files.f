@@ -1,0 +1,3 @@
+rtl/pkg/ubf_pkg.sv
+rtl/ctrl/ubf_regs.sv
+dv/unit/regs/tb_regs.sv

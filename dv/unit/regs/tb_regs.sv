@@ -1,0 +1,493 @@
+// Register file unit test: map and PSLVERR, strobes, W1C status, interrupt, counters,
+// error capture, shadow commit and the descriptor path.
+module tb_regs;
+  import ubf_pkg::*;
+
+  localparam ubf_cfg_t Large = UBF_LARGE;
+  localparam ubf_cfg_t Proof = UBF_PROOF;
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = !clk;
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    $display("TEST FAILED: %s (cycle %0d)", message, cycle);
+    errors++;
+    $fatal(1, message);
+  endfunction
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    fail("watchdog");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Two builds side by side: the large one for behaviour, the proof one for its map
+  // ---------------------------------------------------------------------------
+
+  ubf_reg_req_t req[2];
+  ubf_reg_rsp_t rsp[2];
+  ubf_desc_req_t desc_req[2];
+  ubf_desc_rsp_t desc_rsp[2];
+  logic enable[2];
+  logic [DC_SHIFT_W-1:0] dc_shift[2];
+  ubf_lane_settings_t lane_settings[2];
+  ubf_line_settings_t line_settings[2];
+  logic accept = 1'b0;
+  ubf_events_t events = '0;
+  ubf_error_capture_t write_capture = '0;
+  ubf_error_capture_t read_capture = '0;
+  logic [Large.channels-1:0] align_error = '0;
+  logic [Large.channels-1:0][SAT_COUNT_W-1:0] sat_count;
+  logic [Large.channels-1:0] sat_clear;
+  logic [Proof.channels-1:0] proof_sat_clear;
+  logic idle = 1'b0;
+  logic busy = 1'b0;
+  logic timebase_running = 1'b0;
+  logic [FRAME_W-1:0] frame = '0;
+  logic [FIRING_INDEX_W-1:0] last_firing = '0;
+  logic irq[2];
+
+  initial begin
+    req[0] = '0;
+    req[1] = '0;
+    for (int channel = 0; channel < Large.channels; channel++) begin
+      sat_count[channel] = SAT_COUNT_W'(16'h0100 + channel * 3);
+    end
+  end
+
+  ubf_regs #(
+      .Cfg(Large)
+  ) u_large (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_req_i            (req[0]),
+      .reg_rsp_o            (rsp[0]),
+      .desc_req_o           (desc_req[0]),
+      .desc_rsp_i           (desc_rsp[0]),
+      .enable_o             (enable[0]),
+      .dc_shift_o           (dc_shift[0]),
+      .lane_settings_o      (lane_settings[0]),
+      .line_settings_o      (line_settings[0]),
+      .accept_i             (accept),
+      .events_i             (events),
+      .write_error_capture_i(write_capture),
+      .read_error_capture_i (read_capture),
+      .align_error_i        (align_error),
+      .sat_count_i          (sat_count),
+      .sat_clear_o          (sat_clear),
+      .idle_i               (idle),
+      .busy_i               (busy),
+      .timebase_running_i   (timebase_running),
+      .frame_i              (frame),
+      .last_firing_i        (last_firing),
+      .irq_o                (irq[0])
+  );
+
+  ubf_regs #(
+      .Cfg(Proof)
+  ) u_proof (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_req_i            (req[1]),
+      .reg_rsp_o            (rsp[1]),
+      .desc_req_o           (desc_req[1]),
+      .desc_rsp_i           (desc_rsp[1]),
+      .enable_o             (enable[1]),
+      .dc_shift_o           (dc_shift[1]),
+      .lane_settings_o      (lane_settings[1]),
+      .line_settings_o      (line_settings[1]),
+      .accept_i             (1'b0),
+      .events_i             ('0),
+      .write_error_capture_i('0),
+      .read_error_capture_i ('0),
+      .align_error_i        ('0),
+      .sat_count_i          (sat_count[Proof.channels-1:0]),
+      .sat_clear_o          (proof_sat_clear),
+      .idle_i               (1'b1),
+      .busy_i               (1'b0),
+      .timebase_running_i   (1'b0),
+      .frame_i              ('0),
+      .last_firing_i        ('0),
+      .irq_o                (irq[1])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Descriptor table models with random latency
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] desc_memory[2][int];
+  int unsigned desc_accesses[2] = '{0, 0};
+
+  for (genvar d = 0; d < 2; d++) begin : g_desc_model
+    int unsigned wait_q = 0;
+    logic active_q = 1'b0;
+    always @(posedge clk) begin
+      desc_rsp[d].ready <= 1'b0;
+      if (desc_req[d].valid && !active_q && !desc_rsp[d].ready) begin
+        active_q <= 1'b1;
+        wait_q   <= $urandom_range(0, 4);
+      end else if (active_q) begin
+        if (wait_q == 0) begin
+          active_q <= 1'b0;
+          desc_rsp[d].ready <= 1'b1;
+          desc_accesses[d]++;
+          if (desc_req[d].write) desc_memory[d][int'(desc_req[d].word)] = desc_req[d].wdata;
+          desc_rsp[d].rdata <= desc_memory[d].exists(
+              int'(desc_req[d].word)
+          ) ? desc_memory[d][int'(desc_req[d].word)] : 32'hCAFE_0000 + desc_req[d].word;
+        end else begin
+          wait_q <= wait_q - 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access driver, shaped like the bridge: valid held until the ready cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic access (input int which, input bit write, input logic [15:0] addr,
+                         input logic [31:0] wdata, input logic [3:0] strb,
+                         output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    req[which].valid = 1'b1;
+    req[which].write = write;
+    req[which].addr  = addr;
+    req[which].wdata = wdata;
+    req[which].strb  = write ? strb : 4'b0000;
+    @(negedge clk);
+    while (!rsp[which].ready) @(negedge clk);
+    rdata = rsp[which].rdata;
+    error = rsp[which].error;
+    @(posedge clk);
+    #1;
+    req[which] = '0;
+  endtask
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit error;
+    access (0, 1'b1, addr, wdata, strb, rdata, error);
+    if (error) fail($sformatf("write %h: PSLVERR", addr));
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] value, input string what);
+    logic [31:0] rdata;
+    bit error;
+    access (0, 1'b0, addr, '0, '0, rdata, error);
+    if (error) fail($sformatf("%s: read %h PSLVERR", what, addr));
+    if (rdata !== value) fail($sformatf("%s: %h reads %h, expected %h", what, addr, rdata, value));
+  endtask
+
+  task automatic pulse_events(input ubf_events_t pulse);
+    @(negedge clk);
+    events = pulse;
+    @(negedge clk);
+    events = '0;
+  endtask
+
+  // Independent map of what exists in a build
+  function automatic bit mapped(input int unsigned addr, input int unsigned channels,
+                                input int unsigned descriptors);
+    if (addr >= 'h8000) return (addr - 'h8000) / 32 < descriptors;
+    if (addr <= 'h05C) return 1;
+    if (addr >= 'h060 && addr <= 'h06C) return (addr - 'h060) / 4 * 32 < channels;
+    if (addr >= 'h080 && addr <= 'h09C) return 1;
+    if (addr >= 'h0C0 && addr <= 'h0CC) return (addr - 'h0C0) / 4 * 32 < channels;
+    if (addr >= 'h100 && addr <= 'h1FC) return 1;
+    if (addr >= 'h200 && addr <= 'h3FC) return (addr - 'h200) / 4 < channels;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] mask;
+  } rw_reg_t;
+
+  initial begin
+    logic [31:0] rdata;
+    logic [31:0] value;
+    bit error;
+    rw_reg_t rw[$];
+    logic [31:0] shadow_probe;
+
+    #1;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // Identity and reset values
+    expect_reg(16'h000, 32'h5542_4601, "ID");
+    expect_reg(16'h004, 32'h0040_0880, "CONFIG large");
+    access (1, 1'b0, 16'h004, '0, '0, rdata, error);
+    if (error || rdata != 32'h0002_0204) fail("CONFIG proof");
+    expect_reg(16'h008, 32'h0, "CTRL reset");
+    expect_reg(16'h00C, 32'h0, "STATUS reset");
+    expect_reg(16'h014, 32'h0, "STATE reset");
+    if (irq[0] || enable[0]) fail("outputs after reset");
+
+    // Read-write registers with random data and strobes
+    rw.push_back('{16'h040, 32'hFFFF_FFF0});
+    rw.push_back('{16'h044, 32'hFFFF_FFF0});
+    rw.push_back('{16'h048, 32'h0000_0F31});
+    rw.push_back('{16'h04C, 32'hFFFF_FFFF});
+    rw.push_back('{16'h050, 32'h0000_0FFF});
+    rw.push_back('{16'h054, 32'h0000_FFFF});
+    rw.push_back('{16'h058, 32'h0000_FFFF});
+    rw.push_back('{16'h05C, 32'h0000_000F});
+    rw.push_back('{16'h010, 32'h0000_07FF});
+    for (int w = 0; w < 4; w++) rw.push_back('{16'(16'h060 + 4 * w), 32'hFFFF_FFFF});
+    for (int k = 0; k < FILTER_COEFS; k++) rw.push_back('{16'(16'h080 + 4 * k), 32'h0000_FFFF});
+    for (int k = 0; k < WINDOW_ENTRIES; k++) begin
+      rw.push_back('{16'(16'h100 + 4 * k), 32'h0000_FFFF});
+    end
+    foreach (rw[k]) begin
+      logic [31:0] model;
+      model = '0;
+      for (int round = 0; round < 3; round++) begin
+        logic [31:0] data;
+        logic [ 3:0] strb;
+        data = $urandom();
+        strb = (round == 0) ? 4'hF : 4'($urandom_range(0, 15));
+        for (int b = 0; b < 4; b++) if (strb[b]) model[b*8+:8] = data[b*8+:8];
+        model &= rw[k].mask;
+        if (strb != 0) write_reg(rw[k].addr, data, strb);
+        else begin
+          access (0, 1'b1, rw[k].addr, data, strb, rdata, error);
+          if (error) fail("write with no strobes");
+        end
+        expect_reg(rw[k].addr, model, "read-write register");
+      end
+    end
+    write_reg(16'h05C, 32'h0000_0009);
+    @(negedge clk);
+    if (dc_shift[0] != 4'd9) fail("dc_shift_o");
+    write_reg(16'h010, 32'h0);
+
+    // Read-only registers ignore writes
+    write_reg(16'h000, 32'h0);
+    expect_reg(16'h000, 32'h5542_4601, "ID after write");
+    write_reg(16'h02C, 32'hFFFF_FFFF);
+    last_firing = 10'h2A5;
+    expect_reg(16'h02C, 32'h0000_02A5, "LAST_FIRING");
+
+    // STATE follows its inputs
+    idle = 1'b1;
+    busy = 1'b1;
+    timebase_running = 1'b1;
+    frame = 16'hBEEF;
+    expect_reg(16'h014, 32'hBEEF_0007, "STATE");
+    idle  = 1'b0;
+    busy  = 1'b0;
+    frame = 16'h0003;
+    expect_reg(16'h014, 32'h0003_0004, "STATE again");
+
+    // ENABLE and SHADOW_COMMIT
+    write_reg(16'h008, 32'h1);
+    if (!enable[0]) fail("enable_o");
+    write_reg(16'h040, 32'h1234_5670);
+    write_reg(16'h100, 32'h0000_7777);
+    write_reg(16'h08C, 32'h0000_4321);
+    @(negedge clk);
+    accept = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    @(negedge clk);
+    if (line_settings[0].output_base != 0 || lane_settings[0].window[0] != 0) begin
+      fail("shadow moved without a commit");
+    end
+    write_reg(16'h008, 32'h3);
+    expect_reg(16'h008, 32'h3, "CTRL with commit pending");
+    expect_reg(16'h014, 32'h0003_000C, "STATE with commit pending");
+    @(negedge clk);
+    accept = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    if (line_settings[0].output_base != 32'h1234_5670 || lane_settings[0].window[0] != 16'h7777 ||
+        line_settings[0].filter_coef[3] != 16'h4321) begin
+      fail("shadow after commit");
+    end
+    expect_reg(16'h008, 32'h1, "CTRL after commit");
+    write_reg(16'h040, 32'hAAAA_0000);
+    // A commit request written in the cycle of an acceptance waits for the next one.
+    fork
+      begin
+        @(negedge clk);
+        req[0].valid = 1'b1;
+        req[0].write = 1'b1;
+        req[0].addr = 16'h008;
+        req[0].wdata = 32'h3;
+        req[0].strb = 4'hF;
+        accept = 1'b1;
+        @(negedge clk);
+        accept = 1'b0;
+        while (!rsp[0].ready) @(negedge clk);
+        @(posedge clk);
+        #1;
+        req[0] = '0;
+      end
+    join
+    if (line_settings[0].output_base != 32'h1234_5670) fail("commit taken in its own write cycle");
+    expect_reg(16'h008, 32'h3, "commit still pending");
+    @(negedge clk);
+    accept = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    if (line_settings[0].output_base != 32'hAAAA_0000) fail("second commit");
+    expect_reg(16'h008, 32'h1, "CTRL after second commit");
+
+    // STATUS set by events, cleared by writing ones, and the interrupt
+    pulse_events('{trigger_overrun: 1'b1, descriptor_error: 1'b1, line_done: 1'b1, default: 1'b0
+                 });
+    expect_reg(16'h00C, 32'h0000_0405, "STATUS after events");
+    if (irq[0]) fail("irq without enable");
+    write_reg(16'h010, 32'h0000_0004);
+    @(negedge clk);
+    if (!irq[0]) fail("irq with enable");
+    write_reg(16'h00C, 32'h0000_0004);
+    @(negedge clk);
+    if (irq[0]) fail("irq after clear");
+    expect_reg(16'h00C, 32'h0000_0401, "STATUS after W1C");
+    // An event in the cycle of its clear leaves the bit set.
+    fork
+      write_reg(16'h00C, 32'h0000_0001);
+      begin
+        @(negedge clk);
+        events.trigger_overrun = 1'b1;
+        @(negedge clk);
+        events.trigger_overrun = 1'b0;
+      end
+    join
+    expect_reg(16'h00C, 32'h0000_0401, "STATUS with event during clear");
+    write_reg(16'h00C, 32'hFFFF_FFFF, 4'b0010);
+    expect_reg(16'h00C, 32'h0000_0001, "STATUS clear with one byte strobe");
+    write_reg(16'h00C, 32'hFFFF_FFFF);
+    pulse_events('{trigger_disabled: 1'b1, context_full: 1'b1, window_error: 1'b1,
+                 overflow: 1'b1, write_error: 1'b1, read_error: 1'b1, angle_sequence: 1'b1,
+                 default: 1'b0});
+    expect_reg(16'h00C, 32'h0000_03DA, "STATUS all event bits");
+    write_reg(16'h00C, 32'hFFFF_FFFF);
+
+    // Per-channel alignment errors
+    @(negedge clk);
+    align_error[3]  = 1'b1;
+    align_error[70] = 1'b1;
+    @(negedge clk);
+    align_error = '0;
+    expect_reg(16'h00C, 32'h0000_0020, "STATUS ALIGN_ERROR");
+    expect_reg(16'h0C0, 32'h0000_0008, "ALIGN_ERROR0");
+    expect_reg(16'h0C8, 32'h0000_0040, "ALIGN_ERROR2");
+    write_reg(16'h0C8, 32'h0000_0040);
+    expect_reg(16'h0C8, 32'h0, "ALIGN_ERROR2 cleared");
+    expect_reg(16'h0C0, 32'h0000_0008, "ALIGN_ERROR0 kept");
+    write_reg(16'h00C, 32'h0000_0020);
+    expect_reg(16'h00C, 32'h0, "STATUS ALIGN_ERROR cleared");
+
+    // Counters
+    for (int k = 0; k < 5; k++) write_reg(16'(16'h018 + 4 * k), 32'h0);
+    for (int k = 0; k < 5; k++) begin
+      pulse_events('{trigger_overrun: 1'b1, trigger_disabled: 1'b1, descriptor_error: 1'b1,
+                   window_error: 1'b1, overflow: 1'b1, context_full: 1'b1, default: 1'b0});
+    end
+    pulse_events('{trigger_overrun: 1'b1, default: 1'b0});
+    expect_reg(16'h018, 32'd6, "TRIGGER_OVERRUN_COUNT");
+    expect_reg(16'h01C, 32'd5, "TRIGGER_DISABLED_COUNT");
+    expect_reg(16'h020, 32'd5, "DESCRIPTOR_ERROR_COUNT");
+    expect_reg(16'h024, 32'd5, "WINDOW_ERROR_COUNT");
+    expect_reg(16'h028, 32'd5, "OVERFLOW_COUNT");
+    write_reg(16'h018, 32'h0, 4'b0001);
+    expect_reg(16'h018, 32'd0, "counter cleared by a write");
+    expect_reg(16'h01C, 32'd5, "other counter kept");
+    write_reg(16'h00C, 32'hFFFF_FFFF);
+
+    // First error since the STATUS bit was cleared
+    write_capture = '{address: 32'hA000_0010, firing_index: 10'd17};
+    pulse_events('{write_error: 1'b1, default: 1'b0});
+    write_capture = '{address: 32'hB000_0020, firing_index: 10'd18};
+    pulse_events('{write_error: 1'b1, default: 1'b0});
+    read_capture = '{address: 32'hC000_0030, firing_index: 10'd19};
+    pulse_events('{read_error: 1'b1, default: 1'b0});
+    expect_reg(16'h030, 32'hA000_0010, "WRITE_ERROR_ADDR first");
+    expect_reg(16'h034, 32'd17, "WRITE_ERROR_FIRING first");
+    expect_reg(16'h038, 32'hC000_0030, "READ_ERROR_ADDR");
+    expect_reg(16'h03C, 32'd19, "READ_ERROR_FIRING");
+    write_reg(16'h00C, 32'h0000_0080);
+    pulse_events('{write_error: 1'b1, default: 1'b0});
+    expect_reg(16'h030, 32'hB000_0020, "WRITE_ERROR_ADDR after clear");
+    expect_reg(16'h034, 32'd18, "WRITE_ERROR_FIRING after clear");
+    write_reg(16'h00C, 32'hFFFF_FFFF);
+
+    // Saturation counters read and clear
+    expect_reg(16'h200, 32'h0000_0100, "SATURATION_COUNT0");
+    expect_reg(16'h200 + 4 * 127, 32'(16'h0100 + 127 * 3), "SATURATION_COUNT127");
+    fork
+      write_reg(16'h200 + 4 * 45, 32'h0);
+      begin
+        int unsigned pulses;
+        pulses = 0;
+        repeat (6) begin
+          @(negedge clk);
+          if (sat_clear != '0) begin
+            pulses++;
+            if (sat_clear != (128'(1) << 45)) fail("sat_clear_o channel");
+          end
+        end
+        if (pulses != 1) fail("sat_clear_o pulse count");
+      end
+    join
+
+    // Descriptor words: full write, partial write merged, read, and the build limit
+    write_reg(16'h8000 + 32 * 1023 + 4 * 7, 32'h1122_3344);
+    expect_reg(16'h8000 + 32 * 1023 + 4 * 7, 32'h1122_3344, "descriptor word");
+    write_reg(16'h8000 + 32 * 5 + 4 * 2, 32'hAABB_CCDD);
+    write_reg(16'h8000 + 32 * 5 + 4 * 2, 32'h5566_7788, 4'b0101);
+    expect_reg(16'h8000 + 32 * 5 + 4 * 2, 32'hAA66_CC88, "descriptor partial write");
+    if (desc_memory[0][5*8+2] != 32'hAA66_CC88) fail("descriptor model content");
+    value = desc_accesses[0];
+    access (0, 1'b1, 16'h8000 + 32 * 5, 32'h0, 4'b0000, rdata, error);
+    if (error || desc_accesses[0] != value) fail("descriptor write with no strobes");
+
+    // PSLVERR map of both builds
+    for (int which = 0; which < 2; which++) begin
+      int unsigned channels;
+      int unsigned descriptors;
+      int unsigned checked;
+      channels = (which == 0) ? Large.channels : Proof.channels;
+      descriptors = (which == 0) ? Large.descriptors : Proof.descriptors;
+      checked = 0;
+      for (int unsigned addr = 0; addr < 'h10000; addr += 4) begin
+        // Descriptor space is sampled at both edges of the build and a stride inside.
+        if (addr >= 'h8000 && !((addr - 'h8000) % 1028 == 0 ||
+                               ((addr - 'h8000) / 32 >= descriptors - 1 &&
+                                (addr - 'h8000) / 32 <= descriptors))) begin
+          continue;
+        end
+        value = desc_accesses[which];
+        access (which, 1'b0, 16'(addr), '0, '0, rdata, error);
+        checked++;
+        if (error != !mapped(addr, channels, descriptors)) begin
+          fail($sformatf("build %0d address %h: PSLVERR %0d", which, addr, error));
+        end
+        if (error && rdata != 0) fail("read data with PSLVERR");
+        if (error && desc_accesses[which] != value) fail("descriptor access beyond the build");
+      end
+      $display("build %0d: %0d addresses checked against the map", which, checked);
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/pkg/ubf_pkg.sv
+rtl/lane/ubf_delay_pkg.sv
+rtl/common/ubf_ram_1rw.sv
+rtl/ctrl/ubf_desc_table.sv
+rtl/ctrl/ubf_sequencer.sv
+dv/unit/sequencer/tb_sequencer.sv

@@ -1,0 +1,644 @@
+// Sequencer unit test: acceptance, pacing to the period, contexts, frames and table races.
+module tb_sequencer;
+  import ubf_pkg::*;
+
+  localparam ubf_cfg_t Cfg = UBF_SMALL;
+  localparam int unsigned InitPeriods = ubf_delay_pkg::init_periods(Cfg);
+  localparam int unsigned WatchdogCycles = 4_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  ubf_time_t time_now;
+  logic trigger = 1'b0;
+  logic [FIRING_INDEX_W-1:0] trigger_index = '0;
+  logic enable = 1'b0;
+  ubf_desc_req_t desc_req = '0;
+  ubf_desc_rsp_t desc_rsp;
+  logic accept;
+  ubf_lane_settings_t lane_settings = '0;
+  ubf_line_settings_t line_settings = '0;
+  ubf_step_t step;
+  ubf_lane_ctx_t init_ctx;
+  ubf_lane_ctx_t lane_ctx;
+  ubf_line_ctx_t [CONTEXTS-1:0] line_ctx;
+  logic ctx_release = 1'b0;
+  logic [CONTEXT_INDEX_W-1:0] ctx_release_index = '0;
+  ubf_events_t events;
+  logic busy;
+  logic [FRAME_W-1:0] frame;
+  logic [FIRING_INDEX_W-1:0] last_firing;
+
+  always #5 clk = !clk;
+
+  ubf_sequencer #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .time_i             (time_now),
+      .trigger_i          (trigger),
+      .trigger_index_i    (trigger_index),
+      .enable_i           (enable),
+      .desc_req_i         (desc_req),
+      .desc_rsp_o         (desc_rsp),
+      .accept_o           (accept),
+      .lane_settings_i    (lane_settings),
+      .line_settings_i    (line_settings),
+      .init_busy_i        (1'b0),
+      .step_o             (step),
+      .init_ctx_o         (init_ctx),
+      .lane_ctx_o         (lane_ctx),
+      .line_ctx_o         (line_ctx),
+      .ctx_release_i      (ctx_release),
+      .ctx_release_index_i(ctx_release_index),
+      .events_o           (events),
+      .busy_o             (busy),
+      .frame_o            (frame),
+      .last_firing_o      (last_firing)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Timebase model and monitors
+  // ---------------------------------------------------------------------------
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  logic running = 1'b0;
+  logic [SLOT_W-1:0] slot = '0;
+  logic [SAMPLE_INDEX_W-1:0] period = 16'hFFE0;
+
+  always_comb begin
+    time_now.running = running;
+    time_now.slot = slot;
+    time_now.period_start = running && slot == '0;
+    time_now.period = period;
+  end
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == 400) running <= 1'b1;
+    if (running) begin
+      slot <= slot + 1'b1;
+      if (slot == SLOT_W'(SLOTS - 1)) period <= period + 1'b1;
+    end
+  end
+
+  typedef struct {
+    int unsigned period;
+    int unsigned index;
+    bit first;
+    bit last;
+    int unsigned ctx;
+  } step_record_t;
+
+  step_record_t step_log[$];
+  int unsigned init_periods_seen[$];
+  int unsigned accept_count = 0;
+  int unsigned event_count[4] = '{0, 0, 0, 0};
+  int unsigned last_accept_cycle = 0;
+  int unsigned init_high_cycles = 0;
+
+  function automatic void fail(input string message);
+    $display("TEST FAILED: %s (cycle %0d, period %0d)", message, cycle, period);
+    errors++;
+    $fatal(1, message);
+  endfunction
+
+  // Sampled at the falling edge, half a cycle after the DUT outputs move.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (slot == '0 && running && step.step) begin
+        step_log.push_back('{period, step.index, step.first, step.last, step.ctx});
+      end
+      if (slot == '0 && running && step.init_start) init_periods_seen.push_back(period);
+      if (step.init_start) init_high_cycles++;
+      if (accept) begin
+        accept_count++;
+        last_accept_cycle = cycle;
+      end
+      if (events.trigger_overrun) event_count[0]++;
+      if (events.trigger_disabled) event_count[1]++;
+      if (events.descriptor_error) event_count[2]++;
+      if (events.context_full) event_count[3]++;
+      if (events.window_error || events.overflow || events.line_done) fail("foreign event");
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    fail("watchdog");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  int unsigned last_ready_cycle;
+  int unsigned fire_cycle;
+
+  task automatic desc_access(input bit write, input int unsigned index, input int unsigned word,
+                             input logic [31:0] wdata, output logic [31:0] rdata);
+    @(negedge clk);
+    desc_req.valid = 1'b1;
+    desc_req.write = write;
+    desc_req.word  = 13'(index * DESC_WORDS + word);
+    desc_req.wdata = wdata;
+    while (!desc_rsp.ready) @(negedge clk);
+    rdata = desc_rsp.rdata;
+    last_ready_cycle = cycle;
+    @(negedge clk);
+    desc_req = '0;
+  endtask
+
+  task automatic write_desc(input int unsigned index, input ubf_desc_t desc);
+    logic [31:0] unused;
+    for (int word = 0; word < DESC_WORDS; word++) begin
+      desc_access(1'b1, index, word, desc[word*32+:32], unused);
+    end
+  endtask
+
+  function automatic ubf_desc_t make_desc(input int unsigned wait_w, input int unsigned lag,
+                                          input int unsigned count, input int unsigned rate,
+                                          input int unsigned depth, input int unsigned slot_index,
+                                          input bit frame_end);
+    ubf_desc_t desc = '0;
+    desc.beam_origin = POS_W'(32'h12345 + slot_index);
+    desc.angle = ANGLE_W'(slot_index);
+    desc.accumulate = slot_index[0];
+    desc.frame_end = frame_end;
+    desc.beam_spacing = POS_W'(32'h00180);
+    desc.line_slot = LINE_SLOT_W'(slot_index * 3 + 1);
+    desc.tx_offset = 32'hDEAD_0001 + slot_index;
+    desc.tx_beam_offset = TX_DT0_W'(24'h00_ABCD);
+    desc.tx_slope = TX_T1_W'(20'h1_2345);
+    desc.range_step = RANGE_STEP_W'(128);
+    desc.start_depth = DEPTH_W'(depth);
+    desc.sample_count = COUNT_W'(count);
+    desc.capture_delay = WAIT_W'(wait_w);
+    desc.output_lag = WAIT_W'(lag);
+    desc.sin_theta = SIN_W'(14'h0456);
+    desc.step_rate = RATE_W'(rate);
+    return desc;
+  endfunction
+
+  // Pulses the trigger in the cycle whose slot is given and returns its period.
+  task automatic fire(input int unsigned index, input int unsigned at_slot, output int unsigned t);
+    @(negedge clk);
+    while (slot != SLOT_W'(at_slot)) @(negedge clk);
+    trigger = 1'b1;
+    trigger_index = FIRING_INDEX_W'(index);
+    t = period;
+    fire_cycle = cycle;
+    @(negedge clk);
+    trigger = 1'b0;
+  endtask
+
+  task automatic release_ctx(input int unsigned ctx);
+    @(negedge clk);
+    ctx_release = 1'b1;
+    ctx_release_index = CONTEXT_INDEX_W'(ctx);
+    @(negedge clk);
+    ctx_release = 1'b0;
+  endtask
+
+  task automatic wait_period(input int unsigned target);
+    @(negedge clk);
+    while (!(period == SAMPLE_INDEX_W'(target) && slot == '0)) @(negedge clk);
+  endtask
+
+  // Counts events after a trigger and checks that exactly the expected one fired.
+  task automatic expect_outcome(input int unsigned prior_accept, input int unsigned prior[4],
+                                input int expected, input string what);
+    int unsigned seen[5];
+    repeat (8) @(negedge clk);
+    for (int k = 0; k < 4; k++) seen[k] = event_count[k] - prior[k];
+    seen[4] = accept_count - prior_accept;
+    for (int k = 0; k < 5; k++) begin
+      if (seen[k] != ((k == expected) ? 1 : 0)) begin
+        fail($sformatf(
+             "%s: outcome %0d seen %0d times, expected outcome %0d", what, k, seen[k], expected));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference pacing model
+  // ---------------------------------------------------------------------------
+
+  function automatic void expected_steps(input int unsigned t, input int unsigned wait_total,
+                                         input int unsigned count, input int unsigned rate,
+                                         input int unsigned ctx, ref step_record_t steps[$]);
+    int unsigned accumulator = 0;
+    int unsigned p = t + wait_total;
+    steps.delete();
+    while (steps.size() < count) begin
+      accumulator += rate;
+      if (accumulator >= RATE_ONE) begin
+        accumulator -= RATE_ONE;
+        steps.push_back('{p % 65536, steps.size(), steps.size() == 0, steps.size() == count - 1, ctx
+                        });
+      end
+      p++;
+    end
+  endfunction
+
+  // One accepted firing checked to the period, then its context is released.
+  task automatic accepted_firing(input int unsigned index, input int unsigned at_slot,
+                                 input ubf_desc_t desc, input int unsigned expected_ctx,
+                                 input bit release_after);
+    int unsigned t;
+    int unsigned prior[4];
+    int unsigned prior_accept;
+    int unsigned wait_total;
+    int unsigned end_period;
+    step_record_t expected[$];
+    ubf_lane_settings_t lane_probe;
+    ubf_line_settings_t line_probe;
+
+    wait_total = desc.capture_delay + desc.output_lag;
+    prior = event_count;
+    prior_accept = accept_count;
+    step_log.delete();
+    init_periods_seen.delete();
+    init_high_cycles = 0;
+    lane_probe = '0;
+    lane_probe.element_pitch = PITCH_W'(index * 7 + at_slot);
+    lane_probe.window[5] = 16'(index + 99);
+    line_probe = '0;
+    line_probe.nco_step = 32'(index * 1000 + at_slot);
+    lane_settings = '0;
+    line_settings = '0;
+
+    fire(index, at_slot, t);
+    $display("firing %0d from slot %0d in period %0d, wait %0d, count %0d, rate %0d", index,
+             at_slot, t, wait_total, desc.sample_count, desc.step_rate);
+
+    // Settings are presented one cycle after accept_o, as the register file does.
+    @(negedge clk);
+    while (!accept) @(negedge clk);
+    if (cycle != fire_cycle + 5) fail("accept_o not five cycles after the trigger");
+    if (!busy) fail("busy_o low with accept_o");
+    @(negedge clk);
+    lane_settings = lane_probe;
+    line_settings = line_probe;
+    @(negedge clk);
+    lane_settings = '0;
+    line_settings = '0;
+    expect_outcome(prior_accept, prior, 4, $sformatf("firing %0d slot %0d", index, at_slot));
+
+    if (!busy) fail("busy_o low after acceptance");
+    if (init_ctx.capture_index != SAMPLE_INDEX_W'(t + desc.capture_delay)) begin
+      fail($sformatf(
+           "capture_index %0d, expected %0d",
+           init_ctx.capture_index,
+           SAMPLE_INDEX_W'(t + desc.capture_delay)
+           ));
+    end
+    if (init_ctx.settings != lane_probe) fail("lane settings not captured");
+    if (init_ctx.beam_origin != desc.beam_origin || init_ctx.tx_offset != desc.tx_offset ||
+        init_ctx.tx_slope != desc.tx_slope || init_ctx.sin_theta != desc.sin_theta ||
+        init_ctx.range_step != desc.range_step || init_ctx.start_depth != desc.start_depth ||
+        init_ctx.beam_spacing != desc.beam_spacing ||
+        init_ctx.tx_beam_offset != desc.tx_beam_offset) begin
+      fail("init context fields");
+    end
+    if (line_ctx[expected_ctx].settings != line_probe) fail("line settings not captured");
+    if (line_ctx[expected_ctx].firing_index != FIRING_INDEX_W'(index) ||
+        line_ctx[expected_ctx].sample_count != desc.sample_count ||
+        line_ctx[expected_ctx].start_depth != desc.start_depth ||
+        line_ctx[expected_ctx].line_slot != desc.line_slot ||
+        line_ctx[expected_ctx].angle != desc.angle ||
+        line_ctx[expected_ctx].accumulate != desc.accumulate ||
+        line_ctx[expected_ctx].frame_end != desc.frame_end) begin
+      fail($sformatf("line context %0d fields", expected_ctx));
+    end
+    if (last_firing != FIRING_INDEX_W'(index)) fail("last_firing_o");
+
+    expected_steps(t, wait_total, desc.sample_count, desc.step_rate, expected_ctx, expected);
+    end_period = expected[$].period;
+    wait_period(SAMPLE_INDEX_W'(end_period));
+    if (!busy) fail("busy_o low during the last step period");
+    if (lane_ctx != init_ctx) fail("lane context differs from the firing context");
+    wait_period(SAMPLE_INDEX_W'(end_period + 1));
+    if (busy) fail("busy_o high after the last step period");
+
+    if (init_periods_seen.size() != 1 || init_periods_seen[0] != (t + 2) % 65536) begin
+      fail($sformatf("init_start period, expected %0d", (t + 2) % 65536));
+    end
+    if (init_high_cycles != SLOTS) fail("init_start not exactly one period long");
+    if (step_log.size() != expected.size()) begin
+      fail($sformatf("%0d steps, expected %0d", step_log.size(), expected.size()));
+    end
+    foreach (expected[k]) begin
+      if (step_log[k].period != expected[k].period || step_log[k].index != expected[k].index ||
+          step_log[k].first != expected[k].first || step_log[k].last != expected[k].last ||
+          step_log[k].ctx != expected[k].ctx) begin
+        fail($sformatf(
+             "step %0d in period %0d index %0d, expected period %0d",
+             k,
+             step_log[k].period,
+             step_log[k].index,
+             expected[k].period
+             ));
+      end
+    end
+    if (release_after) release_ctx(expected_ctx);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    ubf_desc_t desc;
+    ubf_desc_t base_desc;
+    int unsigned t;
+    int unsigned prior[4];
+    int unsigned prior_accept;
+    int unsigned rates[6] = '{RATE_ONE, RATE_ONE / 2, 24576, 9830, 32767, 17000};
+    logic [31:0] rdata;
+    int unsigned frame_before;
+    int unsigned first_period;
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (10) @(posedge clk);
+
+    // Timebase not yet running
+    write_desc(0, make_desc(InitPeriods, 0, 4, RATE_ONE, 0, 0, 1'b0));
+    enable = 1'b1;
+    prior = event_count;
+    prior_accept = accept_count;
+    if (running) fail("timebase already running");
+    fire(0, 0, t);
+    expect_outcome(prior_accept, prior, 1, "trigger before the timebase runs");
+    enable = 1'b0;
+    while (!running) @(negedge clk);
+    repeat (60) @(posedge clk);
+
+    // Table contents and word isolation
+    base_desc = make_desc(InitPeriods - 10, 10, 12, RATE_ONE, 100, 0, 1'b0);
+    for (int index = 0; index < 16; index++) begin
+      desc = make_desc(InitPeriods - 10 + index, 10, 5 + index, RATE_ONE, 100 + index, index, 1'b0);
+      write_desc(index, desc);
+    end
+    for (int index = 0; index < 16; index++) begin
+      desc = make_desc(InitPeriods - 10 + index, 10, 5 + index, RATE_ONE, 100 + index, index, 1'b0);
+      for (int word = 0; word < DESC_WORDS; word++) begin
+        desc_access(1'b0, index, word, '0, rdata);
+        if (rdata != desc[word*32+:32]) fail("descriptor read back");
+      end
+    end
+
+    // Disabled
+    prior = event_count;
+    prior_accept = accept_count;
+    fire(0, 3, t);
+    expect_outcome(prior_accept, prior, 1, "disabled trigger");
+    enable = 1'b1;
+
+    // Capture opening and pacing from every trigger slot
+    for (int s = 0; s < SLOTS; s++) begin
+      desc = make_desc(InitPeriods - 12 + s, 12 + (s % 3), 6 + s, rates[s%6], 50 * s, s, 1'b0);
+      write_desc(20, desc);
+      accepted_firing(20, s, desc, 0, 1'b1);
+    end
+
+    // Slow pacing: the smallest legal rate still carries once per 32768 periods.
+    desc = make_desc(InitPeriods, 0, 2, 16384 + 8192, 0, 2, 1'b0);
+    write_desc(21, desc);
+    accepted_firing(21, 7, desc, 0, 1'b1);
+
+    // Overrun: during the firing, in the last step period, then accepted the period after
+    desc = make_desc(InitPeriods, 0, 4, RATE_ONE, 0, 3, 1'b0);
+    write_desc(22, desc);
+    prior = event_count;
+    prior_accept = accept_count;
+    fire(22, 2, first_period);
+    repeat (8) @(negedge clk);
+    release_ctx(0);
+    fire(22, 5, t);
+    expect_outcome(prior_accept + 1, prior, 0, "trigger while busy");
+    wait_period(first_period + InitPeriods + 3);
+    prior = event_count;
+    prior_accept = accept_count;
+    fire(22, 8, t);
+    repeat (6) @(negedge clk);
+    if (event_count[0] != prior[0] + 1 || accept_count != prior_accept) begin
+      fail("trigger in the last step period");
+    end
+    accepted_firing(22, 0, desc, 0, 1'b1);
+
+    // Triggers in consecutive cycles across a period edge: one accepted, three overruns
+    prior = event_count;
+    prior_accept = accept_count;
+    @(negedge clk);
+    while (slot != 4'd14) @(negedge clk);
+    first_period = period;
+    trigger = 1'b1;
+    trigger_index = 10'd22;
+    repeat (4) @(negedge clk);
+    trigger = 1'b0;
+    repeat (10) @(negedge clk);
+    if (accept_count != prior_accept + 1 || event_count[0] != prior[0] + 3 ||
+        event_count[1] != prior[1] || event_count[2] != prior[2] || event_count[3] != prior[3]) begin
+      fail("triggers in consecutive cycles");
+    end
+    wait_period(first_period + InitPeriods + 4);
+    release_ctx(0);
+
+    // A trigger in the decision cycle of an accepted one, in the next period
+    prior = event_count;
+    prior_accept = accept_count;
+    @(negedge clk);
+    while (slot != 4'd14) @(negedge clk);
+    first_period = period;
+    trigger = 1'b1;
+    trigger_index = 10'd22;
+    @(negedge clk);
+    trigger = 1'b0;
+    repeat (3) @(negedge clk);
+    trigger = 1'b1;
+    @(negedge clk);
+    trigger = 1'b0;
+    repeat (10) @(negedge clk);
+    if (accept_count != prior_accept + 1 || event_count[0] != prior[0] + 1) begin
+      fail("trigger in the decision cycle of an accepted one");
+    end
+    wait_period(first_period + InitPeriods + 4);
+    release_ctx(0);
+
+    // Second trigger in one period after an ignored first one
+    enable = 1'b0;
+    prior = event_count;
+    prior_accept = accept_count;
+    fire(22, 4, t);
+    enable = 1'b1;
+    fire(22, 6, t);
+    repeat (8) @(negedge clk);
+    if (event_count[1] - prior[1] != 1 || event_count[0] - prior[0] != 1 ||
+        accept_count != prior_accept) begin
+      fail("second trigger in one period");
+    end
+    wait_period(t + 2);
+
+    // Each rejected field, then its legal neighbour
+    begin
+      ubf_desc_t bad [$];
+      ubf_desc_t good[$];
+      bad.push_back(make_desc(InitPeriods, 0, 0, RATE_ONE, 0, 1, 1'b0));
+      good.push_back(make_desc(InitPeriods, 0, 1, RATE_ONE, 0, 1, 1'b0));
+      bad.push_back(make_desc(InitPeriods, 0, 385, RATE_ONE, 16000, 1, 1'b0));
+      good.push_back(make_desc(InitPeriods, 0, 384, RATE_ONE, 16000, 1, 1'b0));
+      bad.push_back(make_desc(InitPeriods - 5, 4, 3, RATE_ONE, 0, 1, 1'b0));
+      good.push_back(make_desc(InitPeriods - 5, 5, 3, RATE_ONE, 0, 1, 1'b0));
+      bad.push_back(make_desc(InitPeriods, 0, 3, 0, 0, 1, 1'b0));
+      good.push_back(make_desc(InitPeriods, 0, 3, 1, 0, 1, 1'b0));
+      bad.push_back(make_desc(InitPeriods, 0, 3, RATE_ONE + 1, 0, 1, 1'b0));
+      good.push_back(make_desc(InitPeriods, 0, 3, RATE_ONE, 0, 1, 1'b0));
+      desc = make_desc(InitPeriods, 0, 3, RATE_ONE, 0, 1, 1'b0);
+      desc.range_step = '0;
+      bad.push_back(desc);
+      desc.range_step = RANGE_STEP_W'(1);
+      good.push_back(desc);
+      desc.range_step = RANGE_STEP_W'(257);
+      bad.push_back(desc);
+      desc.range_step = RANGE_STEP_W'(256);
+      good.push_back(desc);
+      desc = make_desc(65535, 65535, 1, RATE_ONE, 0, 1, 1'b0);
+      good.push_back(desc);
+      bad.push_back(make_desc(0, 0, 3, RATE_ONE, 0, 1, 1'b0));
+      foreach (bad[k]) begin
+        write_desc(30, bad[k]);
+        prior = event_count;
+        prior_accept = accept_count;
+        fire(30, k % SLOTS, t);
+        expect_outcome(prior_accept, prior, 2, $sformatf("rejected descriptor %0d", k));
+        if (busy) fail("busy after a rejected descriptor");
+        if (good[k].step_rate == 1 || good[k].capture_delay == 65535) continue;
+        write_desc(31, good[k]);
+        accepted_firing(31, (k * 5) % SLOTS, good[k], 0, 1'b1);
+      end
+      // W + L of 131070 periods runs across the 16-bit period counter twice.
+      prior = event_count;
+      prior_accept = accept_count;
+      write_desc(31, good[good.size()-1]);
+      fire(31, 9, t);
+      expect_outcome(prior_accept, prior, 4, "longest wait");
+      step_log.delete();
+      repeat (131068 * SLOTS) @(negedge clk);
+      if (step_log.size() != 0) fail("step ahead of T + W + L");
+      wait_period((t + 131070) % 65536);
+      repeat (2) @(negedge clk);
+      if (step_log.size() != 1 || step_log[0].period != (t + 131070) % 65536) begin
+        fail("step of the longest wait");
+      end
+      wait_period((t + 131071) % 65536);
+      release_ctx(0);
+    end
+
+    // Four contexts, then CONTEXT_FULL, then the released one is reused
+    desc = make_desc(InitPeriods, 0, 2, RATE_ONE, 0, 4, 1'b0);
+    write_desc(40, desc);
+    for (int k = 0; k < CONTEXTS; k++) accepted_firing(40, 1 + k, desc, k, 1'b0);
+    prior = event_count;
+    prior_accept = accept_count;
+    fire(40, 8, t);
+    expect_outcome(prior_accept, prior, 3, "no free context");
+    release_ctx(2);
+    repeat (2) @(negedge clk);
+    accepted_firing(40, 11, desc, 2, 1'b0);
+    release_ctx(0);
+    release_ctx(1);
+    release_ctx(3);
+    release_ctx(2);
+    repeat (2) @(negedge clk);
+    accepted_firing(40, 12, desc, 0, 1'b1);
+
+    // Frame counting over accepted, ignored and rejected triggers
+    desc = make_desc(InitPeriods, 0, 2, RATE_ONE, 0, 5, 1'b1);
+    write_desc(50, desc);
+    desc.sample_count = '0;
+    write_desc(51, desc);
+    desc = make_desc(InitPeriods, 0, 2, RATE_ONE, 0, 5, 1'b0);
+    write_desc(52, desc);
+    frame_before = frame;
+    accepted_firing(52, 0, desc, 0, 1'b1);
+    if (frame != frame_before || line_ctx[0].frame != FRAME_W'(frame_before)) begin
+      fail("frame moved without frame_end");
+    end
+    desc = make_desc(InitPeriods, 0, 2, RATE_ONE, 0, 5, 1'b1);
+    accepted_firing(50, 0, desc, 0, 1'b1);
+    if (line_ctx[0].frame != FRAME_W'(frame_before)) fail("frame captured after its own end");
+    if (frame != FRAME_W'(frame_before + 1)) fail("frame after frame_end");
+    enable = 1'b0;
+    fire(50, 3, t);
+    enable = 1'b1;
+    fire(51, 3, t);
+    repeat (10) @(negedge clk);
+    if (frame != FRAME_W'(frame_before + 3)) fail("frame after ignored and rejected triggers");
+    desc = make_desc(InitPeriods, 0, 2, RATE_ONE, 0, 5, 1'b0);
+    accepted_firing(52, 0, desc, 0, 1'b1);
+    if (line_ctx[0].frame != FRAME_W'(frame_before + 3)) fail("frame in the line context");
+
+    // APB word writes racing the trigger's fetch, at every offset
+    for (int offset = -4; offset <= 4; offset++) begin
+      int unsigned trigger_cycle;
+      ubf_desc_t old_desc;
+      ubf_desc_t new_desc;
+      bit expect_new;
+      logic [31:0] unused;
+      old_desc = make_desc(InitPeriods, 0, 3, RATE_ONE, 7, 6, 1'b0);
+      new_desc = old_desc;
+      new_desc.sample_count = COUNT_W'(9);
+      write_desc(60, old_desc);
+      prior = event_count;
+      prior_accept = accept_count;
+      @(negedge clk);
+      while (slot != 4'd2) @(negedge clk);
+      fork
+        begin
+          repeat (4 + offset) @(negedge clk);
+          desc_access(1'b1, 60, 5, new_desc[5*32+:32], unused);
+        end
+        begin
+          repeat (4) @(negedge clk);
+          trigger = 1'b1;
+          trigger_index = 10'd60;
+          trigger_cycle = cycle;
+          t = period;
+          @(negedge clk);
+          trigger = 1'b0;
+        end
+      join
+      expect_new = last_ready_cycle <= trigger_cycle;
+      repeat (8) @(negedge clk);
+      if (accept_count != prior_accept + 1) fail("racing trigger not accepted");
+      if (line_ctx[0].sample_count != (expect_new ? COUNT_W'(9) : COUNT_W'(3))) begin
+        fail($sformatf(
+             "race offset %0d: sample_count %0d, write ready in cycle %0d, trigger %0d",
+             offset,
+             line_ctx[0].sample_count,
+             last_ready_cycle,
+             trigger_cycle
+             ));
+      end
+      if (line_ctx[0].line_slot != old_desc.line_slot || line_ctx[0].start_depth != 7) begin
+        fail("racing write disturbed other words");
+      end
+      for (int word = 0; word < DESC_WORDS; word++) begin
+        desc_access(1'b0, 60, word, '0, rdata);
+        if (rdata != new_desc[word*32+:32]) fail("descriptor after racing write");
+      end
+      wait_period(t + InitPeriods + (expect_new ? 9 : 3));
+      release_ctx(0);
+    end
+
+    if (event_count[0] + event_count[1] + event_count[2] + event_count[3] == 0) fail("no events");
+    $display("accepted %0d, overrun %0d, disabled %0d, rejected %0d, context full %0d",
+             accept_count, event_count[0], event_count[1], event_count[2], event_count[3]);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

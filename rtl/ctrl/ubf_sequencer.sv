@@ -1,0 +1,402 @@
+// Firing sequencer: trigger acceptance, descriptor checks, firing contexts and step pacing.
+//
+// Every trigger runs down a four-stage pipeline that fetches its descriptor, checks it
+// and decides its outcome in order, so that ignored triggers still count frames. An
+// accepted firing reserves a line context, captures its settings two cycles later and
+// then counts sample periods on the slot-15 edges. From period T + W + L the pacing
+// accumulator adds the step rate once per period and a step is issued on each carry.
+module ubf_sequencer
+  import ubf_pkg::*;
+#(
+    parameter ubf_cfg_t Cfg = UBF_LARGE
+) (
+    input  logic                                     clk,
+    // The assertions read rst_n in disable iff, which Verilator counts as synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                     rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // period_start is not needed because slot 15 marks every period edge.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ubf_time_t                                time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     trigger_i,
+    input  logic               [ FIRING_INDEX_W-1:0] trigger_index_i,
+    input  logic                                     enable_i,
+    input  ubf_desc_req_t                            desc_req_i,
+    output ubf_desc_rsp_t                            desc_rsp_o,
+    output logic                                     accept_o,
+    input  ubf_lane_settings_t                       lane_settings_i,
+    input  ubf_line_settings_t                       line_settings_i,
+    // Only checked by an assertion: the minimum W + L already guarantees it.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                     init_busy_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ubf_step_t                                step_o,
+    output ubf_lane_ctx_t                            init_ctx_o,
+    output ubf_lane_ctx_t                            lane_ctx_o,
+    output ubf_line_ctx_t      [       CONTEXTS-1:0] line_ctx_o,
+    input  logic                                     ctx_release_i,
+    input  logic               [CONTEXT_INDEX_W-1:0] ctx_release_index_i,
+    output ubf_events_t                              events_o,
+    output logic                                     busy_o,
+    output logic               [        FRAME_W-1:0] frame_o,
+    output logic               [ FIRING_INDEX_W-1:0] last_firing_o
+);
+
+  localparam int unsigned IndexW = descriptor_index_w(Cfg);
+  localparam int unsigned WaitSumW = WAIT_W + 1;
+  localparam logic [WaitSumW-1:0] InitPeriods = WaitSumW'(ubf_delay_pkg::init_periods(Cfg));
+  localparam logic [RANGE_STEP_W-1:0] RangeStepOne = RANGE_STEP_W'(1 << RANGE_STEP_FRAC);
+  localparam logic [RATE_W-1:0] RateOne = RATE_W'(RATE_ONE);
+  localparam int unsigned DepthSumW = COUNT_W + 1;
+  localparam logic [DepthSumW-1:0] DepthMax = DepthSumW'(DEPTH_MAX);
+
+  typedef struct packed {
+    logic                      valid;
+    logic [FIRING_INDEX_W-1:0] index;
+    logic [SAMPLE_INDEX_W-1:0] period;
+    logic                      disabled;
+    logic                      overrun;
+    logic                      crossed;
+  } trigger_t;
+
+  typedef enum logic [1:0] {
+    FiringIdle,
+    FiringWait,
+    FiringPace,
+    FiringDrain
+  } firing_state_e;
+
+  logic slot15;
+  logic accept_now;
+
+  assign slot15 = time_i.running && (time_i.slot == SLOT_W'(SLOTS - 1));
+
+  // ---------------------------------------------------------------------------
+  // Trigger pipeline
+  // ---------------------------------------------------------------------------
+
+  logic busy_q;
+  logic seen_in_period_q;
+  trigger_t trigger0_q;
+  trigger_t trigger1_q;
+  trigger_t trigger2_q;
+  ubf_desc_t fetched_desc;
+  // The last stage no longer needs the trigger period, the reserved fields or the
+  // fields that stage 2 has already reduced.
+  /* verilator lint_off UNUSEDSIGNAL */
+  trigger_t trigger3_q;
+  ubf_desc_t desc3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic invalid3_q;
+  logic [WaitSumW-1:0] wait_total3_q;
+  logic [SAMPLE_INDEX_W-1:0] capture_index3_q;
+  logic [COUNT_W-1:0] last_index3_q;
+
+  function automatic trigger_t advance(input trigger_t stage, input logic accepted,
+                                       input logic boundary);
+    trigger_t next = stage;
+    next.overrun = stage.overrun || accepted;
+    next.crossed = stage.crossed || boundary;
+    return next;
+  endfunction
+
+  ubf_desc_table #(
+      .Cfg(Cfg)
+  ) u_desc_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fetch_i      (trigger0_q.valid),
+      .fetch_index_i(IndexW'(trigger0_q.index)),
+      .fetch_desc_o (fetched_desc),
+      .desc_req_i   (desc_req_i),
+      .desc_rsp_o   (desc_rsp_o)
+  );
+
+  // Descriptor checks
+  logic zero_count;
+  logic depth_over;
+  logic [WaitSumW-1:0] wait_total;
+  logic rate_bad;
+  logic range_bad;
+
+  always_comb begin
+    zero_count = fetched_desc.sample_count == '0;
+    depth_over = (DepthSumW'(fetched_desc.start_depth) + DepthSumW'(fetched_desc.sample_count)) >
+        DepthMax;
+    wait_total = WaitSumW'(fetched_desc.capture_delay) + WaitSumW'(fetched_desc.output_lag);
+    rate_bad = fetched_desc.step_rate == '0 || fetched_desc.step_rate > RateOne;
+    range_bad = fetched_desc.range_step == '0 || fetched_desc.range_step > RangeStepOne;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_in_period_q <= 1'b0;
+      trigger0_q <= '0;
+      trigger1_q <= '0;
+      trigger2_q <= '0;
+      trigger3_q <= '0;
+      invalid3_q <= 1'b0;
+      wait_total3_q <= '0;
+      capture_index3_q <= '0;
+      last_index3_q <= '0;
+    end else begin
+      seen_in_period_q <= !slot15 && (seen_in_period_q || trigger_i);
+
+      trigger0_q.valid <= trigger_i;
+      trigger0_q.index <= trigger_index_i;
+      trigger0_q.period <= time_i.period;
+      trigger0_q.disabled <= !enable_i || !time_i.running;
+      trigger0_q.overrun <= busy_q || seen_in_period_q || accept_now;
+      trigger0_q.crossed <= slot15;
+
+      trigger1_q <= advance(trigger0_q, accept_now, slot15);
+      trigger2_q <= advance(trigger1_q, accept_now, slot15);
+      trigger3_q <= advance(trigger2_q, accept_now, slot15);
+
+      invalid3_q <= zero_count || depth_over || wait_total < InitPeriods || rate_bad || range_bad;
+      wait_total3_q <= wait_total;
+      capture_index3_q <= trigger2_q.period + SAMPLE_INDEX_W'(fetched_desc.capture_delay);
+      last_index3_q <= fetched_desc.sample_count - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    desc3_q <= fetched_desc;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+
+  logic [CONTEXTS-1:0] ctx_free_q;
+  logic [CONTEXT_INDEX_W-1:0] free_index;
+  logic ctx_available;
+  logic crossed_total;
+  logic outcome_disabled;
+  logic outcome_overrun;
+  logic outcome_invalid;
+  logic outcome_full;
+  logic accept_q;
+  logic capture_q;
+  ubf_events_t events_q;
+  logic [FRAME_W-1:0] frame_q;
+  logic [FIRING_INDEX_W-1:0] last_firing_q;
+
+  always_comb begin
+    free_index = '0;
+    for (int index = CONTEXTS - 1; index >= 0; index--) begin
+      if (ctx_free_q[index]) free_index = CONTEXT_INDEX_W'(index);
+    end
+  end
+
+  assign ctx_available = |ctx_free_q;
+  assign crossed_total = trigger3_q.crossed || slot15;
+
+  always_comb begin
+    outcome_disabled = trigger3_q.valid && trigger3_q.disabled;
+    outcome_overrun = trigger3_q.valid && !trigger3_q.disabled && trigger3_q.overrun;
+    outcome_invalid = trigger3_q.valid && !trigger3_q.disabled && !trigger3_q.overrun && invalid3_q;
+    outcome_full = trigger3_q.valid && !trigger3_q.disabled && !trigger3_q.overrun &&
+        !invalid3_q && !ctx_available;
+    accept_now = trigger3_q.valid && !trigger3_q.disabled && !trigger3_q.overrun &&
+        !invalid3_q && ctx_available;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+      capture_q <= 1'b0;
+      events_q <= '0;
+      frame_q <= '0;
+      last_firing_q <= '0;
+      ctx_free_q <= '1;
+    end else begin
+      accept_q <= accept_now;
+      capture_q <= accept_q;
+
+      events_q <= '0;
+      events_q.trigger_disabled <= outcome_disabled;
+      events_q.trigger_overrun <= outcome_overrun;
+      events_q.descriptor_error <= outcome_invalid;
+      events_q.context_full <= outcome_full;
+
+      if (trigger3_q.valid && desc3_q.frame_end) frame_q <= frame_q + 1'b1;
+      if (accept_now) last_firing_q <= trigger3_q.index;
+
+      if (ctx_release_i) ctx_free_q[ctx_release_index_i] <= 1'b1;
+      if (accept_now) ctx_free_q[free_index] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Firing contexts
+  // ---------------------------------------------------------------------------
+
+  logic [CONTEXT_INDEX_W-1:0] firing_ctx_q;
+  ubf_lane_ctx_t init_ctx_q;
+  ubf_lane_ctx_t lane_ctx_q;
+  ubf_line_ctx_t [CONTEXTS-1:0] line_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      firing_ctx_q <= '0;
+      init_ctx_q   <= '0;
+      line_ctx_q   <= '0;
+    end else begin
+      if (accept_now) begin
+        firing_ctx_q <= free_index;
+
+        init_ctx_q.beam_origin <= desc3_q.beam_origin;
+        init_ctx_q.beam_spacing <= desc3_q.beam_spacing;
+        init_ctx_q.sin_theta <= desc3_q.sin_theta;
+        init_ctx_q.tx_offset <= desc3_q.tx_offset;
+        init_ctx_q.tx_beam_offset <= desc3_q.tx_beam_offset;
+        init_ctx_q.tx_slope <= desc3_q.tx_slope;
+        init_ctx_q.range_step <= desc3_q.range_step;
+        init_ctx_q.start_depth <= desc3_q.start_depth;
+        init_ctx_q.capture_index <= capture_index3_q;
+
+        line_ctx_q[free_index].firing_index <= trigger3_q.index;
+        line_ctx_q[free_index].frame <= frame_q;
+        line_ctx_q[free_index].angle <= desc3_q.angle;
+        line_ctx_q[free_index].accumulate <= desc3_q.accumulate;
+        line_ctx_q[free_index].frame_end <= desc3_q.frame_end;
+        line_ctx_q[free_index].line_slot <= desc3_q.line_slot;
+        line_ctx_q[free_index].start_depth <= desc3_q.start_depth;
+        line_ctx_q[free_index].sample_count <= desc3_q.sample_count;
+      end
+
+      // Shadow settings, one cycle after accept_o
+      if (capture_q) begin
+        init_ctx_q.settings <= lane_settings_i;
+        line_ctx_q[firing_ctx_q].settings <= line_settings_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Period counting and step pacing
+  // ---------------------------------------------------------------------------
+
+  firing_state_e firing_state_q;
+  logic [WaitSumW-1:0] countdown_q;
+  logic [1:0] init_countdown_q;
+  logic [RATE_W-1:0] rate_q;
+  logic [RATE_W-2:0] pace_acc_q;
+  logic [COUNT_W-1:0] last_index_q;
+  logic [COUNT_W-1:0] step_count_q;
+  ubf_step_t step_q;
+  logic [RATE_W-1:0] pace_sum;
+  logic pace_now;
+
+  assign pace_sum = RATE_W'(pace_acc_q) + rate_q;
+  assign pace_now = (firing_state_q == FiringPace) ||
+      (firing_state_q == FiringWait && countdown_q == WaitSumW'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      firing_state_q <= FiringIdle;
+      busy_q <= 1'b0;
+      countdown_q <= '0;
+      init_countdown_q <= '0;
+      rate_q <= '0;
+      pace_acc_q <= '0;
+      last_index_q <= '0;
+      step_count_q <= '0;
+      step_q <= '0;
+      lane_ctx_q <= '0;
+    end else begin
+      if (slot15) begin
+        step_q.init_start <= 1'b0;
+        step_q.step <= 1'b0;
+        step_q.first <= 1'b0;
+        step_q.last <= 1'b0;
+
+        if (init_countdown_q == 2'd1) begin
+          step_q.init_start <= 1'b1;
+          step_q.ctx <= firing_ctx_q;
+        end
+        if (init_countdown_q != 2'd0) init_countdown_q <= init_countdown_q - 1'b1;
+
+        if (firing_state_q == FiringWait && !pace_now) countdown_q <= countdown_q - 1'b1;
+
+        if (pace_now) begin
+          firing_state_q <= FiringPace;
+          pace_acc_q <= pace_sum[RATE_W-2:0];
+          if (pace_sum[RATE_W-1]) begin
+            step_q.step  <= 1'b1;
+            step_q.first <= step_count_q == '0;
+            step_q.last  <= step_count_q == last_index_q;
+            step_q.index <= step_count_q;
+            step_q.ctx   <= firing_ctx_q;
+            step_count_q <= step_count_q + 1'b1;
+            if (step_count_q == '0) lane_ctx_q <= init_ctx_q;
+            if (step_count_q == last_index_q) firing_state_q <= FiringDrain;
+          end
+        end
+
+        // Last step period over
+        if (firing_state_q == FiringDrain) begin
+          firing_state_q <= FiringIdle;
+          busy_q <= 1'b0;
+        end
+      end
+
+      if (accept_now) begin
+        firing_state_q <= FiringWait;
+        busy_q <= 1'b1;
+        countdown_q <= wait_total3_q - WaitSumW'(crossed_total);
+        init_countdown_q <= 2'd2 - 2'(crossed_total);
+        rate_q <= desc3_q.step_rate;
+        pace_acc_q <= '0;
+        last_index_q <= last_index3_q;
+        step_count_q <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign accept_o = accept_q;
+  assign step_o = step_q;
+  assign init_ctx_o = init_ctx_q;
+  assign lane_ctx_o = lane_ctx_q;
+  assign line_ctx_o = line_ctx_q;
+  assign events_o = events_q;
+  assign busy_o = busy_q;
+  assign frame_o = frame_q;
+  assign last_firing_o = last_firing_q;
+
+`ifndef SYNTHESIS
+  // step_o moves only on the edge that ends a period
+  step_on_period_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(slot15) |-> $stable(step_o));
+
+  accept_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_now |-> !busy_q);
+
+  reserve_free_context :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_now |-> ctx_free_q[free_index]);
+
+  release_reserved_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_release_i |-> !ctx_free_q[ctx_release_index_i]);
+
+  init_done_before_step0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_o.step && step_o.first |-> !init_busy_i);
+
+  lane_ctx_fixed_in_firing :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      busy_q
+  ) && $past(
+      step_count_q
+  ) != '0 |-> $stable(
+      lane_ctx_q
+  ));
+`endif
+
+endmodule
