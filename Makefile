@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 	--x-assign unique --x-initial unique -O2 --output-split 20000 -j 2
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
-.PHONY: all check lint elab test unit top top-build formal clean
+.PHONY: all check lint elab test unit top top-build formal synth clean
 
 all: check
 
@@ -26,6 +26,10 @@ check: lint elab test
 # Lint: Verilator -Wall and slang on each shipped build
 # ---------------------------------------------------------------------------
 
+# Casts that are no-ops in one build carry widths that differ in another, and a
+# unique case keeps its default arm as the safe state for synthesis.
+SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
+
 lint:
 	@set -e; for build in $(SHIPPED_BUILDS); do \
 		echo "verilator lint: $$build"; \
@@ -33,7 +37,7 @@ lint:
 			rtl/top/ubf_top_$$build.sv --top-module ubf_top_$$build; \
 		echo "slang: $$build"; \
 		$(SLANG) -q -f rtl/ubf.f rtl/top/ubf_top_$$build.sv --top ubf_top_$$build \
-			-Wextra -Werror; \
+			-Wextra -Werror $(SLANG_WAIVERS); \
 	done
 	@echo "lint: passed"
 
@@ -90,9 +94,40 @@ top: top-build
 		$(PYTHON) dv/model/make_case.py --case $(CASE) --build $(CONFIG) --out $(BUILD)/top_runs/$(TEST) \
 			|| exit 1; fi
 	cd $(BUILD)/top_runs/$(TEST) && $(abspath $(BUILD))/top_$(CONFIG)/Vtb_top $(SIM_RUN_FLAGS) \
-		+test=$(TEST) +case=. $(PLUSARGS) > run.log 2>&1; \
+		+case=. $(PLUSARGS) > run.log 2>&1; \
 		status=$$?; tail -30 run.log; \
 		[ $$status -eq 0 ] && grep -q "TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|TEST FAILED" run.log
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------------------
+# Formal proofs: every dv/formal/*.sby on the proof build
+# ---------------------------------------------------------------------------
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; proofs=$$(ls dv/formal/*.sby 2>/dev/null); \
+	if [ -z "$$proofs" ]; then echo "formal: no proof files found"; exit 1; fi; \
+	for proof in $$proofs; do \
+		echo "sby: $$proof"; \
+		sby -f -d $(BUILD)/formal/$$(basename $$proof .sby) $$proof > $(BUILD)/formal/$$(basename $$proof .sby).log 2>&1 \
+			|| { tail -20 $(BUILD)/formal/$$(basename $$proof .sby).log; exit 1; }; \
+		grep -E "DONE \(PASS" $(BUILD)/formal/$$(basename $$proof .sby).log; \
+	done
+
+# ---------------------------------------------------------------------------
+# Synthesis with the stock OpenROAD flow: make synth SYNTH_BUILD=large
+# ---------------------------------------------------------------------------
+
+SYNTH_BUILD ?= large
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_WORK := $(abspath $(BUILD))/synth_$(SYNTH_BUILD)
+
+synth:
+	@mkdir -p $(SYNTH_WORK)
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYNTH_BUILD=$(SYNTH_BUILD) \
+		WORK_HOME=$(SYNTH_WORK) synth > $(SYNTH_WORK)/flow.log 2>&1 || { tail -30 $(SYNTH_WORK)/flow.log; exit 1; }
+	@report=$(SYNTH_WORK)/reports/asap7/ubf_$(SYNTH_BUILD)/base/synth_stat.txt; \
+	test -f $$report || { echo "synth: no statistics report"; exit 1; }; \
+	$(PYTHON) scripts/synth_cells.py $$report

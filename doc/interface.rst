@@ -114,15 +114,18 @@ Timing of a firing
 
 The sequencer accepts a trigger when ENABLE is set, no step of the previous
 firing remains, and a line context is free. The sample period in which the
-pulse arrives is the trigger period T. W (capture delay), L (output lag), n0
+pulse arrives is the trigger period T. Every period below is counted from T,
+whatever the slot of the pulse. The decision takes seven cycles and is given
+cycle by cycle in the Sequencer specification, section Trigger pipeline. W (capture delay), L (output lag), n0
 (start depth), N (sample count), S (step rate) and dr (range step) come from
 the descriptor.
 
 ================================================================  ===========================
 Event                                                             Sample period
 ================================================================  ===========================
-Trigger accepted, descriptor read, firing context captured        T
-Delay initialization of every channel-beam pair starts            T
+Trigger pulse                                                     T
+Descriptor read, trigger accepted, firing context captured        T or T + 1
+Delay initialization of every channel-beam pair starts            T + 2
 Capture opens (firing sample index m = 0 is the frame of T + W)   T + W
 Step pacing starts                                                T + W + L
 Output step j (depth index n = n0 + j), j = 0 to N - 1            the period in which the pacing accumulator carries for the (j + 1)th time
@@ -296,7 +299,7 @@ Errors
 Condition                                               Action                                    Report
 ======================================================  ========================================  ==============================================
 Trigger while steps remain                              Ignored                                   TRIGGER_OVERRUN and count
-Trigger while ENABLE is clear                           Ignored                                   TRIGGER_DISABLED and count
+Trigger while ENABLE is clear or before the timebase   Ignored                                   TRIGGER_DISABLED and count
 Invalid descriptor                                      Firing skipped at acceptance              DESCRIPTOR_ERROR and count
 No free line context                                    Firing skipped at acceptance              CONTEXT_FULL
 Tap outside the ring window with nonzero weight         Pair contributes zero                     WINDOW_ERROR, count and header

@@ -8,7 +8,9 @@ rtl/front/ubf_timebase.sv
 rtl/front/ubf_ingress.sv
 rtl/ctrl/ubf_apb_bridge.sv
 rtl/ctrl/ubf_regs.sv
+rtl/ctrl/ubf_desc_table.sv
 rtl/ctrl/ubf_sequencer.sv
+rtl/lane/ubf_delay_mult.sv
 rtl/lane/ubf_beam_geometry.sv
 rtl/lane/ubf_delay_init.sv
 rtl/lane/ubf_delay_engine.sv
@@ -17,8 +19,13 @@ rtl/lane/ubf_interp_coef.sv
 rtl/lane/ubf_interpolator.sv
 rtl/lane/ubf_apodization.sv
 rtl/lane/ubf_lane.sv
+rtl/back/ubf_mult.sv
+rtl/back/ubf_sine_table.sv
 rtl/back/ubf_channel_sum.sv
 rtl/back/ubf_iq_demod.sv
+rtl/output/ubf_flop_fifo.sv
+rtl/output/ubf_output_fifo.sv
+rtl/output/ubf_output_packer.sv
 rtl/output/ubf_output_writer.sv
 rtl/output/ubf_axi_master.sv
 rtl/top/ubf_top.sv

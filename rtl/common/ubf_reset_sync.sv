@@ -7,13 +7,21 @@ module ubf_reset_sync #(
     output logic rst_no
 );
 
-  logic [Stages-1:0] chain_q;
+  // The last stage is its own variable, so the net used as a reset is never read as data
+  logic [Stages-2:0] chain_q;
+  logic release_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) chain_q <= '0;
-    else chain_q <= {chain_q[Stages-2:0], 1'b1};
+    if (!rst_ni) begin
+      chain_q   <= '0;
+      release_q <= 1'b0;
+    end else begin
+      chain_q[0] <= 1'b1;
+      for (int stage = 1; stage < Stages - 1; stage++) chain_q[stage] <= chain_q[stage-1];
+      release_q <= chain_q[Stages-2];
+    end
   end
 
-  assign rst_no = chain_q[Stages-1];
+  assign rst_no = release_q;
 
 endmodule

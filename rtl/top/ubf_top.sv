@@ -91,7 +91,10 @@ module ubf_top
   // Lane outputs
   logic signed [Lanes-1:0][LANE_OUT_W-1:0] lane_out;
   logic [Lanes-1:0] lane_window_error;
+  // The lanes run in lockstep, so only lane 0's copy of the tag is read
+  /* verilator lint_off UNUSEDSIGNAL */
   ubf_slot_tag_t [Lanes-1:0] lane_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Summation and line path
   logic signed [BeamSumW-1:0] beam_sum;
