@@ -1,0 +1,4 @@
+// Delay generator at the large build.
+module tb_delay_large;
+  tb_delay_bench #(.Cfg(ubf_pkg::UBF_LARGE)) u_bench ();
+endmodule

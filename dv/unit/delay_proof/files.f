@@ -1,0 +1,8 @@
+rtl/pkg/ubf_pkg.sv
+rtl/lane/ubf_delay_pkg.sv
+rtl/lane/ubf_delay_mult.sv
+rtl/lane/ubf_delay_engine.sv
+rtl/lane/ubf_delay_init.sv
+rtl/lane/ubf_beam_geometry.sv
+dv/unit/delay_large/tb_delay_bench.sv
+dv/unit/delay_proof/tb_delay_proof.sv

@@ -1,0 +1,4 @@
+// Delay generator at the small build.
+module tb_delay_small;
+  tb_delay_bench #(.Cfg(ubf_pkg::UBF_SMALL)) u_bench ();
+endmodule
