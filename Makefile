@@ -11,8 +11,9 @@ RTL_FILES := $(shell grep -v '^\s*$$' rtl/ubf.f)
 SHIPPED_BUILDS := large small
 ALL_BUILDS := large small proof
 
+SIM_JOBS ?= 2
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --output-split 20000 -j 2
+	--x-assign unique --x-initial unique -O2 --output-split 20000 -j $(SIM_JOBS)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 .PHONY: all check lint elab test unit top top-build formal synth clean

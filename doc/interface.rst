@@ -288,9 +288,33 @@ Trigger against the line contexts
    CONTEXT_FULL.
 
 Compounding read against a write of the same line slot
-   Compounding is not built yet. When it is, a line is never read while a
-   write to that line slot from an earlier firing is queued or has not had its
-   B response.
+   A line is never read while a write to that line slot from an earlier
+   firing is queued or has not had its B response. Compounding is not built
+   yet, and the section Compounding below gives the rules it will follow.
+
+Compounding
+-----------
+
+The compounding engine is not built yet, so every firing writes its line as
+a plain write whatever its ``accumulate`` flag. These are the rules the engine
+must follow, and the tests that will check them are listed in the
+Verification plan.
+
+An accumulating firing reads the header and the partial sums of its line
+block before it adds its own samples. It continues the line only when the
+stored header has the same frame number and the previous angle index. Any
+other header (a first angle that was dropped, skipped or reset away) makes the
+partial sums count as zero, and the line is flagged ANGLE_SEQUENCE in its
+header and in STATUS. Partial-sum beats at or beyond the stored valid length
+also count as zero, and each new header carries the smallest valid length of
+all angles so far, so data that a truncated angle never wrote are never
+reported as valid. A read error response replaces the partial sums of that
+beat with zero and sets READ_ERROR. Sums saturate at 16 bits and set
+SATURATED.
+
+Because the frame number advances on the frame-end flag of every trigger,
+accepted or not, a frame that lost any firing to an ignored trigger is never
+joined by the next frame's angles.
 
 Errors
 ------

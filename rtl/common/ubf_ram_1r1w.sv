@@ -31,11 +31,7 @@ module ubf_ram_1r1w #(
     logic [Width-1:0] mem[Depth];
 
     always_ff @(posedge clk) begin
-      if (we_i) begin
-        for (int bit_index = 0; bit_index < Width; bit_index++) begin
-          if (wmask_i[bit_index]) mem[waddr_i][bit_index] <= wdata_i[bit_index];
-        end
-      end
+      if (we_i) mem[waddr_i] <= (mem[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
     end
 
     always_ff @(posedge clk) begin
