@@ -1,0 +1,376 @@
+// One build of the timebase and ingress against a cycle model of alignment, DC
+// removal and saturation counting.
+module ingress_harness
+  import ubf_pkg::*;
+#(
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    parameter int unsigned Seed = 1,
+    parameter string Name = "large"
+) (
+    input  logic clk,
+    output logic done_o,
+    output int   failures_o
+);
+
+  localparam int Channels = Cfg.channels;
+
+  // Pin slots of the window and the lead-in of the timebase, as specified
+  localparam int WindowFirst = 4;
+  localparam int WindowLast = 12;
+  localparam int LeadIn = 8;
+
+  logic rst_n = 1'b0;
+  logic [Channels-1:0][SAMPLE_W-1:0] afe_sample;
+  logic [Channels-1:0] afe_valid;
+  logic [DC_SHIFT_W-1:0] dc_shift;
+  logic [Channels-1:0] sat_clear;
+  ubf_time_t time_now;
+  logic strobe_seen;
+  logic frame_valid;
+  logic [SAMPLE_INDEX_W-1:0] frame_index;
+  logic [Channels-1:0][SAMPLE_W-1:0] frame_sample;
+  logic [Channels-1:0] align_error;
+  logic [Channels-1:0][SAT_COUNT_W-1:0] sat_count;
+
+  ubf_timebase u_timebase (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .strobe_seen_i(strobe_seen),
+      .time_o       (time_now)
+  );
+
+  ubf_ingress #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .afe_sample_i  (afe_sample),
+      .afe_valid_i   (afe_valid),
+      .time_i        (time_now),
+      .dc_shift_i    (dc_shift),
+      .strobe_seen_o (strobe_seen),
+      .frame_valid_o (frame_valid),
+      .frame_index_o (frame_index),
+      .frame_sample_o(frame_sample),
+      .align_error_o (align_error),
+      .sat_count_o   (sat_count),
+      .sat_clear_i   (sat_clear)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checking
+  // ---------------------------------------------------------------------------
+
+  int failures = 0;
+  int checked_frames = 0;
+  int checked_errors = 0;
+
+  function automatic void fail(string message);
+    failures++;
+    if (failures <= 20) $display("MISMATCH %s in cycle %0d: %s", Name, cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model state, advanced once per cycle at the falling edge
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int index;
+    longint cycle;
+    int sample[Channels];
+  } frame_t;
+
+  longint cycle = 0;
+  longint reference = -1;  // cycle of the first strobe after reset
+  bit got[Channels];
+  int accepted[Channels];
+  bit counting[Channels];  // accepted at the end of the previous cycle
+  longint mean[Channels];
+  int count[Channels];
+  int count_visible[Channels];
+  bit error_expected[longint][int];
+  frame_t frames[$];
+  logic [Channels-1:0][SAMPLE_W-1:0] last_frame;
+  logic [Channels-1:0][SAMPLE_W-1:0] previous_frame;
+  logic [Channels-1:0] clear_request = '0;
+  logic [DC_SHIFT_W-1:0] shift_request = '0;
+
+  function automatic int saturate12(longint value);
+    if (value > 2047) return 2047;
+    if (value < -2048) return -2048;
+    return int'(value);
+  endfunction
+
+  function automatic int to_signed12(logic [SAMPLE_W-1:0] value);
+    return int'($signed(value));
+  endfunction
+
+  task automatic model_reset();
+    reference = -1;
+    frames.delete();
+    error_expected.delete();
+    for (int channel = 0; channel < Channels; channel++) begin
+      got[channel] = 1'b0;
+      mean[channel] = 0;
+      count[channel] = 0;
+      count_visible[channel] = 0;
+      counting[channel] = 1'b0;
+    end
+  endtask
+
+  // Counters at the end of this cycle
+  task automatic model_counters();
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (sat_clear[channel]) count[channel] = 0;
+      else if (counting[channel] && (accepted[channel] == 2047 || accepted[channel] == -2048) &&
+               count[channel] < 65535)
+        count[channel]++;
+    end
+  endtask
+
+  // Strobes of this cycle, classified against the window of the reference
+  task automatic model_strobes();
+    longint relative;
+    int slot;
+    for (int channel = 0; channel < Channels; channel++) counting[channel] = 1'b0;
+    if (reference < 0 && |afe_valid) reference = cycle;
+    if (reference < 0) return;
+    relative = cycle - reference - LeadIn;
+    if (relative < 0) return;
+    slot = int'(relative % 16);
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (!afe_valid[channel]) continue;
+      if (slot >= WindowFirst && slot <= WindowLast && !got[channel]) begin
+        got[channel] = 1'b1;
+        accepted[channel] = to_signed12(afe_sample[channel]);
+        counting[channel] = 1'b1;
+      end else begin
+        error_expected[cycle+2][channel] = 1'b1;
+      end
+    end
+  endtask
+
+  // Frame k is complete in slot 13 of period k and leaves in slot 15
+  task automatic model_load();
+    longint relative;
+    frame_t frame;
+    if (reference < 0) return;
+    relative = cycle - reference - LeadIn;
+    if (relative < 0 || relative % 16 != 13) return;
+    frame.index = int'(relative / 16);
+    frame.cycle = cycle + 2;
+    for (int channel = 0; channel < Channels; channel++) begin
+      longint x = got[channel] ? accepted[channel] : 0;
+      if (!got[channel]) error_expected[cycle+1][channel] = 1'b1;
+      if (dc_shift == 0) begin
+        frame.sample[channel] = int'(x);
+        mean[channel] = 0;
+      end else begin
+        frame.sample[channel] = saturate12(x - ((mean[channel] + (1 << 14)) >>> 15));
+        mean[channel] = mean[channel] + (((x <<< 15) - mean[channel]) >>> dc_shift);
+      end
+      got[channel] = 1'b0;
+    end
+    frames.push_back(frame);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus: one strobe per channel per period with a fixed skew
+  // ---------------------------------------------------------------------------
+
+  int base_phase = 5;
+  int skew[Channels];
+  int dc_offset[Channels];
+  int drop_percent = 0;
+  int extra_permille = 0;
+  int fullscale_percent = 0;
+  bit clean_run = 1'b1;
+  int run_errors = 0;
+
+  function automatic logic [SAMPLE_W-1:0] random_sample(int channel);
+    int value;
+    if ($urandom_range(99) < fullscale_percent) return ($urandom_range(1) == 1) ? 12'h7FF : 12'h800;
+    value = dc_offset[channel] + int'($urandom_range(400)) - 200;
+    return SAMPLE_W'(saturate12(value));
+  endfunction
+
+  task automatic drive_cycle();
+    afe_valid = '0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      afe_sample[channel] = SAMPLE_W'($urandom);
+      if ((cycle - base_phase - skew[channel]) % 16 == 0) begin
+        if ($urandom_range(99) >= drop_percent) begin
+          afe_valid[channel]  = 1'b1;
+          afe_sample[channel] = random_sample(channel);
+        end
+      end else if ($urandom_range(999) < extra_permille) begin
+        afe_valid[channel]  = 1'b1;
+        afe_sample[channel] = random_sample(channel);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One cycle: check its outputs, drive its inputs, advance the model
+  // ---------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    cycle++;
+    last_frame = previous_frame;
+    previous_frame = frame_sample;
+    if (!rst_n) begin
+      afe_valid = '0;
+      sat_clear = '0;
+    end else begin
+      if (reference >= 0 && cycle == reference + LeadIn) begin
+        if (!time_now.running || time_now.slot != 0 || !time_now.period_start)
+          fail("timebase did not start 8 cycles after the first strobe");
+      end
+      if ((reference < 0 || cycle < reference + LeadIn) && time_now.running)
+        fail("timebase running early");
+
+      for (int channel = 0; channel < Channels; channel++) begin
+        bit expected;
+        expected = error_expected.exists(cycle) && error_expected[cycle].exists(channel);
+        if (align_error[channel] !== expected)
+          fail($sformatf(
+               "align_error channel %0d is %b, expected %b", channel, align_error[channel], expected
+               ));
+        if (expected) checked_errors++;
+        if (align_error[channel]) run_errors++;
+        if (sat_count[channel] !== SAT_COUNT_W'(count_visible[channel]))
+          fail($sformatf(
+               "sat_count channel %0d is %0d, expected %0d",
+               channel,
+               sat_count[channel],
+               count_visible[channel]
+               ));
+      end
+      error_expected.delete(cycle);
+
+      if (frames.size() > 0 && frames[0].cycle < cycle) begin
+        fail($sformatf("frame %0d missing", frames[0].index));
+        void'(frames.pop_front());
+      end
+      if (frame_valid) begin
+        if (frames.size() == 0 || frames[0].cycle != cycle) begin
+          fail("unexpected frame_valid");
+        end else begin
+          if (frame_index !== SAMPLE_INDEX_W'(frames[0].index))
+            fail($sformatf("frame index %0d, expected %0d", frame_index, frames[0].index));
+          for (int channel = 0; channel < Channels; channel++) begin
+            if (to_signed12(frame_sample[channel]) != frames[0].sample[channel])
+              fail($sformatf(
+                   "frame %0d channel %0d sample %0d, expected %0d",
+                   frames[0].index,
+                   channel,
+                   to_signed12(
+                       frame_sample[channel]
+                   ),
+                   frames[0].sample[channel]
+                   ));
+          end
+          checked_frames++;
+          void'(frames.pop_front());
+        end
+      end else if (frame_sample !== last_frame) begin
+        fail("frame_sample changed between frames");
+      end
+
+      drive_cycle();
+      sat_clear = clear_request;
+      clear_request = '0;
+      dc_shift = shift_request;
+
+      model_counters();
+      model_strobes();
+      model_load();
+      count_visible = count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Runs
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_at_phase(input int phase);
+    @(negedge clk);
+    rst_n = 1'b0;
+    afe_valid = '0;
+    repeat (5) @(negedge clk);
+    while ((cycle + 1 - base_phase) % 16 != phase) @(negedge clk);
+    model_reset();
+    #0.5 rst_n = 1'b1;
+  endtask
+
+  task automatic run(input int phase, input int max_skew, input int shift, input int periods);
+    for (int channel = 0; channel < Channels; channel++) begin
+      skew[channel] = int'($urandom_range(max_skew));
+      dc_offset[channel] = int'($urandom_range(1200)) - 600;
+    end
+    skew[0] = 0;
+    skew[1] = max_skew;
+    shift_request = DC_SHIFT_W'(shift);
+    run_errors = 0;
+    reset_at_phase(phase);
+    repeat (16 * periods) @(negedge clk);
+    if (clean_run && run_errors != 0)
+      fail($sformatf(
+           "clean run at phase %0d skew %0d raised %0d align errors", phase, max_skew, run_errors));
+    $display("%s: run phase %0d skew %0d shift %0d: %0d frames checked so far", Name, phase,
+             max_skew, shift, checked_frames);
+  endtask
+
+  initial begin
+    done_o = 1'b0;
+    void'($urandom(Seed));
+    afe_valid  = '0;
+    afe_sample = '0;
+    sat_clear  = '0;
+    dc_shift   = '0;
+
+    // Skews of 2 and 4 cycles at several reset phases, no anomalies
+    for (int phase = 0; phase < 16; phase += 3) run(phase, 2, 0, 30);
+    run(4, 4, 0, 30);
+    run(0, 4, 5, 30);
+    run(15, 4, 5, 30);
+
+    // Missing, double and stray strobes, DC removal with changing shift
+    clean_run = 1'b0;
+    fullscale_percent = 5;
+    run(7, 3, 4, 4);
+    drop_percent   = 3;
+    extra_permille = 20;
+    repeat (16 * 200) @(negedge clk);
+    shift_request = 2;
+    repeat (16 * 100) @(negedge clk);
+    shift_request = 0;
+    repeat (16 * 20) @(negedge clk);
+    shift_request = 15;
+    repeat (16 * 100) @(negedge clk);
+
+    // Counter clears, including one that lands on an accept
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      repeat ($urandom_range(40)) @(negedge clk);
+      for (int channel = 0; channel < Channels; channel++)
+      clear_request[channel] = $urandom_range(1);
+    end
+    repeat (16 * 20) @(negedge clk);
+
+    // Counter saturation with every channel at full scale
+    drop_percent = 0;
+    extra_permille = 0;
+    fullscale_percent = 100;
+    repeat (16 * 65540) @(negedge clk);
+
+    if (count_visible[0] != 65535 || sat_count[Channels-1] != 16'hFFFF)
+      fail("saturation counters did not saturate");
+    if (checked_frames < 1000) fail($sformatf("only %0d frames checked", checked_frames));
+    if (checked_errors < 5 * Channels || checked_errors > 1000 * Channels)
+      fail($sformatf("%0d align errors is far from the injected rate", checked_errors));
+    $display("%s: %0d frames and %0d align errors checked", Name, checked_frames, checked_errors);
+    failures_o = failures;
+    done_o = 1'b1;
+  end
+
+endmodule
