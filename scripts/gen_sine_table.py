@@ -23,14 +23,22 @@ def main():
         "    output logic [14:0] value_o",
         ");",
         "",
+        "  // Address 256 is decoded apart so the case table stays at 3,840 bits, below",
+        "  // the flow's 4,096-bit memory limit for an inferred ROM.",
         "  always_comb begin",
-        "    unique case (address_i)",
+        f"    if (address_i == 9'd{ENTRIES - 1}) begin",
+        f"      value_o = 15'd{table()[-1]};",
+        "    end else if (address_i[8]) begin",
+        "      value_o = '0;",
+        "    end else begin",
+        "      unique case (address_i[7:0])",
     ]
-    for address, value in enumerate(table()):
-        lines.append(f"      9'd{address}: value_o = 15'd{value};")
+    for address, value in enumerate(table()[:-1]):
+        lines.append(f"        8'd{address}: value_o = 15'd{value};")
     lines += [
-        "      default: value_o = '0;",
-        "    endcase",
+        "        default: value_o = '0;",
+        "      endcase",
+        "    end",
         "  end",
         "",
         "endmodule",
