@@ -1,0 +1,239 @@
+// AXI4 master for the output writer's bursts.
+//
+// Commands and beats pass through two-entry queues onto AW and W. A W beat is
+// sent only after the AW of its own burst has been accepted, and at most 16
+// bursts are outstanding. B responses come back in order with the tag that
+// went out with the burst. The read channel is parked.
+module ubf_axi_master
+  import ubf_pkg::*;
+#(
+    parameter type axi_req_t  = ubf_pkg::axi_req_t,
+    parameter type axi_resp_t = ubf_pkg::axi_resp_t
+) (
+    input  logic               clk,
+    // rst_n also disables the assertions, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic               rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic               wr_cmd_valid_i,
+    output logic               wr_cmd_ready_o,
+    input  ubf_wr_cmd_t        wr_cmd_i,
+    input  logic               wr_data_valid_i,
+    output logic               wr_data_ready_o,
+    input  ubf_wr_data_t       wr_data_i,
+    output logic               wr_resp_valid_o,
+    output ubf_wr_resp_t       wr_resp_o,
+    output axi_req_t           axi_req_o,
+    // The read channel is parked, so its response fields are not looked at.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axi_resp_t          axi_resp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ubf_events_t        events_o,
+    output ubf_error_capture_t write_error_capture_o,
+    output ubf_error_capture_t read_error_capture_o,
+    output logic               busy_o
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned MaxOutstanding = 16;
+  localparam int unsigned CreditW = $clog2(MaxOutstanding + 1);
+  localparam logic [2:0] BeatSize = 3'($clog2(AXI_BEAT_BYTES));
+  localparam logic [3:0] WriteCache = 4'b0011;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [WR_TAG_W-1:0]   tag;
+  } outstanding_t;
+
+  logic command_empty;
+  logic command_full;
+  ubf_wr_cmd_t command;
+  logic data_empty;
+  logic data_full;
+  ubf_wr_data_t data;
+  logic outstanding_empty;
+  logic outstanding_full;
+  outstanding_t outstanding_in;
+  outstanding_t outstanding_head;
+  logic aw_valid;
+  logic aw_done;
+  logic w_valid;
+  logic w_done;
+  logic w_burst_done;
+  logic b_done;
+  logic response_error;
+  logic [CreditW-1:0] w_credit_q;
+
+  // ---------------------------------------------------------------------------
+  // Write address
+  // ---------------------------------------------------------------------------
+
+  ubf_flop_fifo #(
+      .Depth (QueueDepth),
+      .data_t(ubf_wr_cmd_t)
+  ) u_command_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (wr_cmd_valid_i && wr_cmd_ready_o),
+      .data_i (wr_cmd_i),
+      .pop_i  (aw_done),
+      .data_o (command),
+      .empty_o(command_empty),
+      .full_o (command_full)
+  );
+
+  assign wr_cmd_ready_o = !command_full;
+
+  // AW waits while 16 bursts are outstanding. Once raised it cannot drop,
+  // because the count only falls until the handshake.
+  assign aw_valid = !command_empty && !outstanding_full;
+  assign aw_done = aw_valid && axi_resp_i.aw_ready;
+
+  // ---------------------------------------------------------------------------
+  // Write data
+  // ---------------------------------------------------------------------------
+
+  ubf_flop_fifo #(
+      .Depth (QueueDepth),
+      .data_t(ubf_wr_data_t)
+  ) u_data_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (wr_data_valid_i && wr_data_ready_o),
+      .data_i (wr_data_i),
+      .pop_i  (w_done),
+      .data_o (data),
+      .empty_o(data_empty),
+      .full_o (data_full)
+  );
+
+  assign wr_data_ready_o = !data_full;
+
+  // Bursts whose AW has been accepted and whose last W beat has not
+  assign w_valid = !data_empty && w_credit_q != '0;
+  assign w_done = w_valid && axi_resp_i.w_ready;
+  assign w_burst_done = w_done && data.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_credit_q <= '0;
+    else w_credit_q <= w_credit_q + CreditW'(aw_done) - CreditW'(w_burst_done);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write response
+  // ---------------------------------------------------------------------------
+
+  assign outstanding_in.addr = command.addr;
+  assign outstanding_in.tag  = command.tag;
+
+  ubf_flop_fifo #(
+      .Depth (MaxOutstanding),
+      .data_t(outstanding_t)
+  ) u_outstanding_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (aw_done),
+      .data_i (outstanding_in),
+      .pop_i  (b_done),
+      .data_o (outstanding_head),
+      .empty_o(outstanding_empty),
+      .full_o (outstanding_full)
+  );
+
+  // A response with nothing outstanding is dropped and trips an assertion
+  assign b_done = axi_resp_i.b_valid && !outstanding_empty;
+  assign response_error = axi_resp_i.b.resp[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_resp_valid_o <= 1'b0;
+      wr_resp_o <= '0;
+      write_error_capture_o <= '0;
+      events_o <= '0;
+    end else begin
+      wr_resp_valid_o <= b_done;
+      if (b_done) begin
+        wr_resp_o.error <= response_error;
+        wr_resp_o.tag   <= outstanding_head.tag;
+      end
+      if (b_done && response_error) begin
+        write_error_capture_o.address <= outstanding_head.addr;
+        write_error_capture_o.firing_index <= outstanding_head.tag[FIRING_INDEX_W-1:0];
+      end
+      events_o <= '0;
+      events_o.write_error <= b_done && response_error;
+    end
+  end
+
+  assign read_error_capture_o = '0;
+
+  // ---------------------------------------------------------------------------
+  // AXI request
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    axi_req_o = '0;
+    axi_req_o.aw.id = '0;
+    axi_req_o.aw.addr = command.addr;
+    axi_req_o.aw.len = 8'(command.len);
+    axi_req_o.aw.size = BeatSize;
+    axi_req_o.aw.burst = AXI_BURST_INCR;
+    axi_req_o.aw.cache = WriteCache;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.w.data = data.data;
+    axi_req_o.w.strb = '1;
+    axi_req_o.w.last = data.last;
+    axi_req_o.w_valid = w_valid;
+    axi_req_o.b_ready = 1'b1;
+    axi_req_o.ar_valid = 1'b0;
+    axi_req_o.r_ready = 1'b1;
+  end
+
+  assign busy_o = !command_empty || !data_empty || !outstanding_empty;
+
+`ifndef SYNTHESIS
+  // Stability of AW and W
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && !axi_resp_i.aw_ready |=> aw_valid && $stable(
+      command
+  ));
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid && !axi_resp_i.w_ready |=> w_valid && $stable(
+      data
+  ));
+
+  // Interface from the writer
+  command_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_cmd_valid_i && !wr_cmd_ready_o |=> wr_cmd_valid_i && $stable(
+      wr_cmd_i
+  ));
+
+  data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid_i && !wr_data_ready_o |=> wr_data_valid_i && $stable(
+      wr_data_i
+  ));
+
+  // Ordering and limits
+  response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_resp_i.b_valid |-> !outstanding_empty);
+
+  response_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_resp_i.b_valid |-> axi_resp_i.b.id == '0);
+
+  w_credit_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(w_credit_q) <= MaxOutstanding);
+
+  no_w_without_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_credit_q != '0);
+
+  read_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) !axi_req_o.ar_valid);
+`endif
+
+endmodule

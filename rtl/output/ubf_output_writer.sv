@@ -1,0 +1,631 @@
+// Output writer. It packs each line into beats in the output FIFO and writes
+// them as INCR bursts of up to 16 beats that never cross a 4 KB boundary. The
+// line's header waits aside until every data burst of the line has its
+// response, so it carries the final status, while the next line's bursts
+// carry on behind it. The header's own response releases the line context.
+module ubf_output_writer
+  import ubf_pkg::*;
+#(
+    parameter ubf_cfg_t Cfg = UBF_LARGE
+) (
+    input  logic                                  clk,
+    // rst_n also disables the assertions, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                  rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  ubf_out_sample_t                       sample_i,
+    input  ubf_line_ctx_t   [       CONTEXTS-1:0] line_ctx_i,
+    output logic                                  ctx_release_o,
+    output logic            [CONTEXT_INDEX_W-1:0] ctx_release_index_o,
+    output logic                                  wr_cmd_valid_o,
+    input  logic                                  wr_cmd_ready_i,
+    output ubf_wr_cmd_t                           wr_cmd_o,
+    output logic                                  wr_data_valid_o,
+    input  logic                                  wr_data_ready_i,
+    output ubf_wr_data_t                          wr_data_o,
+    input  logic                                  wr_resp_valid_i,
+    input  ubf_wr_resp_t                          wr_resp_i,
+    output ubf_events_t                           events_o,
+    output logic                                  busy_o
+);
+
+  localparam int unsigned FifoBeats = Cfg.fifo_beats;
+  localparam int unsigned BeatCountW = 16;
+  localparam int unsigned BurstBeatsW = 5;
+  localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned OpenBurstsW = 6;
+  localparam int unsigned CommandDepth = 2;
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned BufferDepth = 4;
+  localparam int unsigned BufferCountW = $clog2(BufferDepth + 1);
+  localparam int unsigned HalfwordsPerDepthRf = Cfg.beams;
+  localparam int unsigned HalfwordsPerDepthIq = 2 * Cfg.beams;
+  localparam int unsigned HalfwordCountW = COUNT_W + 5;
+  localparam int unsigned SlotSplit = LINE_SLOT_W / 2;
+
+  typedef struct packed {
+    logic [2:0]                 reserved;
+    logic                       header;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+    logic [FIRING_INDEX_W-1:0]  firing_index;
+  } write_tag_t;
+
+  typedef struct packed {
+    logic                       header;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+    logic [BurstBeatsW-1:0]     beats;
+  } order_t;
+
+  // Packer outputs
+  logic start_valid;
+  logic [CONTEXT_INDEX_W-1:0] start_ctx;
+  logic beat_valid;
+  logic [CONTEXT_INDEX_W-1:0] beat_ctx;
+  logic beat_last;
+  logic beat_window_error;
+  logic [AXI_DATA_W-1:0] beat_data;
+
+  // Line table, one entry per context
+  logic [CONTEXTS-1:0] active_q;
+  logic [CONTEXTS-1:0] ended_q;
+  logic [CONTEXTS-1:0] overflow_q;
+  logic [CONTEXTS-1:0] window_error_q;
+  logic [CONTEXTS-1:0] write_error_q;
+  logic [CONTEXTS-1:0] address_ready_q;
+  logic [CONTEXTS-1:0][BeatCountW-1:0] valid_beats_q;
+  logic [CONTEXTS-1:0][BeatCountW-1:0] pending_beats_q;
+  logic [CONTEXTS-1:0][BeatCountW-1:0] expected_beats_q;
+  logic [CONTEXTS-1:0][OpenBurstsW-1:0] open_bursts_q;
+  logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] line_address_q;
+  logic [CONTEXTS-1:0] context_starts;
+  logic [CONTEXTS-1:0] context_accepts;
+  logic [CONTEXTS-1:0] context_drops;
+  logic [CONTEXTS-1:0] context_issues;
+  logic [CONTEXTS-1:0][BurstBeatsW:0] context_delta;
+  logic [CONTEXTS-1:0] context_responses;
+  logic [CONTEXTS-1:0] context_located;
+  logic [CONTEXTS-1:0] context_releases;
+
+  // Line address pipeline
+  logic address_a_valid_q;
+  logic [CONTEXT_INDEX_W-1:0] address_a_ctx_q;
+  logic [AXI_ADDR_W-1:0] address_a_base_q;
+  logic [AXI_ADDR_W-1:0] address_a_stride_q;
+  logic [LINE_SLOT_W-1:0] address_a_slot_q;
+  logic address_a_rf_q;
+  logic [DECIM_W-1:0] address_a_decimation_q;
+  logic [COUNT_W-1:0] address_a_count_q;
+  logic address_b_valid_q;
+  logic [CONTEXT_INDEX_W-1:0] address_b_ctx_q;
+  logic [AXI_ADDR_W-1:0] address_b_base_q;
+  logic [AXI_ADDR_W-1:0] address_b_low_q;
+  logic [AXI_ADDR_W-1:0] address_b_high_q;
+  logic address_b_rf_q;
+  logic [COUNT_W-1:0] address_b_depths_q;
+  logic [COUNT_W:0] rounded_count;
+  logic [SlotSplit-1:0] slot_low;
+  logic [LINE_SLOT_W-SlotSplit-1:0] slot_high;
+  logic [HalfwordCountW-1:0] rf_halfwords;
+  logic [HalfwordCountW-1:0] iq_halfwords;
+  logic [HalfwordCountW-1:0] line_halfwords;
+  logic [BeatCountW-1:0] line_beats;
+
+  // FIFO
+  logic fifo_write;
+  logic fifo_read;
+  logic fifo_full;
+  logic fifo_empty;
+  logic [AXI_DATA_W-1:0] fifo_rdata;
+  logic beat_line_overflowed;
+  logic beat_dropped;
+
+  // Burst former and header queue
+  logic line_queue_push;
+  logic line_queue_pop;
+  logic line_queue_empty;
+  logic line_queue_full;
+  logic [CONTEXT_INDEX_W-1:0] head_ctx;
+  logic head_loaded_q;
+  logic [AXI_ADDR_W-1:0] burst_address_q;
+  logic [8:0] boundary_beats;
+  logic [BurstBeatsW-1:0] burst_cap;
+  logic [BurstBeatsW-1:0] burst_cap_q;
+  logic [1:0] settle_q;
+  logic settled;
+  logic address_step_q;
+  logic [BurstBeatsW-1:0] issued_beats_q;
+  logic [BeatCountW-1:0] head_pending;
+  logic full_burst;
+  logic [BurstBeatsW-1:0] burst_beats;
+  logic head_load;
+  logic data_issue;
+  logic head_finish;
+  logic header_queue_pop;
+  logic header_queue_empty;
+  logic header_queue_full;
+  logic [CONTEXT_INDEX_W-1:0] header_ctx;
+  logic header_issue;
+  logic command_space;
+  logic command_full;
+  logic command_empty;
+  ubf_wr_cmd_t command;
+  write_tag_t command_tag;
+  order_t order_in;
+
+  // Beat sender
+  logic order_full;
+  logic order_empty;
+  order_t order_head;
+  logic [BurstBeatsW-1:0] beat_index_q;
+  logic buffer_space;
+  logic send;
+  logic send_last;
+  logic read_valid_q;
+  logic read_header_q;
+  logic read_last_q;
+  logic [CONTEXT_INDEX_W-1:0] read_ctx_q;
+  logic buffer_empty;
+  logic buffer_full;
+  logic [BufferCountW-1:0] buffer_used_q;
+  ubf_wr_data_t buffer_in;
+  logic [AXI_DATA_W-1:0] header_beat;
+
+  // Responses. The firing index in the tag is only for the AXI master's error
+  // capture, so part of the tag is unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  write_tag_t response_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic data_response;
+  logic header_response;
+
+  // ---------------------------------------------------------------------------
+  // Packing
+  // ---------------------------------------------------------------------------
+
+  ubf_output_packer #(
+      .Cfg(Cfg)
+  ) u_packer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sample_i           (sample_i),
+      .line_ctx_i         (line_ctx_i),
+      .start_valid_o      (start_valid),
+      .start_ctx_o        (start_ctx),
+      .beat_valid_o       (beat_valid),
+      .beat_ctx_o         (beat_ctx),
+      .beat_last_o        (beat_last),
+      .beat_window_error_o(beat_window_error),
+      .beat_data_o        (beat_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Line address and expected length
+  // ---------------------------------------------------------------------------
+
+  // The slot times stride product is split into two 32 x 5 partial products
+  // to keep each stage to one multiplier array and one adder.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_a_valid_q <= 1'b0;
+      address_b_valid_q <= 1'b0;
+    end else begin
+      address_a_valid_q <= start_valid;
+      address_b_valid_q <= address_a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid) begin
+      address_a_ctx_q <= start_ctx;
+      address_a_base_q <= {line_ctx_i[start_ctx].settings.output_base[AXI_ADDR_W-1:4], 4'b0};
+      address_a_stride_q <= {line_ctx_i[start_ctx].settings.output_stride[AXI_ADDR_W-1:4], 4'b0};
+      address_a_slot_q <= line_ctx_i[start_ctx].line_slot;
+      address_a_rf_q <= line_ctx_i[start_ctx].settings.rf_mode;
+      address_a_decimation_q <= line_ctx_i[start_ctx].settings.decimation;
+      address_a_count_q <= line_ctx_i[start_ctx].sample_count;
+    end
+    if (address_a_valid_q) begin
+      address_b_ctx_q <= address_a_ctx_q;
+      address_b_base_q <= address_a_base_q;
+      address_b_low_q <= AXI_ADDR_W'(address_a_stride_q * slot_low);
+      address_b_high_q <= AXI_ADDR_W'(address_a_stride_q * slot_high);
+      address_b_rf_q <= address_a_rf_q;
+      address_b_depths_q <= address_a_rf_q ? address_a_count_q
+                                           : COUNT_W'(rounded_count >> address_a_decimation_q);
+    end
+  end
+
+  // An IQ line keeps steps 0, D, 2D and so on, ceil(N / D) depths in all
+  assign rounded_count = {1'b0, address_a_count_q} + ((COUNT_W + 1)'(1) << address_a_decimation_q) -
+      1'b1;
+
+  assign slot_low = address_a_slot_q[SlotSplit-1:0];
+  assign slot_high = address_a_slot_q[LINE_SLOT_W-1:SlotSplit];
+  assign rf_halfwords = HalfwordCountW'(address_b_depths_q * HalfwordsPerDepthRf);
+  assign iq_halfwords = HalfwordCountW'(address_b_depths_q * HalfwordsPerDepthIq);
+  assign line_halfwords = address_b_rf_q ? rf_halfwords : iq_halfwords;
+  assign line_beats = BeatCountW'((line_halfwords + HalfwordCountW'(7)) >> 3);
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO
+  // ---------------------------------------------------------------------------
+
+  // Once a beat of a line has been dropped, the rest of that line goes too, so
+  // the beats in memory are always a whole prefix of the line.
+  assign beat_line_overflowed = overflow_q[beat_ctx] && !(start_valid && start_ctx == beat_ctx);
+  assign beat_dropped = beat_valid && (fifo_full || beat_line_overflowed);
+  assign fifo_write = beat_valid && !beat_dropped;
+
+  ubf_output_fifo #(
+      .Depth(FifoBeats),
+      .Width(AXI_DATA_W)
+  ) u_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .write_i(fifo_write),
+      .wdata_i(beat_data),
+      .read_i (fifo_read),
+      .rdata_o(fifo_rdata),
+      .full_o (fifo_full),
+      .empty_o(fifo_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Line table
+  // ---------------------------------------------------------------------------
+
+  assign response_tag = write_tag_t'(wr_resp_i.tag);
+  assign data_response = wr_resp_valid_i && !response_tag.header;
+  assign header_response = wr_resp_valid_i && response_tag.header;
+
+  // Per-context strobes
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      context_starts[ctx] = start_valid && start_ctx == CONTEXT_INDEX_W'(ctx);
+      context_accepts[ctx] = fifo_write && beat_ctx == CONTEXT_INDEX_W'(ctx);
+      context_drops[ctx] = beat_dropped && beat_ctx == CONTEXT_INDEX_W'(ctx);
+      context_issues[ctx] = data_issue && head_ctx == CONTEXT_INDEX_W'(ctx);
+      context_delta[ctx] = (BurstBeatsW + 1)'(context_accepts[ctx]) -
+          (context_issues[ctx] ? (BurstBeatsW + 1)'(burst_beats) : '0);
+      context_responses[ctx] = data_response && response_tag.ctx == CONTEXT_INDEX_W'(ctx);
+      context_located[ctx] = address_b_valid_q && address_b_ctx_q == CONTEXT_INDEX_W'(ctx);
+      context_releases[ctx] = header_response && response_tag.ctx == CONTEXT_INDEX_W'(ctx);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      ended_q <= '0;
+      overflow_q <= '0;
+      window_error_q <= '0;
+      write_error_q <= '0;
+      address_ready_q <= '0;
+      valid_beats_q <= '0;
+      pending_beats_q <= '0;
+      open_bursts_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        // Line start
+        if (context_starts[ctx]) begin
+          active_q[ctx] <= 1'b1;
+          ended_q[ctx] <= 1'b0;
+          window_error_q[ctx] <= 1'b0;
+          write_error_q[ctx] <= 1'b0;
+          address_ready_q[ctx] <= 1'b0;
+        end
+
+        // Beats in
+        overflow_q[ctx] <= (!context_starts[ctx] && overflow_q[ctx]) || context_drops[ctx];
+        valid_beats_q[ctx] <= (context_starts[ctx] ? '0 : valid_beats_q[ctx]) +
+            BeatCountW'(context_accepts[ctx]);
+        if ((context_accepts[ctx] || context_drops[ctx]) && beat_last) begin
+          ended_q[ctx] <= 1'b1;
+          window_error_q[ctx] <= beat_window_error;
+        end
+
+        // Bursts out
+        pending_beats_q[ctx] <= (context_starts[ctx] ? '0 : pending_beats_q[ctx]) +
+            BeatCountW'($signed(
+            context_delta[ctx]
+        ));
+        open_bursts_q[ctx] <= open_bursts_q[ctx] + OpenBurstsW'(context_issues[ctx]) -
+            OpenBurstsW'(context_responses[ctx]);
+        if (context_responses[ctx] && wr_resp_i.error) write_error_q[ctx] <= 1'b1;
+
+        // Address known
+        if (context_located[ctx]) address_ready_q[ctx] <= 1'b1;
+
+        // Header written
+        if (context_releases[ctx]) active_q[ctx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (address_b_valid_q) begin
+      line_address_q[address_b_ctx_q] <= address_b_base_q + address_b_low_q +
+          (address_b_high_q << SlotSplit);
+      expected_beats_q[address_b_ctx_q] <= line_beats;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Burst former
+  // ---------------------------------------------------------------------------
+
+  assign line_queue_push = start_valid;
+
+  ubf_flop_fifo #(
+      .Depth (CONTEXTS),
+      .data_t(logic [CONTEXT_INDEX_W-1:0])
+  ) u_line_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (line_queue_push),
+      .data_i (start_ctx),
+      .pop_i  (line_queue_pop),
+      .data_o (head_ctx),
+      .empty_o(line_queue_empty),
+      .full_o (line_queue_full)
+  );
+
+  // The next address and its 4 KB room each get a cycle of their own, so the
+  // burst former rests for two cycles after every burst and every line load.
+  // One burst per three cycles is still far above the input rate.
+  assign boundary_beats = 9'd256 - {1'b0, burst_address_q[11:4]};
+  assign burst_cap = (boundary_beats >= 9'(MaxBurstBeats)) ? BurstBeatsW'(MaxBurstBeats)
+                                                           : BurstBeatsW'(boundary_beats);
+  assign head_pending = pending_beats_q[head_ctx];
+  assign full_burst = (head_pending >= BeatCountW'(burst_cap_q));
+  assign burst_beats = full_burst ? burst_cap_q : BurstBeatsW'(head_pending);
+  assign settled = (settle_q == '0);
+
+  assign command_space = !command_full && !order_full;
+  assign head_load = settled && !line_queue_empty && !head_loaded_q && address_ready_q[head_ctx];
+  assign data_issue = settled && !line_queue_empty && head_loaded_q && command_space &&
+      !header_issue && (full_burst || (ended_q[head_ctx] && head_pending != '0));
+  assign head_finish = settled && !line_queue_empty && head_loaded_q && ended_q[head_ctx] &&
+      head_pending == '0;
+  assign line_queue_pop = head_finish;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_loaded_q <= 1'b0;
+      burst_address_q <= '0;
+      burst_cap_q <= '0;
+      settle_q <= '0;
+      address_step_q <= 1'b0;
+      issued_beats_q <= '0;
+    end else begin
+      burst_cap_q <= burst_cap;
+      address_step_q <= data_issue;
+      if (data_issue) issued_beats_q <= burst_beats;
+
+      if (head_load || data_issue) settle_q <= 2'd2;
+      else if (!settled) settle_q <= settle_q - 1'b1;
+
+      if (head_load) begin
+        head_loaded_q   <= 1'b1;
+        burst_address_q <= line_address_q[head_ctx] + AXI_ADDR_W'(AXI_BEAT_BYTES);
+      end else if (head_finish) begin
+        head_loaded_q <= 1'b0;
+      end else if (address_step_q) begin
+        burst_address_q <= burst_address_q + AXI_ADDR_W'({issued_beats_q, 4'b0});
+      end
+    end
+  end
+
+  // Headers wait here, in line order, for the responses of their data bursts
+  ubf_flop_fifo #(
+      .Depth (CONTEXTS),
+      .data_t(logic [CONTEXT_INDEX_W-1:0])
+  ) u_header_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (head_finish),
+      .data_i (head_ctx),
+      .pop_i  (header_queue_pop),
+      .data_o (header_ctx),
+      .empty_o(header_queue_empty),
+      .full_o (header_queue_full)
+  );
+
+  assign header_issue = !header_queue_empty && open_bursts_q[header_ctx] == '0 && command_space;
+  assign header_queue_pop = header_issue;
+
+  // Command and beat order
+  always_comb begin
+    command_tag = '0;
+    command_tag.header = header_issue;
+    command_tag.ctx = header_issue ? header_ctx : head_ctx;
+    command_tag.firing_index = line_ctx_i[command_tag.ctx].firing_index;
+    command.addr = header_issue ? line_address_q[header_ctx] : burst_address_q;
+    command.len = header_issue ? '0 : 4'(burst_beats - 1'b1);
+    command.tag = WR_TAG_W'(command_tag);
+    order_in.header = header_issue;
+    order_in.ctx = command_tag.ctx;
+    order_in.beats = header_issue ? BurstBeatsW'(1) : burst_beats;
+  end
+
+  ubf_flop_fifo #(
+      .Depth (CommandDepth),
+      .data_t(ubf_wr_cmd_t)
+  ) u_command_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (header_issue || data_issue),
+      .data_i (command),
+      .pop_i  (wr_cmd_valid_o && wr_cmd_ready_i),
+      .data_o (wr_cmd_o),
+      .empty_o(command_empty),
+      .full_o (command_full)
+  );
+
+  assign wr_cmd_valid_o = !command_empty;
+
+  ubf_flop_fifo #(
+      .Depth (OrderDepth),
+      .data_t(order_t)
+  ) u_order_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (header_issue || data_issue),
+      .data_i (order_in),
+      .pop_i  (send && send_last),
+      .data_o (order_head),
+      .empty_o(order_empty),
+      .full_o (order_full)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Beat sender
+  // ---------------------------------------------------------------------------
+
+  // A beat takes its buffer entry when it is launched, one cycle before it
+  // reaches the buffer, so the buffer never has to refuse the RAM's output.
+  assign buffer_space = (32'(buffer_used_q) < BufferDepth);
+  assign send = !order_empty && buffer_space;
+  assign send_last = order_head.header || (beat_index_q == order_head.beats - 1'b1);
+  assign fifo_read = send && !order_head.header;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index_q <= '0;
+      buffer_used_q <= '0;
+      read_valid_q <= 1'b0;
+      read_header_q <= 1'b0;
+      read_last_q <= 1'b0;
+      read_ctx_q <= '0;
+    end else begin
+      if (send) beat_index_q <= send_last ? '0 : beat_index_q + 1'b1;
+      buffer_used_q <= buffer_used_q + BufferCountW'(send) -
+          BufferCountW'(wr_data_valid_o && wr_data_ready_i);
+      read_valid_q <= send;
+      if (send) begin
+        read_header_q <= order_head.header;
+        read_last_q <= send_last;
+        read_ctx_q <= order_head.ctx;
+      end
+    end
+  end
+
+  // Header beat
+  always_comb begin
+    header_beat = '0;
+    header_beat[15:0] = valid_beats_q[read_ctx_q];
+    header_beat[31:16] = line_ctx_i[read_ctx_q].frame;
+    header_beat[41:32] = line_ctx_i[read_ctx_q].firing_index;
+    header_beat[45:42] = line_ctx_i[read_ctx_q].angle;
+    header_beat[46] = line_ctx_i[read_ctx_q].accumulate;
+    header_beat[47] = line_ctx_i[read_ctx_q].frame_end;
+    header_beat[57:48] = line_ctx_i[read_ctx_q].line_slot;
+    header_beat[64] = overflow_q[read_ctx_q];
+    header_beat[65] = write_error_q[read_ctx_q];
+    header_beat[67] = window_error_q[read_ctx_q];
+    header_beat[72] = line_ctx_i[read_ctx_q].settings.rf_mode;
+    header_beat[74:73] = line_ctx_i[read_ctx_q].settings.decimation;
+    header_beat[79:76] = 4'(Cfg.beams);
+    header_beat[95:80] = expected_beats_q[read_ctx_q];
+    header_beat[109:96] = line_ctx_i[read_ctx_q].start_depth;
+    header_beat[126:112] = line_ctx_i[read_ctx_q].sample_count;
+  end
+
+  assign buffer_in.data = read_header_q ? header_beat : fifo_rdata;
+  assign buffer_in.last = read_last_q;
+
+  ubf_flop_fifo #(
+      .Depth (BufferDepth),
+      .data_t(ubf_wr_data_t)
+  ) u_beat_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (read_valid_q),
+      .data_i (buffer_in),
+      .pop_i  (wr_data_valid_o && wr_data_ready_i),
+      .data_o (wr_data_o),
+      .empty_o(buffer_empty),
+      .full_o (buffer_full)
+  );
+
+  assign wr_data_valid_o = !buffer_empty;
+
+  // ---------------------------------------------------------------------------
+  // Release and events
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_release_o <= 1'b0;
+      ctx_release_index_o <= '0;
+      events_o <= '0;
+    end else begin
+      ctx_release_o <= header_response;
+      if (header_response) ctx_release_index_o <= response_tag.ctx;
+      events_o <= '0;
+      events_o.line_done <= header_response;
+      events_o.overflow <= beat_dropped && !beat_line_overflowed;
+    end
+  end
+
+  assign busy_o = |active_q || start_valid || beat_valid || address_a_valid_q ||
+      address_b_valid_q || !fifo_empty || !command_empty || !order_empty || read_valid_q ||
+      !buffer_empty;
+
+`ifndef SYNTHESIS
+  // Command and data handshakes
+  command_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_cmd_valid_o && !wr_cmd_ready_i |=> wr_cmd_valid_o && $stable(
+      wr_cmd_o
+  ));
+
+  data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid_o && !wr_data_ready_i |=> wr_data_valid_o && $stable(
+      wr_data_o
+  ));
+
+  burst_inside_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_issue |-> {1'b0, burst_address_q[11:4]} + 9'(burst_beats) <= 9'd256);
+
+  burst_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) data_issue |-> burst_beats != '0);
+
+  // Line table
+  start_on_free_context :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !active_q[start_ctx]);
+
+  beat_on_open_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> (active_q[beat_ctx] && !ended_q[beat_ctx]) ||
+                     (start_valid && start_ctx == beat_ctx));
+
+  line_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_queue_push |-> !line_queue_full);
+
+  header_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) head_finish |-> !header_queue_full);
+
+  data_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_response |-> open_bursts_q[response_tag.ctx] != '0);
+
+  header_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_response |-> active_q[response_tag.ctx]);
+
+  open_bursts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_issue |-> open_bursts_q[head_ctx] != '1);
+
+  pending_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_issue |-> BeatCountW'(burst_beats) <= head_pending);
+
+  buffer_never_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> !buffer_full);
+`endif
+
+endmodule
