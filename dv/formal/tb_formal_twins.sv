@@ -1,0 +1,203 @@
+// Random stimulus for the proof harnesses, so that their concurrent twins run in Verilator.
+module tb_formal_twins;
+  import ubf_pkg::*;
+
+  // Compare SHADOW_COMMIT with its reference, which the register file fails
+  parameter bit CheckPending = 1'b1;
+
+  localparam int unsigned Cycles = 40000;
+  localparam int unsigned ResetEvery = 5000;
+  localparam int unsigned Seed = 11;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Beam geometry
+  // ---------------------------------------------------------------------------
+
+  logic strobe_seen;
+  ubf_step_t step;
+  ubf_lane_ctx_t lane_ctx;
+
+  ubf_formal_beam_geometry u_beam_geometry (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .strobe_seen_i(strobe_seen),
+      .step_i       (step),
+      .lane_ctx_i   (lane_ctx)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sample buffer
+  // ---------------------------------------------------------------------------
+
+  logic [SLOT_W-1:0] frame_phase;
+  logic frame_go;
+  logic [SAMPLE_INDEX_W-1:0] first_index;
+  logic [1:0][SAMPLE_W-1:0] frame_sample;
+  logic read_go;
+  logic [SAMPLE_INDEX_W-1:0] read_index;
+  logic watch_channel;
+  logic [SAMPLE_INDEX_W-1:0] watch_index;
+
+  ubf_formal_sample_buffer u_sample_buffer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_phase_i  (frame_phase),
+      .frame_go_i     (frame_go),
+      .first_index_i  (first_index),
+      .frame_sample_i (frame_sample),
+      .read_go_i      (read_go),
+      .read_index_i   (read_index),
+      .watch_channel_i(watch_channel),
+      .watch_index_i  (watch_index)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register file
+  // ---------------------------------------------------------------------------
+
+  ubf_reg_req_t reg_req;
+  logic desc_ready;
+  logic [APB_DATA_W-1:0] desc_rdata;
+  logic accept;
+  ubf_events_t events;
+  ubf_error_capture_t write_error_capture;
+  ubf_error_capture_t read_error_capture;
+  logic [UBF_PROOF.channels-1:0] align_error;
+  logic [UBF_PROOF.channels-1:0][SAT_COUNT_W-1:0] sat_count;
+
+  ubf_formal_regs #(
+      .CheckPending(CheckPending)
+  ) u_regs (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_req_i            (reg_req),
+      .desc_ready_i         (desc_ready),
+      .desc_rdata_i         (desc_rdata),
+      .accept_i             (accept),
+      .events_i             (events),
+      .write_error_capture_i(write_error_capture),
+      .read_error_capture_i (read_error_capture),
+      .align_error_i        (align_error),
+      .sat_count_i          (sat_count),
+      .idle_i               (1'b1),
+      .busy_i               (1'b0),
+      .timebase_running_i   (1'b1),
+      .frame_i              ('0),
+      .last_firing_i        ('0)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  localparam logic [APB_ADDR_W-1:0] Addresses[8] = '{
+      16'h0008,
+      16'h0040,
+      16'h0048,
+      16'h0050,
+      16'h0060,
+      16'h0084,
+      16'h0104,
+      16'h8004
+  };
+
+  function automatic logic [SAMPLE_INDEX_W-1:0] near(input logic [SAMPLE_INDEX_W-1:0] index);
+    return index - SAMPLE_INDEX_W'($urandom_range(36, 0));
+  endfunction
+
+  logic [$bits(ubf_lane_ctx_t)-1:0] lane_ctx_bits;
+
+  task automatic drive();
+    strobe_seen = ($urandom_range(99, 0) < 5);
+    step = ubf_step_t'($bits(ubf_step_t)'({$urandom, $urandom}));
+    step.step = ($urandom_range(2, 0) != 0);
+    for (int word = 0; word < $bits(ubf_lane_ctx_t) / 32 + 1; word++) begin
+      lane_ctx_bits = {lane_ctx_bits, $urandom};
+    end
+    lane_ctx = ubf_lane_ctx_t'(lane_ctx_bits);
+
+    frame_go = ($urandom_range(9, 0) != 0);
+    frame_sample = {SAMPLE_W'($urandom), SAMPLE_W'($urandom)};
+    read_go = ($urandom_range(3, 0) != 0);
+    read_index = near(u_sample_buffer.newest_q);
+    if (!rst_n) begin
+      frame_phase   = SLOT_W'($urandom);
+      first_index   = SAMPLE_INDEX_W'($urandom);
+      watch_channel = 1'($urandom);
+      watch_index   = first_index + SAMPLE_INDEX_W'($urandom_range(40, 0));
+    end
+
+    reg_req.valid = ($urandom_range(3, 0) == 0);
+    reg_req.write = ($urandom_range(3, 0) != 0);
+    reg_req.addr = Addresses[$urandom_range(7, 0)];
+    reg_req.wdata = $urandom;
+    reg_req.strb = reg_req.write ? 4'($urandom) : 4'b0000;
+    desc_ready = ($urandom_range(1, 0) == 0);
+    desc_rdata = $urandom;
+    accept = ($urandom_range(19, 0) == 0);
+    // Now and then accept a trigger just as a SHADOW_COMMIT write is taken
+    if (u_regs.reg_req_q.valid && !u_regs.reg_rsp.ready && u_regs.u_dut.commit_pending_q &&
+        u_regs.reg_req_q.addr == 16'h0008 && u_regs.reg_req_q.strb[0] &&
+        u_regs.reg_req_q.wdata[1] && $urandom_range(
+            3, 0
+        ) == 0) begin
+      accept = 1'b1;
+    end
+    events = ubf_events_t'($bits(ubf_events_t)'($urandom));
+    write_error_capture = ubf_error_capture_t'($bits(ubf_error_capture_t)'({$urandom, $urandom}));
+    read_error_capture = ubf_error_capture_t'($bits(ubf_error_capture_t)'({$urandom, $urandom}));
+    align_error = UBF_PROOF.channels'($urandom);
+    sat_count = {$urandom, $urandom};
+  endtask
+
+  // Non-vacuity counts
+  int unsigned windows_checked = 0;
+  int unsigned taps_checked = 0;
+  int unsigned watched_taps = 0;
+  int unsigned shadow_moves = 0;
+  int unsigned commit_meets_accept = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_beam_geometry.window_last && u_beam_geometry.window_step_q.step) begin
+        windows_checked++;
+      end
+      if (u_sample_buffer.taps_valid) taps_checked++;
+      if (u_sample_buffer.taps_valid && u_sample_buffer.read_q[1].watch_hit) watched_taps++;
+      if (u_regs.out_of_reset_q && !u_regs.shadow_stable) shadow_moves++;
+      if (accept && u_regs.u_dut.commit_pending_q && u_regs.u_dut.local_write &&
+          u_regs.u_dut.hit_ctrl && u_regs.reg_req_q.strb[0] && u_regs.reg_req_q.wdata[1]) begin
+        commit_meets_accept++;
+      end
+    end
+  end
+
+  initial begin
+    void'($urandom(Seed));
+    drive();
+    repeat (Cycles) begin
+      @(negedge clk);
+      cycle++;
+      rst_n = (cycle % ResetEvery) > 3;
+      drive();
+    end
+
+    $display("windows with a step: %0d, valid taps: %0d, watched taps: %0d, shadow moves: %0d",
+             windows_checked, taps_checked, watched_taps, shadow_moves);
+    $display("SHADOW_COMMIT writes taken in an acceptance with a commit pending: %0d",
+             commit_meets_accept);
+    if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10) begin
+      $display("TEST FAILED: too few checked events");
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+rtl/pkg/ubf_pkg.sv
+rtl/lane/ubf_delay_pkg.sv
+rtl/common/ubf_ram_1r1w.sv
+rtl/front/ubf_timebase.sv
+rtl/lane/ubf_delay_mult.sv
+rtl/lane/ubf_beam_geometry.sv
+rtl/lane/ubf_sample_buffer.sv
+rtl/ctrl/ubf_regs.sv
+dv/formal/ubf_formal_beam_geometry.sv
+dv/formal/ubf_formal_sample_buffer.sv
+dv/formal/ubf_formal_regs.sv
+dv/formal/tb_formal_twins.sv
