@@ -16,7 +16,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 	--x-assign unique --x-initial unique -O2 --output-split 20000 -j $(SIM_JOBS)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
-.PHONY: all check lint elab test unit top top-build formal synth clean
+.PHONY: all check lint elab test unit top top-build formal formal-sim synth clean
 
 all: check
 
@@ -63,7 +63,7 @@ elab:
 test:
 	scripts/run_tests.sh all
 
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard $(RTL_FILES)) $(wildcard dv/unit/*/*.sv) $(wildcard dv/common/*.sv)
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard $(RTL_FILES)) $(wildcard dv/unit/*/*.sv) $(wildcard dv/common/*.sv) $(wildcard dv/formal/*.sv)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -108,14 +108,29 @@ clean:
 
 formal:
 	@mkdir -p $(BUILD)/formal
-	@set -e; proofs=$$(ls dv/formal/*.sby 2>/dev/null); \
+	@proofs=$$(ls dv/formal/*.sby 2>/dev/null); \
 	if [ -z "$$proofs" ]; then echo "formal: no proof files found"; exit 1; fi; \
+	failed=0; \
 	for proof in $$proofs; do \
-		echo "sby: $$proof"; \
-		sby -f -d $(BUILD)/formal/$$(basename $$proof .sby) $$proof > $(BUILD)/formal/$$(basename $$proof .sby).log 2>&1 \
-			|| { tail -20 $(BUILD)/formal/$$(basename $$proof .sby).log; exit 1; }; \
-		grep -E "DONE \(PASS" $(BUILD)/formal/$$(basename $$proof .sby).log; \
-	done
+		name=$$(basename $$proof .sby); \
+		if sby -f -d $(BUILD)/formal/$$name $$proof > $(BUILD)/formal/$$name.log 2>&1 \
+			&& grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
+			echo "PASS  $$name"; \
+		else \
+			echo "FAIL  $$name (log: $(BUILD)/formal/$$name.log)"; failed=$$((failed + 1)); \
+		fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+# Concurrent SVA twins of the proofs, in Verilator
+formal-sim:
+	@mkdir -p $(BUILD)/formal_sim
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/formal/twins.f --top-module tb_formal_twins \
+		-Mdir $(BUILD)/formal_sim -o Vtb > $(BUILD)/formal_sim/build.log 2>&1 \
+		|| (tail -40 $(BUILD)/formal_sim/build.log; exit 1)
+	$(BUILD)/formal_sim/Vtb $(SIM_RUN_FLAGS) > $(BUILD)/formal_sim/run.log 2>&1; status=$$?; \
+		tail -5 $(BUILD)/formal_sim/run.log; \
+		[ $$status -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/formal_sim/run.log
 
 # ---------------------------------------------------------------------------
 # Synthesis with the stock OpenROAD flow: make synth SYNTH_BUILD=large

@@ -21,7 +21,7 @@ How the proofs are run
 ----------------------
 
 ``make formal BUILD=<folder>`` runs every ``dv/formal/*.sby`` in name order
-from the repository root and stops at the first one that does not pass. Paths in the
+from the repository root and fails if any of them does not pass. Paths in the
 ``[files]`` section are relative to the repository root, because the installed
 sby resolves them from the working directory and not from the ``.sby`` file.
 
@@ -36,14 +36,7 @@ Each property has a concurrent SVA twin in the harness under
 coverage, sample buffer and shadow set proofs with random stimulus on a fixed seed and runs them in Verilator, with
 the units' own assertions on. It counts the events that the properties
 check and fails if too few of them happen. It is built and run from the
-repository root with:
-
-.. code-block:: text
-
-   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-       --x-assign unique --x-initial unique -O2 -j 2 [-GCheckPending=0] \
-       -f dv/formal/twins.f --top-module tb_formal_twins -Mdir <folder> -o Vtb
-   <folder>/Vtb +verilator+rand+reset+2 +verilator+seed+1
+repository root by ``make formal-sim``.
 
 Slot coverage
 -------------
@@ -164,22 +157,21 @@ With the unit changed to copy the live set on every acceptance,
 ``shadow_only_on_commit`` fails at cycle 3, which shows that the proof can
 fail.
 
-``commit_pending_matches`` fails. A SHADOW_COMMIT write taken in the same
-cycle as an acceptance that consumes an earlier pending commit is dropped, so
-CTRL[1] reads 0 afterwards, whereas the Register specification, section Shadow
-set, says that such a write stays pending for the next acceptance. The shadow
-set itself is not affected, because the copy made in that acceptance already
-holds every earlier live write. The counterexample has a commit pending, a
-second CTRL write of 0x2 taken in cycle 5 together with ``accept_i``, and
-SHADOW_COMMIT clear from cycle 6 on.
+``commit_pending_matches`` found one fault in the register file. A
+SHADOW_COMMIT write taken in the same cycle as an acceptance that consumed an
+earlier pending commit was dropped, so CTRL[1] read 0 afterwards, whereas the
+Register specification, section Shadow set, says that such a write stays
+pending for the next acceptance. The shadow data was not affected, because
+the copy made in that acceptance already held every earlier live write. The
+counterexample had a commit pending and a second CTRL write of 0x2 taken in
+cycle 5 together with ``accept_i``. The register file now gives the CTRL write
+priority over the clear, and the proof passes.
 
 Results
 -------
 
-The table gives the results of one ``make formal`` run from an empty build
-folder, with wall-clock times on the shared build machine. The run ends with
-an error because ``shadow_commit.sby`` fails, after every other proof has
-passed.
+The table gives the results of ``make formal`` runs from an empty build
+folder, with wall-clock times on the shared build machine.
 
 .. list-table::
    :header-rows: 1
@@ -218,8 +210,8 @@ passed.
      - ``ubf_regs``
      - smtbmc yices
      - 20 cycles
-     - fails at cycle 7
-     - ``commit_pending_matches_sva`` (fails too)
+     - no failure
+     - ``commit_pending_matches_sva``
    * - Accumulators cannot overflow
      - ``ubf_channel_sum``
      - abc pdr
@@ -233,11 +225,9 @@ passed.
      - no failure, 212 s
      - in its harness (Output path specification)
 
-``tb_formal_twins`` ran 40,000 cycles with a reset every 5,000. With
-``-GCheckPending=0`` it passed after checking 1,654 tag windows with a step,
-5,458 valid taps (38 of them over the watched sample) and 149 changes of the
-shadow set. With the default ``CheckPending = 1`` it stops at
-``commit_pending_matches_sva`` in cycle 9,040, on the case described above.
+``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
+every 5,000, and fails if fewer than its minimum number of tag windows, valid
+taps and shadow changes were checked.
 
 Not covered
 -----------

@@ -272,9 +272,11 @@ module ubf_regs
     end else begin
       if (local_write && hit_ctrl && reg_req_i.strb[0]) enable_q <= reg_req_i.wdata[0];
 
-      if (accept_i && commit_pending_q) commit_pending_q <= 1'b0;
-      else if (local_write && hit_ctrl && reg_req_i.strb[0] && reg_req_i.wdata[1]) begin
+      // A commit written in the acceptance cycle stays pending for the next acceptance
+      if (local_write && hit_ctrl && reg_req_i.strb[0] && reg_req_i.wdata[1]) begin
         commit_pending_q <= 1'b1;
+      end else if (accept_i && commit_pending_q) begin
+        commit_pending_q <= 1'b0;
       end
 
       status_q <= (status_q & ~status_clear) | status_events;
