@@ -1,0 +1,309 @@
+Verification plan
+=================
+
+Unau-BF is checked at the top level against a transaction-level reference
+model written in Python with NumPy. The model simulates the echoes of point
+scatterers and speckle on the array, beamforms them with a double-precision
+delay-and-sum that follows the specification, and writes the expected line
+blocks. The SystemVerilog testbench drives the same samples, triggers and
+register writes into ``ubf_top``, reads the line blocks back from its memory
+model and compares them. Both sides are written from the specification alone.
+
+Reference model
+---------------
+
+The model lives in ``dv/model`` and needs only Python 3.11 and NumPy.
+
+==================  =============================================================
+File                Contents
+==================  =============================================================
+``formats.py``      Builds, field formats, register map, descriptor packing, the
+                    shadowed settings
+``echo.py``         Pulse-echo simulation of the linear array and the AFE
+                    quantization
+``beamformer.py``   DC removal, delay, ring window, interpolation, apodization,
+                    channel sum, IQ demodulation and output scaling
+``fixed_point.py``  Bit-exact twin of the datapath
+``sequencer.py``    Live and shadow register sets, trigger acceptance, descriptor
+                    checks, frame numbering
+``line_block.py``   Expected header words, header masks and output samples
+``cases.py``        The named cases
+``make_case.py``    Command line that writes a case directory
+``selftest.py``     Self-check of the model
+==================  =============================================================
+
+Echo simulation
+~~~~~~~~~~~~~~~
+
+Distances are in sample units (c / fs, 41 um at 37.5 MSPS), so a round trip to
+depth z takes 2z samples. Element e sits at ``x_e = (e - C / 2) * pitch`` with
+the programmed pitch. The transducer pulse is a Gaussian-windowed cosine at
+5 MHz with a standard deviation of 6 samples, centred on its arrival time. A
+scatterer at (x, z) returns the pulse on element e at sample
+
+.. code-block:: text
+
+   k = T + t_tx(x, z) + sqrt((x - x_e)^2 + z^2)
+
+where T is the trigger period and ``t_tx`` is the physical transmit delay. A
+focused transmit converges on its focal point and passes the axis through it
+at ``fire + z``. A plane wave steered by alpha arrives at
+``fire + z cos(alpha) + (x - x_ref) sin(alpha)``. The echoes of all shots are
+summed, scaled to a peak of 1,800, given 0.5 LSB of Gaussian noise, and
+rounded and saturated to 12 bits. Speckle is 2,000 to 16,000 scatterers with
+normal amplitudes at uniform random positions, from a fixed seed per case.
+
+The simulation never uses the delay formula. Each descriptor is derived from
+its transmit instead: T0, dT0 and T1 follow the wave along the beam axis,
+exactly for a plane wave and on the focal axis for a focused transmit, so the
+beamformer focuses the scatterers. The self-check confirms that a plane-wave
+echo from a focal point arrives at ``m0 + tau``.
+
+Beamformer
+~~~~~~~~~~
+
+The ring receives the AFE samples after the DC removal of the Ingress
+specification, in its exact integer form. For every step j, beam b and channel
+e the model then computes the delay of the Interface specification, section
+Timing of a firing, in double precision from the programmed field values,
+rounds it once to 1/16 sample, and applies the window rule of the Lane
+specification to taps ``m0 + q - 1`` to ``m0 + q + 2`` in the period of the
+step. The taps are filtered with the phase-p row of
+``dv/common/interp_coef.txt``, the table that the RTL holds. The window index
+and weight use the integer aperture terms of the Delay generator
+specification and the firing's window table and dead mask. A pair with an
+invalid tap contributes zero, and marks the line with WINDOW_ERROR when its
+weight is nonzero.
+
+The weighted samples are summed over the channels. In IQ mode the sum is mixed
+with the table NCO value of the absolute depth index (the 1024-entry sine
+table of the Summation and IQ specification), filtered by the 16-tap
+symmetric filter from a zero history, and kept at steps ``m * D``. Both modes
+then divide by ``2^GAIN_SHIFT`` and saturate to 16 bits.
+
+Every value is real, and only the discrete choices are made as the design
+makes them: the 1/16 rounding of the delay, the window index and weight, the
+tap validity and the NCO table entry. The expected samples are therefore the
+double-precision delay-and-sum of the requirement, and every rounding inside
+the design counts against its signal-to-error ratio.
+
+Fixed-point twin
+~~~~~~~~~~~~~~~~
+
+``fixed_point.py`` repeats the datapath with every rounding that the
+specification states: the exact distance ``D = round(2^14 d)`` from the
+integer square, the tap position from ``4 D + T``, the interpolator and lane
+roundings, the mixer, filter and output roundings. A design that follows the
+specification produces these integers bit for bit. The self-check compares
+the twin with the real-valued reference on every case, so we know before any
+RTL runs that a correct design clears the 60 dB target. ``make_case.py
+--exact`` writes the twin's outputs as ``exact.txt`` in the format of
+``expected.txt``, which helps to tell a rounding difference from a fault.
+
+The twin differs from the reference mostly where an exact delay lies within
+2^-15 sample of a midpoint between two 1/16 steps. About 0.03 % of the delays round the
+other way, and in RF lines dominated by a few point echoes these flips alone
+cost several dB. The ``shallow`` and ``rf_mode`` cases carry speckle under
+their points for that reason.
+
+Register and firing model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The setup writes and the timed writes are replayed into a live set that starts
+at zero. The outcome of each trigger follows the Sequencer specification: it
+is ignored while ENABLE is clear or while steps of the previous firing remain,
+and skipped when its descriptor fails a check. An accepted trigger copies the
+live set to the shadow set if SHADOW_COMMIT is pending, and takes the shadow
+set as its own. Steps are paced by a 15-bit accumulator that starts at zero in
+period T + W + L. The frame number advances after every trigger whose
+descriptor has ``frame_end`` set. A timed write is taken to land before any
+trigger of a later period, and the generator rejects a case with a write less
+than five periods before a trigger. DC_CONTROL is taken from the setup only.
+
+Case format
+-----------
+
+``python3 dv/model/make_case.py --case NAME --build large|small --out DIR``
+writes the files below. Period 0 is the first period of the timebase, and
+sample k of every channel belongs to frame k.
+
+================  ============================================================================
+File              Contents
+================  ============================================================================
+``setup.txt``     APB writes before the test, one per line: ``W <addr> <data>`` (hex), ENABLE
+                  and SHADOW_COMMIT last
+``timeline.txt``  Timed actions sorted by period: ``<period> TRIGGER <index> [slot]`` pulses
+                  ``trigger_i`` in that period at the given slot (default 4), and
+                  ``<period> W <addr> <data>`` starts an APB write
+``afe.txt``       ``<channels> <periods>``, then one line per period with every channel's
+                  sample as three hex digits
+``expected.txt``  Per line block: ``BLOCK <firing> <address> <data beats>``, then
+                  ``HEADER`` with four words and four masks, then ``S <k> <beam> <I> <Q>``
+                  for every output depth k and beam in block order, then ``END``
+``status.txt``    ``STATUS <value> <mask>`` for the STATUS register at the end of the run,
+                  then ``COUNT <name> <value>`` for the four trigger and overflow counters
+================  ============================================================================
+
+The samples in ``expected.txt`` are real numbers in output LSB, with Q = 0 in
+RF mode. The testbench compares ``word & mask`` for the header and computes
+the signal-to-error ratio of each line, ``10 log10(sum ref^2 / sum (dut -
+ref)^2)``, which must be at least 60 dB. The header masks cover only the
+reserved bits, because no case is expected to saturate, overflow or see an
+AXI error. The generator refuses a case whose output would saturate.
+
+An IQ line delivers ``ceil(N / D)`` output depths, while header word 2 holds
+the beats of ``floor(N / D)`` depths (Output path specification, Line
+framing). Every case uses an N that is a multiple of D, where the two agree.
+
+Test plan
+---------
+
+Every case runs on the large build unless it says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it shows
+     - Requirement or review row
+   * - ``point_focused``
+     - Point scatterers on and off the beam lines, focused transmit, eight
+       beams, IQ at decimation 2.
+     - Output accuracy, delay accuracy
+   * - ``speckle_focused``
+     - Fully developed speckle, IQ at decimation 1.
+     - Output accuracy
+   * - ``rf_mode``
+     - RF output of points over speckle.
+     - Output accuracy, RF mode
+   * - ``dc_removal``
+     - RF line with per-channel DC offsets of up to 60 LSB, removed at shift 5.
+     - Ingress DC removal
+   * - ``plane_wave_30``
+     - Plane wave steered 30 degrees into unsteered lines, dr = 0.5625,
+       S = 1 / (1.866 dr), 1,500 steps. No WINDOW_ERROR.
+     - R8, S1
+   * - ``start_depth_0``
+     - n0 = 0 and T0 = 0 with beam 0 on the centre element. A weighted tap
+       lies before capture opening, and no WINDOW_ERROR is raised.
+     - R9
+   * - ``shallow``
+     - Beams between elements and a 1-sample minimum aperture, at the smallest
+       W + L. For the first steps no element is in the aperture, so the output
+       is zero, and pairs that read past the newest sample carry no weight and
+       raise no WINDOW_ERROR.
+     - Shallow-depth corner case
+   * - ``ring_wrap``
+     - The read point runs 6 samples from the oldest sample of the ring, and
+       a point echo sits where weighted taps straddle the end of the ring.
+     - Ring-wrap corner case
+   * - ``back_to_back``
+     - Four firings, each triggered in the first period after the previous
+       line's last step, with base, RF or IQ mode, decimation, window, gain
+       and dead elements changed through SHADOW_COMMIT. Each line lands whole
+       in its own block with its own settings. The second firing ends a frame,
+       so the headers also check the frame number and angle index.
+     - R1, trigger before the previous line has drained, dead element masked
+       mid-frame
+   * - ``shadow_commit``
+     - The window and filter tables are rewritten across two triggers without
+       a commit, and those firings keep the old set. After the commit the next
+       firing uses the whole new set.
+     - R2
+   * - ``init_minimum``
+     - A descriptor with W + L one period below the minimum (71 periods large,
+       23 small) is skipped with DESCRIPTOR_ERROR, and the next firing, at the
+       minimum, matches the model.
+     - R5
+   * - ``throughput_rf``
+     - Three 2,048-step RF lines back to back, all channels and beams, for
+       the testbench's runs with 2 us of AXI latency.
+     - Throughput
+   * - ``throughput_iq``
+     - As ``throughput_rf`` in IQ mode at decimation 1, which is 2 bytes per
+       cycle.
+     - Throughput
+   * - ``small_build``
+     - Points over speckle on the small build, IQ at decimation 8.
+     - Small build
+   * - ``selftest.py``
+     - The model against independent calculations, listed below.
+     - Model check
+
+Model self-check
+----------------
+
+``python3 dv/model/selftest.py`` runs in about a minute and exits nonzero on
+any failure. It checks:
+
+* the delay formula against the path length to an explicitly placed focal
+  point, steered and with every transmit term nonzero (within 10^-9 sample),
+  and the 1/16 rounding;
+* that a plane-wave echo from a focal point, from the echo simulation, arrives
+  at ``m0 + tau`` within the 2^-16 resolution of the transmit fields;
+* the interpolator against the table, the worked example of the Lane
+  specification, and a 5 MHz tone at every phase (42 dB);
+* the aperture terms against the worked example of the Delay generator
+  specification and against their real-valued meaning, the window index
+  example of the Lane specification, the newest frame of each lane channel,
+  step pacing at S = 0.75, and the DC removal against a scalar reading of its
+  formula;
+* the model's point target against ideal focusing of the noiseless echoes at
+  exact delays (41 dB, target 30 dB);
+* that ``start_depth_0``, ``shallow``, ``ring_wrap`` and ``init_minimum`` show
+  their corner;
+* that the fixed-point twin reaches 63 dB against the reference on every case.
+
+================  =========  ==================  =========
+Case              Twin (dB)  Case                Twin (dB)
+================  =========  ==================  =========
+point_focused     74.2       ring_wrap           69.6
+speckle_focused   67.7       back_to_back        65.8
+rf_mode           64.5       shadow_commit       66.4
+dc_removal        66.1       init_minimum        74.4
+plane_wave_30     72.9       throughput_rf       65.9
+start_depth_0     73.3       throughput_iq       71.5
+shallow           67.5       small_build         70.4
+================  =========  ==================  =========
+
+The table gives the lowest line of each case.
+
+Results on the RTL
+------------------
+
+Every case was run on the top-level testbench, with ``make top TEST=<case>
+CONFIG=<build> CASE=<case>`` or with the same simulation binary and plusargs
+called directly. The plusargs were those of the test list: random AW, W and
+B readiness for ``speckle_focused`` and ``back_to_back``, and 1,200 cycles of
+write and read latency for the throughput cases. Every header, the STATUS
+register and the four counters matched, and every line reached the SER that
+the twin predicts, to 0.1 dB. With the twin's ``exact.txt`` in place of
+``expected.txt``, the RTL matched it bit for bit on every case marked below.
+
+=================  ======  ===============  ===========
+Case               Build   Lowest SER (dB)  Bit-exact
+=================  ======  ===============  ===========
+point_focused      large   74.2             yes
+speckle_focused    large   67.7             yes
+rf_mode            large   64.5             yes
+dc_removal         large   66.1             yes
+plane_wave_30      large   72.9             yes
+start_depth_0      large   73.3             yes
+shallow            large   67.5             yes
+ring_wrap          large   69.6             yes
+back_to_back       large   65.8             yes
+shadow_commit      large   66.4             yes
+init_minimum       large   74.4             yes
+throughput_rf      large   65.9             yes
+throughput_iq      large   71.5             yes
+small_build        small   70.4             yes
+back_to_back       small   66.9             not run
+init_minimum       small   77.3             not run
+start_depth_0      small   76.1             not run
+shallow            small   67.3             not run
+plane_wave_30      small   75.3             not run
+ring_wrap          small   70.1             not run
+=================  ======  ===============  ===========
+
+The other cases were not run on the small build.

@@ -1,0 +1,278 @@
+"""Double-precision delay-and-sum and IQ back end of Unau-BF."""
+
+from dataclasses import dataclass
+from pathlib import Path
+
+import numpy as np
+
+from formats import (FILTER_COEF_FRAC, OUT_MAX, OUT_MIN, RATE_ONE, SAMPLE_MAX, SAMPLE_MIN,
+                     WEIGHT_FRAC, WINDOW_ENTRIES, element_positions)
+
+REPO = Path(__file__).resolve().parents[2]
+INTERP_TABLE = REPO / "dv" / "common" / "interp_coef.txt"
+
+# Cycles from the presentation of a frame to the first read of a step, less one
+READ_DELAY = 12
+# Frame of period 0 is the first one written after reset
+FIRST_FRAME = 0
+
+INTERP_FRAC = 14
+NCO_ENTRIES = 1024
+
+# Lane output and beam sum carry this many bits below the sample LSB
+LANE_FRACTION = 4
+
+
+def read_interp_codes(path=INTERP_TABLE):
+    rows = [line.split() for line in Path(path).read_text().splitlines()
+            if line.strip() and not line.lstrip().startswith("#")]
+    codes = np.array([[int(value, 0) for value in row] for row in rows], dtype=np.int64)
+    if codes.shape != (16, 4):
+        raise ValueError(f"{path}: expected 16 rows of 4 coefficients, got {codes.shape}")
+    return codes
+
+
+def load_interp_table(path=INTERP_TABLE):
+    """The interpolation table as real coefficients (signed Q2.14 in the file)."""
+    return read_interp_codes(path) / (1 << INTERP_FRAC)
+
+
+@dataclass
+class Firing:
+    """One accepted firing: its descriptor, its shadow settings and its timing."""
+
+    index: int
+    descriptor: object
+    settings: object
+    trigger_period: int
+    frame: int = 0
+
+    @property
+    def capture_index(self):
+        return self.trigger_period + self.descriptor.capture_delay
+
+    def step_periods(self):
+        """Period of every output step under step pacing."""
+        desc = self.descriptor
+        start = self.trigger_period + desc.capture_delay + desc.output_lag
+        if desc.step_rate >= RATE_ONE:
+            return start + np.arange(desc.sample_count)
+        periods = []
+        accumulator = 0
+        period = start
+        while len(periods) < desc.sample_count:
+            accumulator += desc.step_rate
+            if accumulator >= RATE_ONE:
+                accumulator -= RATE_ONE
+                periods.append(period)
+            period += 1
+        return np.array(periods)
+
+    @property
+    def last_step_period(self):
+        return int(self.step_periods()[-1])
+
+
+def dc_removal(samples, shift):
+    """Ingress DC-offset removal of every channel, frame by frame, as the ring receives it."""
+    if shift == 0:
+        return samples.copy()
+    corrected = np.empty_like(samples)
+    mean = np.zeros(samples.shape[0], dtype=np.int64)
+    for k in range(samples.shape[1]):
+        x = samples[:, k]
+        corrected[:, k] = np.clip(x - ((mean + (1 << 14)) >> 15), SAMPLE_MIN, SAMPLE_MAX)
+        mean += ((x << 15) - mean) >> shift
+    return corrected
+
+
+def geometry(build, firing):
+    """Range, beam origin and element positions of a firing, as broadcastable arrays."""
+    desc = firing.descriptor
+    steps = np.arange(desc.sample_count)
+    r = ((desc.start_depth + steps) * desc.dr)[:, None, None]
+    beams = np.arange(build.beams)
+    x_beam = (desc.x0 + beams * desc.dx)[None, :, None]
+    x_element = element_positions(build, firing.settings.element_pitch)[None, None, :]
+    return steps, beams, r, x_beam, x_element
+
+
+def delays(build, firing):
+    """Delay tau in samples from capture opening, shape (steps, beams, channels)."""
+    desc = firing.descriptor
+    steps, beams, r, x_beam, x_element = geometry(build, firing)
+    a = x_element - x_beam
+    receive = np.sqrt(r * r - 2.0 * r * a * desc.sin + a * a)
+    transmit = (desc.t0 + beams * desc.dt0)[None, :, None] + (steps * desc.t1)[:, None, None]
+    return transmit + receive
+
+
+def quantize_delay(tau):
+    """Round to 1/16 sample and split into read index and phase."""
+    t16 = np.floor(16.0 * tau + 0.5).astype(np.int64)
+    return t16 >> 4, t16 & 15
+
+
+def aperture_terms(build, firing):
+    """Integer aperture centre (Q11.8), gain mantissa and gain shift per step and beam."""
+    desc = firing.descriptor
+    settings = firing.settings
+    depth = (desc.start_depth + np.arange(desc.sample_count, dtype=np.int64))[:, None]
+    beams = np.arange(build.beams, dtype=np.int64)[None, :]
+    k = desc.range_step
+
+    offset = (depth * k * desc.sin_theta + (1 << 11)) >> 12
+    centre = np.clip(desc.beam_origin + beams * desc.beam_spacing + offset,
+                     -(1 << 19), (1 << 19) - 1)
+
+    half_width = np.minimum((depth * k * settings.aperture_slope) >> 20, (1 << 20) - 1)
+    half_width = np.maximum(np.maximum(half_width, settings.aperture_min), 16)
+    shift = np.zeros_like(half_width)
+    while (moved := half_width << shift < (1 << 19)).any():
+        shift += moved
+    gain_mant = ((1 << 31) - 1) // (half_width << shift)
+    gain_shift = 16 - shift
+    return centre, np.broadcast_to(gain_mant, centre.shape), np.broadcast_to(gain_shift,
+                                                                             centre.shape)
+
+
+def window_index(element, centre, gain_mant, gain_shift):
+    """Window index of elements and centres given as Q11.8 integers."""
+    return (((element - centre) * gain_mant) >> (14 + gain_shift)) + 32
+
+
+def apodization(build, firing):
+    """Window weight codes (UQ1.15) of every pair, zero outside the aperture or for dead elements."""
+    settings = firing.settings
+    centre, gain_mant, gain_shift = aperture_terms(build, firing)
+    element = (np.arange(build.channels, dtype=np.int64) - build.channels // 2)
+    element = (element * settings.element_pitch)[None, None, :]
+    index = window_index(element, centre[:, :, None], gain_mant[:, :, None],
+                         gain_shift[:, :, None])
+
+    inside = (index >= 0) & (index < WINDOW_ENTRIES)
+    window = np.asarray(settings.window, dtype=np.int64)
+    weight = np.where(inside, window[np.clip(index, 0, WINDOW_ENTRIES - 1)], 0)
+
+    dead = np.array([(settings.dead_mask >> e) & 1 for e in range(build.channels)], dtype=bool)
+    weight[:, :, dead] = 0
+    return weight
+
+
+def newest_frame(build, step_period):
+    """Newest frame that the reads of each channel of a lane see in the period of a step.
+
+    The frame of period k is presented in slot 15 of that period and written one channel
+    per cycle after it. The reads of lane channel c start READ_DELAY + 1 + c * (beams - 1)
+    cycles after that slot, so the second channel of a lane already sees the next frame.
+    """
+    per_lane = build.channels // build.lanes
+    lane_channel = np.arange(build.channels) % per_lane
+    offset = -(-(READ_DELAY + lane_channel * (build.beams - 1)) // 16) - 1
+    return step_period + offset[None, None, :]
+
+
+def tap_valid(build, first_tap, step_period):
+    """Window rule of the sample buffer: every tap written since reset and not overwritten."""
+    newest = newest_frame(build, step_period)
+    return ((first_tap + 3 <= newest) & (first_tap >= newest - build.ring_depth + 1)
+            & (first_tap >= FIRST_FRAME))
+
+
+def interpolate(samples, channel, first_tap, phase, table):
+    """4-tap polyphase FIR on taps first_tap .. first_tap + 3 of each channel."""
+    value = np.zeros(np.broadcast(channel, first_tap, phase).shape)
+    for k in range(4):
+        value += table[phase, k] * samples[channel, first_tap + k]
+    return value
+
+
+@dataclass
+class BeamSum:
+    rf: np.ndarray  # (steps, beams), in sample LSB
+    window_error: bool
+    window_error_pairs: int
+    tau: np.ndarray
+    weight: np.ndarray
+
+
+def beamform(build, firing, samples, table):
+    """Interpolate, weight and sum every channel of every beam for each step."""
+    tau = delays(build, firing)
+    read, phase = quantize_delay(tau)
+    weight = apodization(build, firing)
+    first_tap = firing.capture_index + read - 1
+
+    step_period = firing.step_periods()[:, None, None]
+    valid = tap_valid(build, first_tap, step_period)
+    if (first_tap + 3 >= samples.shape[1]).any():
+        raise ValueError("the AFE record ends before the last tap of the line")
+
+    channel = np.arange(build.channels)[None, None, :]
+    value = interpolate(samples, channel, np.where(valid, first_tap, 0), phase, table)
+    value = np.where(valid, value, 0.0)
+
+    contribution = value * weight / (1 << WEIGHT_FRAC)
+    errors = (~valid) & (weight != 0)
+    return BeamSum(rf=contribution.sum(axis=2), window_error=bool(errors.any()),
+                   window_error_pairs=int(errors.sum()), tau=tau, weight=weight)
+
+
+def output_count(firing):
+    """Output depths that the demodulator delivers: every step in RF mode, steps m * D in IQ."""
+    count = firing.descriptor.sample_count
+    if firing.settings.rf_mode:
+        return count
+    decimation = 1 << firing.settings.decimation
+    return -(-count // decimation)
+
+
+def sine_table():
+    """The NCO's 1024-entry sine table, S[k] = round(32767 sin(2 pi k / 1024))."""
+    return np.round(32767 * np.sin(2 * np.pi * np.arange(NCO_ENTRIES) / NCO_ENTRIES))
+
+
+def nco(depth, nco_step):
+    """Cosine and sine of the table entry nearest to the phase of each depth index."""
+    phase = (depth.astype(np.int64) * nco_step) % (1 << 32)
+    k = ((phase + (1 << 21)) >> 22) % NCO_ENTRIES
+    sine = sine_table()
+    return sine[(k + NCO_ENTRIES // 4) % NCO_ENTRIES] / 32768, sine[k] / 32768
+
+
+def filter_taps(coefficients):
+    half = np.asarray(coefficients, dtype=float) / (1 << FILTER_COEF_FRAC)
+    return np.concatenate([half, half[::-1]])
+
+
+def demodulate(firing, rf):
+    """RF bypass, or NCO mixing, low-pass filter and decimation, then gain and saturation.
+
+    rf is the beam sum in sample LSB. Returns I and Q of shape (outputs, beams) in output
+    LSB and whether any output saturated.
+    """
+    settings = firing.settings
+    desc = firing.descriptor
+    x = rf * (1 << LANE_FRACTION)
+    gain = 2.0 ** -settings.gain_shift
+
+    if settings.rf_mode:
+        in_phase = x * gain
+        quadrature = np.zeros_like(in_phase)
+    else:
+        depth = desc.start_depth + np.arange(desc.sample_count)
+        cosine, sine = nco(depth, settings.nco_step)
+        taps = filter_taps(settings.filter_coef)
+        kept = np.arange(output_count(firing)) << settings.decimation
+
+        def low_pass(u):
+            y = np.zeros_like(u)
+            for t, h in enumerate(taps):
+                y[t:] += h * u[:len(u) - t]
+            return y[kept] * gain
+
+        in_phase = low_pass(x * cosine[:, None])
+        quadrature = low_pass(-x * sine[:, None])
+
+    saturated = bool((np.abs(in_phase) > OUT_MAX).any() or (np.abs(quadrature) > OUT_MAX).any())
+    return (np.clip(in_phase, OUT_MIN, OUT_MAX), np.clip(quadrature, OUT_MIN, OUT_MAX), saturated)

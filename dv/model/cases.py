@@ -1,0 +1,487 @@
+"""Named top-level cases: geometry, settings, register traffic and echoes of every firing."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from beamformer import Firing, apodization, delays, newest_frame, quantize_delay
+from echo import (CENTRE_FREQUENCY, SAMPLE_RATE, FocusedTransmit, PlaneWaveTransmit, Pulse,
+                  Scatterers, echo_traces, quantize)
+from formats import (APERTURE_MIN_FRAC, APERTURE_SLOPE_FRAC, CTRL_ENABLE, CTRL_SHADOW_COMMIT,
+                     FILTER_COEFS, REG_CTRL, REG_DC_CONTROL, REG_FILTER_COEF, REG_IRQ_ENABLE,
+                     REG_WINDOW, WINDOW_ENTRIES,
+                     Descriptor, Settings, descriptor_address, element_positions, to_fixed)
+from sequencer import INIT_PERIODS
+
+FIRST_TRIGGER = 640
+DRAIN_PERIODS = 400
+TAP_MARGIN = 6
+APB_SPACING = 4
+
+
+@dataclass
+class Shot:
+    """One trigger with the physical transmit that goes with it."""
+
+    period: int
+    index: int
+    transmit: object
+
+
+@dataclass
+class Case:
+    build: object
+    setup: list = field(default_factory=list)
+    timeline: list = field(default_factory=list)
+    shots: list = field(default_factory=list)
+    scatterers: object = None
+    pulse: object = field(default_factory=Pulse)
+    afe_peak: float = 1800.0
+    echo_gain: float = 1.0
+    noise: float = 0.5
+    periods: int = 0
+    seed: int = 1
+    pitch: int = 0
+    dc_shift: int = 0
+    dc_offset: object = None
+
+    def write(self, address, data, period=None):
+        if period is None:
+            self.setup.append((address, data & 0xFFFF_FFFF))
+        else:
+            self.timeline.append((period, "W", address, data & 0xFFFF_FFFF))
+
+    def write_settings(self, settings, period=None):
+        """Write a live set; a timeline set is spread out so the APB can keep up."""
+        writes = settings.register_writes(self.build.channels)
+        for count, (address, data) in enumerate(writes):
+            self.write(address, data, None if period is None else period + APB_SPACING * count)
+        return None if period is None else period + APB_SPACING * len(writes)
+
+    def write_descriptor(self, index, descriptor):
+        for word, data in enumerate(descriptor.words()):
+            self.write(descriptor_address(index, word), data)
+
+    def trigger(self, period, index, transmit):
+        self.timeline.append((period, "TRIGGER", index))
+        self.shots.append(Shot(period, index, transmit))
+
+    def samples(self):
+        """AFE samples of every channel for every period, echoes of every shot summed."""
+        rng = np.random.default_rng(self.seed)
+        positions = element_positions(self.build, self.pitch)
+        # Shots with the same transmit differ only by a whole-period shift.
+        traces = np.zeros((self.build.channels, self.periods))
+        echoes = {}
+        for shot in self.shots:
+            if id(shot.transmit) not in echoes:
+                echoes[id(shot.transmit)] = echo_traces(positions, self.scatterers, shot.transmit,
+                                                        0, self.periods, self.pulse, 1.0)
+            traces[:, shot.period:] += echoes[id(shot.transmit)][:, :self.periods - shot.period]
+        self.echo_gain = self.afe_peak / np.abs(traces).max()
+        traces *= self.echo_gain
+        if self.dc_offset is not None:
+            traces += self.dc_offset[:, None]
+        return quantize(traces, rng, self.noise)
+
+
+# Settings helpers
+
+def window_codes(kind="hann"):
+    position = (np.arange(WINDOW_ENTRIES) + 0.5) / WINDOW_ENTRIES
+    if kind == "hann":
+        weight = 0.5 - 0.5 * np.cos(2 * np.pi * position)
+    elif kind == "tukey":
+        weight = np.minimum(1.0, 0.5 - 0.5 * np.cos(2 * np.pi * np.minimum(position, 1 - position)
+                                                     / 0.5))
+    elif kind == "hamming":
+        weight = 0.54 - 0.46 * np.cos(2 * np.pi * position)
+    elif kind == "rect":
+        weight = np.ones(WINDOW_ENTRIES)
+    else:
+        raise ValueError(kind)
+    return [int(round(w * 32767)) for w in weight]
+
+
+def filter_codes(cutoff):
+    """Half of a 16-tap Hamming-windowed sinc low-pass, unity DC gain, signed Q1.15."""
+    k = np.arange(2 * FILTER_COEFS) - (2 * FILTER_COEFS - 1) / 2
+    taps = np.sinc(2 * cutoff * k) * np.hamming(2 * FILTER_COEFS)
+    taps /= taps.sum()
+    return [int(round(t * 32768)) for t in taps[:FILTER_COEFS]]
+
+
+def nco_code(cycles_per_step):
+    return int(round(cycles_per_step * (1 << 32))) & 0xFFFF_FFFF
+
+
+def base_settings(pitch=0x4E0, f_number=1.5, aperture_min=8.0, decimation=1, rf_mode=0,
+                  gain_shift=0, cycles_per_step=CENTRE_FREQUENCY / SAMPLE_RATE, cutoff=0.07,
+                  window="hann", base=0x1000_0000, stride=0x1_0000, dead_mask=0):
+    return Settings(
+        output_base=base,
+        output_stride=stride,
+        rf_mode=rf_mode,
+        decimation=decimation,
+        gain_shift=gain_shift,
+        nco_step=nco_code(cycles_per_step),
+        element_pitch=pitch,
+        aperture_slope=to_fixed(1.0 / (2 * f_number), APERTURE_SLOPE_FRAC, 16, signed=False),
+        aperture_min=to_fixed(aperture_min, APERTURE_MIN_FRAC, 16, signed=False),
+        dead_mask=dead_mask,
+        filter_coef=filter_codes(cutoff),
+        window=window_codes(window),
+    )
+
+
+def begin(case, settings, dc_shift=0):
+    case.pitch = settings.element_pitch
+    case.dc_shift = dc_shift
+    case.write_settings(settings)
+    case.write(REG_DC_CONTROL, dc_shift)
+    case.write(REG_IRQ_ENABLE, 0)
+
+
+def enable(case):
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_SHADOW_COMMIT)
+
+
+def beam_line(build, centre, spacing):
+    """Origin of beam 0 for beams spread evenly around `centre`."""
+    return centre - spacing * (build.beams - 1) / 2
+
+
+def focused_descriptor(build, settings, transmit, x0, dx, n0, count, dr=0.5, wait=100,
+                       lag=None, line_slot=0, trigger=FIRST_TRIGGER, late=False, **flags):
+    """Descriptor whose linear transmit term follows the wave along the beam axis.
+
+    The lag is the smallest one (or the largest, with `late`) that keeps every tap of
+    every weighted pair inside the ring with TAP_MARGIN samples to spare.
+    """
+    if isinstance(transmit, PlaneWaveTransmit):
+        t0 = transmit.arrival(x0, n0 * dr) - wait
+        t1 = dr * np.cos(transmit.angle)
+        dt0 = dx * np.sin(transmit.angle)
+    else:
+        t0 = transmit.arrival(transmit.focus_x, n0 * dr) - wait
+        t1 = dr
+        dt0 = 0.0
+    descriptor = Descriptor.from_geometry(x0, dx, 0.0, t0, dt0, t1, dr, n0, count, wait, 0,
+                                          line_slot=line_slot, **flags)
+    if lag is None:
+        lag = fit_lag(build, settings, descriptor, trigger, late)
+    descriptor.output_lag = lag
+    return descriptor
+
+
+def fit_lag(build, settings, descriptor, trigger, late=False):
+    """Output lag that keeps weighted taps inside the ring, for the descriptor's pacing."""
+    descriptor.output_lag = 0
+    firing = Firing(0, descriptor, settings, trigger)
+    read, _ = quantize_delay(delays(build, firing))
+    weighted = apodization(build, firing) != 0
+    newest = newest_frame(build, firing.step_periods()[:, None, None]) - firing.capture_index
+    ahead = np.where(weighted, read + 2 - newest, -10**9).max()
+    behind = np.where(weighted, read - 1 - newest, 10**9).min()
+    earliest = max(ahead + TAP_MARGIN, INIT_PERIODS[build.name] - descriptor.capture_delay)
+    latest = behind + build.ring_depth - 1 - TAP_MARGIN
+    if earliest > latest:
+        raise ValueError("no output lag keeps this line inside the ring")
+    return int(latest if late else earliest)
+
+
+# Case definitions
+
+def _points_on_beams(build, x0, dx, depths, beams):
+    return Scatterers.points([(x0 + b * dx, z) for b, z in zip(beams, depths)])
+
+
+def _finish(case, last_step):
+    case.periods = int(last_step) + DRAIN_PERIODS
+    return case
+
+
+def _single(build, settings, transmit, scatterers, n0, count, dr=0.5, wait=100,
+            spacing=None, centre=0.0, late=False, seed=1, dc_shift=0):
+    case = Case(build, seed=seed)
+    begin(case, settings, dc_shift)
+    spacing = settings.element_pitch / 512 if spacing is None else spacing
+    x0 = beam_line(build, centre, spacing)
+    descriptor = focused_descriptor(build, settings, transmit, x0, spacing, n0, count, dr=dr,
+                                    wait=wait, late=late)
+    case.write_descriptor(0, descriptor)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.scatterers = scatterers
+    last = Firing(0, descriptor, settings, FIRST_TRIGGER).last_step_period
+    return _finish(case, last), descriptor
+
+
+def point_focused(build):
+    settings = base_settings(decimation=1, gain_shift=4)
+    spacing = settings.element_pitch / 512
+    x0 = beam_line(build, 0.0, spacing)
+    beams = [1, 3, build.beams // 2, build.beams - 2, build.beams - 1]
+    scatterers = _points_on_beams(build, x0, spacing, [260, 330, 400, 470, 540], beams)
+    scatterers += Scatterers.points([(40.0, 300.0), (-60.0, 450.0)])
+    transmit = FocusedTransmit(0.0, 400.0, fire=16.0)
+    case, _ = _single(build, settings, transmit, scatterers, 400, 800)
+    return case
+
+
+def speckle_focused(build):
+    settings = base_settings(decimation=0, gain_shift=2)
+    rng = np.random.default_rng(11)
+    scatterers = Scatterers.speckle(rng, 6000, (-120.0, 120.0), (180.0, 620.0))
+    transmit = FocusedTransmit(0.0, 350.0, fire=16.0)
+    case, _ = _single(build, settings, transmit, scatterers, 400, 600)
+    return case
+
+
+def rf_mode(build):
+    settings = base_settings(rf_mode=1, gain_shift=4)
+    rng = np.random.default_rng(12)
+    scatterers = Scatterers.speckle(rng, 3000, (-100.0, 100.0), (140.0, 460.0))
+    scatterers.amplitude *= 0.15
+    scatterers += Scatterers.points([(0.0, 250.0), (12.0, 380.0)])
+    transmit = FocusedTransmit(0.0, 300.0, fire=16.0)
+    case, _ = _single(build, settings, transmit, scatterers, 300, 600)
+    return case
+
+
+def dc_removal(build):
+    settings = base_settings(rf_mode=1, gain_shift=4)
+    rng = np.random.default_rng(20)
+    scatterers = Scatterers.speckle(rng, 3000, (-100.0, 100.0), (140.0, 460.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 250.0), (-12.0, 380.0)])
+    transmit = FocusedTransmit(0.0, 300.0, fire=16.0)
+    case, _ = _single(build, settings, transmit, scatterers, 300, 600, dc_shift=5)
+    case.dc_offset = rng.integers(-60, 61, build.channels).astype(float)
+    return case
+
+
+def plane_wave_30(build):
+    angle = np.radians(30.0)
+    dr = 144 / 256
+    growth = dr * (1 + np.cos(angle))
+    settings = base_settings(decimation=1, gain_shift=3,
+                             cycles_per_step=growth * CENTRE_FREQUENCY / SAMPLE_RATE)
+    positions = element_positions(build, settings.element_pitch)
+    transmit = PlaneWaveTransmit(angle, reference=positions[0], fire=8.0)
+    rng = np.random.default_rng(13)
+    scatterers = Scatterers.speckle(rng, 6000, (-100.0, 100.0), (150.0, 1050.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 300.0), (-20.0, 600.0), (20.0, 900.0)])
+
+    case = Case(build, seed=3)
+    begin(case, settings)
+    spacing = settings.element_pitch / 256
+    x0 = beam_line(build, 0.0, spacing)
+    descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 300, 1500, dr=dr,
+                                    wait=100, rate=1.0 / growth)
+    case.write_descriptor(0, descriptor)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.scatterers = scatterers
+    last = Firing(0, descriptor, settings, FIRST_TRIGGER).last_step_period
+    return _finish(case, last)
+
+
+def start_depth_0(build):
+    settings = base_settings(decimation=0, gain_shift=3, aperture_min=8.0)
+    pitch = settings.element_pitch / 256
+    scatterers = Scatterers.points([(0.0, 30.0), (pitch, 60.0), (2 * pitch, 90.0), (0.0, 120.0)])
+    transmit = FocusedTransmit(0.0, 200.0, fire=24.0)
+    case, descriptor = _single(build, settings, transmit, scatterers, 0, 400,
+                               wait=24, spacing=pitch, centre=pitch * (build.beams - 1) / 2)
+    assert descriptor.beam_origin == 0 and descriptor.tx_offset == 0
+    return case
+
+
+def shallow(build):
+    settings = base_settings(rf_mode=1, gain_shift=2, aperture_min=1.0, f_number=2.0)
+    pitch = settings.element_pitch / 256
+    rng = np.random.default_rng(19)
+    scatterers = Scatterers.speckle(rng, 3000, (-60.0, 80.0), (10.0, 260.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(pitch / 2, 40.0), (1.5 * pitch, 80.0), (0.0, 140.0)])
+    transmit = FocusedTransmit(0.0, 200.0, fire=24.0)
+    case, _ = _single(build, settings, transmit, scatterers, 0, 400, wait=24,
+                      spacing=pitch, centre=pitch / 2 + pitch * (build.beams - 1) / 2)
+    return case
+
+
+def ring_wrap(build):
+    settings = base_settings(decimation=1, gain_shift=3)
+    spacing = settings.element_pitch / 512
+    x0 = beam_line(build, 0.0, spacing)
+    transmit = FocusedTransmit(0.0, 400.0, fire=16.0)
+
+    # The centre echo of this point reaches the ring at absolute sample 3 * 512.
+    depth = (3 * 512 - FIRST_TRIGGER - transmit.fire) / 2
+    scatterers = _points_on_beams(build, x0, spacing, [depth, 300.0, 520.0],
+                                  [build.beams // 2, 0, build.beams - 1])
+    rng = np.random.default_rng(14)
+    speckle = Scatterers.speckle(rng, 2000, (-100.0, 100.0), (200.0, 600.0))
+    speckle.amplitude *= 0.2
+    case, _ = _single(build, settings, transmit, scatterers + speckle, 400, 800, late=True)
+    return case
+
+
+def _sequence(build, settings_list, transmit, scatterers, n0, count, seed=1):
+    """Firings on descriptors 0, 1, ... each triggered in the period after the previous last step.
+
+    Each set after the first is written during the previous firing and committed last.
+    Firing 1 ends a frame, so the later ones carry frame number 1.
+    """
+    case = Case(build, seed=seed)
+    begin(case, settings_list[0])
+    spacing = settings_list[0].element_pitch / 512
+    x0 = beam_line(build, 0.0, spacing)
+    period = FIRST_TRIGGER
+    for index, settings in enumerate(settings_list):
+        descriptor = focused_descriptor(build, settings, transmit, x0, spacing, n0, count,
+                                        line_slot=index, trigger=period, angle=index,
+                                        frame_end=int(index == 1))
+        case.write_descriptor(index, descriptor)
+        if index == 0:
+            enable(case)
+        elif settings != settings_list[index - 1]:
+            done = case.write_settings(settings, period=previous + 8)
+            case.write(REG_CTRL, CTRL_ENABLE | CTRL_SHADOW_COMMIT, done)
+            period = max(period, done + 8)
+        case.trigger(period, index, transmit)
+        previous = period
+        period = Firing(index, descriptor, settings, period).last_step_period + 1
+    case.scatterers = scatterers
+    return _finish(case, period)
+
+
+def back_to_back(build):
+    sets = [
+        base_settings(decimation=1, gain_shift=3, window="hann", base=0x1000_0000),
+        base_settings(rf_mode=1, gain_shift=4, window="tukey", base=0x2000_0000),
+        base_settings(decimation=2, gain_shift=2, window="hamming", base=0x3000_0000,
+                      dead_mask=(1 << 60) | (1 << 61) | (1 << 70)),
+        base_settings(decimation=0, gain_shift=4, window="rect", base=0x1010_0000),
+    ]
+    rng = np.random.default_rng(15)
+    scatterers = Scatterers.speckle(rng, 3000, (-100.0, 100.0), (180.0, 480.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 300.0), (-8.0, 400.0)])
+    transmit = FocusedTransmit(0.0, 350.0, fire=16.0)
+    return _sequence(build, sets, transmit, scatterers, 400, 500)
+
+
+def shadow_commit(build):
+    old = base_settings(decimation=1, gain_shift=2, window="hann", cutoff=0.07)
+    new = base_settings(decimation=1, gain_shift=2, window="rect", cutoff=0.12)
+    rng = np.random.default_rng(16)
+    scatterers = Scatterers.speckle(rng, 3000, (-100.0, 100.0), (180.0, 400.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 300.0)])
+    transmit = FocusedTransmit(0.0, 300.0, fire=16.0)
+
+    case = Case(build, seed=4)
+    begin(case, old)
+    spacing = old.element_pitch / 512
+    x0 = beam_line(build, 0.0, spacing)
+    triggers = []
+    period = FIRST_TRIGGER
+    for index in range(4):
+        descriptor = focused_descriptor(build, old, transmit, x0, spacing, 400, 300,
+                                        line_slot=index, trigger=period)
+        case.write_descriptor(index, descriptor)
+        triggers.append(period)
+        period = Firing(index, descriptor, old, period).last_step_period + 20
+    enable(case)
+    for index, when in enumerate(triggers):
+        case.trigger(when, index, transmit)
+
+    # The new tables land one entry at a time from firing 0 to past trigger 2.
+    writes = [item for item in new.register_writes(build.channels)
+              if REG_FILTER_COEF <= item[0] < REG_WINDOW + 4 * WINDOW_ENTRIES]
+    start, stop = triggers[0] + 10, triggers[2] + 40
+    slots = [int(p) for p in np.linspace(start, stop, len(writes))]
+    slots = [next((t + 2 for t in triggers if 0 <= t - p <= 6), p) for p in slots]
+    for (address, data), when in zip(writes, slots):
+        case.write(address, data, int(when))
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_SHADOW_COMMIT, stop + 10)
+    assert stop + 10 < triggers[3] - 10
+
+    case.scatterers = scatterers
+    return _finish(case, period)
+
+
+def init_minimum(build):
+    settings = base_settings(decimation=0, gain_shift=2, aperture_min=2.0, f_number=3.0)
+    pitch = settings.element_pitch / 256
+    scatterers = Scatterers.points([(0.0, 40.0), (pitch, 90.0), (0.0, 150.0)])
+    wait = min(24, INIT_PERIODS[build.name] // 2)
+    lag = INIT_PERIODS[build.name] - wait
+    transmit = FocusedTransmit(0.0, 200.0, fire=wait)
+    case = Case(build, seed=5)
+    begin(case, settings)
+    short = focused_descriptor(build, settings, transmit, 0.0, pitch, 0, 300, wait=wait,
+                               lag=lag - 1, line_slot=0)
+    legal = focused_descriptor(build, settings, transmit, 0.0, pitch, 0, 300, wait=wait,
+                               lag=lag, line_slot=1)
+    needed = fit_lag(build, settings, Descriptor(**legal.__dict__), FIRST_TRIGGER + 20)
+    assert needed <= lag, "the legal firing would read outside the ring"
+    case.write_descriptor(0, short)
+    case.write_descriptor(1, legal)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.trigger(FIRST_TRIGGER + 20, 1, transmit)
+    case.scatterers = scatterers
+    last = Firing(1, legal, settings, FIRST_TRIGGER + 20).last_step_period
+    return _finish(case, last)
+
+
+def _throughput(build, rf):
+    settings = [base_settings(rf_mode=rf, decimation=0, gain_shift=4 if rf else 3,
+                              base=0x1000_0000, stride=0x4_0000)] * 3
+    rng = np.random.default_rng(17)
+    scatterers = Scatterers.speckle(rng, 16000, (-150.0, 150.0), (120.0, 1200.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 400.0), (0.0, 800.0), (0.0, 1100.0)])
+    transmit = FocusedTransmit(0.0, 600.0, fire=16.0)
+    return _sequence(build, settings, transmit, scatterers, 200, 2048)
+
+
+def throughput_rf(build):
+    return _throughput(build, 1)
+
+
+def throughput_iq(build):
+    return _throughput(build, 0)
+
+
+def small_build(build):
+    settings = base_settings(decimation=3, gain_shift=2, cutoff=0.04)
+    rng = np.random.default_rng(18)
+    scatterers = Scatterers.speckle(rng, 3000, (-80.0, 80.0), (180.0, 620.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 300.0), (5.0, 450.0)])
+    transmit = FocusedTransmit(0.0, 400.0, fire=16.0)
+    case, _ = _single(build, settings, transmit, scatterers, 400, 800)
+    return case
+
+
+CASES = {
+    "point_focused": point_focused,
+    "speckle_focused": speckle_focused,
+    "rf_mode": rf_mode,
+    "dc_removal": dc_removal,
+    "plane_wave_30": plane_wave_30,
+    "start_depth_0": start_depth_0,
+    "shallow": shallow,
+    "ring_wrap": ring_wrap,
+    "back_to_back": back_to_back,
+    "shadow_commit": shadow_commit,
+    "init_minimum": init_minimum,
+    "throughput_rf": throughput_rf,
+    "throughput_iq": throughput_iq,
+    "small_build": small_build,
+}

@@ -1,0 +1,278 @@
+#!/usr/bin/env python3
+"""Self-check of the reference model. Exits nonzero when a check fails."""
+
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+# Keep the source tree free of bytecode caches
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from beamformer import (Firing, aperture_terms, apodization, beamform, dc_removal,  # noqa: E402
+                        delays, interpolate, load_interp_table, newest_frame, quantize_delay,
+                        read_interp_codes, tap_valid, window_index)
+from cases import CASES, FIRST_TRIGGER, PlaneWaveTransmit  # noqa: E402
+from fixed_point import exact_line  # noqa: E402
+from formats import BUILDS, Descriptor, Settings, element_positions  # noqa: E402
+from make_case import generate  # noqa: E402
+from sequencer import run_sequencer  # noqa: E402
+
+# The testbench target is 60 dB, and the twin keeps 3 dB of it for the design's own slips.
+TWIN_SER_DB = 63.0
+
+failures = []
+
+
+def check(condition, message):
+    print(("ok    " if condition else "FAIL  ") + message)
+    if not condition:
+        failures.append(message)
+
+
+def ser_db(reference, value):
+    error = np.sum((value - reference) ** 2)
+    return math.inf if error == 0 else 10 * math.log10(np.sum(reference ** 2) / error)
+
+
+def check_delays(build, table):
+    case = CASES["point_focused"](build)
+    firing = run_sequencer(build, case.setup, case.timeline).firings[0]
+    firing.descriptor = Descriptor.from_geometry(
+        x0=-13.25, dx=3.5, sin_theta=0.3, t0=17.5, dt0=-0.375, t1=0.4375, dr=0.5625, n0=37,
+        count=300, wait=90, lag=300)
+    desc = firing.descriptor
+    tau = delays(build, firing)
+
+    # Brute force: place the focal point and measure the path to each element.
+    pitch = firing.settings.element_pitch / 256
+    worst = 0.0
+    for j in range(0, desc.sample_count, 7):
+        r = (desc.start_depth + j) * desc.dr
+        for b in range(build.beams):
+            focus_x = desc.x0 + b * desc.dx + r * desc.sin
+            focus_z = r * math.sqrt(1 - desc.sin ** 2)
+            transmit = desc.t0 + b * desc.dt0 + j * desc.t1
+            for e in range(build.channels):
+                element_x = (e - build.channels / 2) * pitch
+                expected = transmit + math.hypot(focus_x - element_x, focus_z)
+                worst = max(worst, abs(expected - tau[j, b, e]))
+    check(worst < 1e-9, f"delay formula against the focal-point geometry (worst {worst:.1e})")
+
+    read, phase = quantize_delay(tau)
+    rounded = read + phase / 16
+    check(np.abs(rounded - tau).max() <= 1 / 32 + 1e-12, "delay rounded to the nearest 1/16")
+
+    # A plane wave is exactly linear, so an echo from the focal point arrives at m0 + tau.
+    angle = math.radians(30)
+    positions = element_positions(build, firing.settings.element_pitch)
+    wave = PlaneWaveTransmit(angle, reference=positions[0], fire=8.0)
+    dr = 144 / 256
+    wait = 100
+    x0 = -10.0
+    plane = Descriptor.from_geometry(x0=x0, dx=4.875, sin_theta=0.0,
+                                     t0=wave.arrival(x0, 300 * dr) - wait,
+                                     dt0=4.875 * math.sin(angle), t1=dr * math.cos(angle),
+                                     dr=dr, n0=300, count=400, wait=wait, lag=0)
+    firing.descriptor = plane
+    tau = delays(build, firing)
+    # The transmit fields are rounded to 2^-16, which bounds the difference.
+    excess = 0.0
+    for j in (0, 150, 399):
+        r = (plane.start_depth + j) * plane.dr
+        for b in range(build.beams):
+            x = plane.x0 + b * plane.dx
+            arrival = FIRST_TRIGGER + wave.arrival(x, r) + np.hypot(positions - x, r)
+            error = np.abs(arrival - (firing.capture_index + tau[j, b])).max()
+            excess = max(excess, error - (1 + b + j) * 2.0 ** -17)
+    check(excess <= 1e-9, "plane-wave echo from the focal point arrives at m0 + tau")
+
+
+def check_interpolator(table):
+    raw = read_interp_codes()
+    check((raw.sum(axis=1) == 16384).all(), "every phase has unity DC gain in Q2.14")
+
+    # An impulse at each tap position gives back the table row.
+    worst = 0.0
+    for phase in range(16):
+        for k in range(4):
+            samples = np.zeros((1, 8))
+            samples[0, 2 + k] = 1.0
+            value = interpolate(samples, np.array([0]), np.array([2]), np.array([phase]), table)
+            worst = max(worst, abs(value[0] - raw[phase][k] / 16384))
+    check(worst == 0.0, "interpolator reproduces the coefficient table")
+
+    value = interpolate(np.array([[100, 200, 300, 400]]), np.array([0]), np.array([0]),
+                        np.array([8]), table)
+    check(value[0] == 250.0, "taps 100 to 400 at phase 8 give 250.0")
+
+    # Phase p reads the signal p/16 sample after tap q.
+    frequency = 5.0 / 37.5
+    n = np.arange(64)
+    signal = np.cos(2 * np.pi * frequency * n)[None, :]
+    reference, value = [], []
+    for q in range(8, 50):
+        for phase in range(16):
+            reference.append(math.cos(2 * math.pi * frequency * (q + phase / 16)))
+            value.append(interpolate(signal, np.array([0]), np.array([q - 1]),
+                                     np.array([phase]), table)[0])
+    result = ser_db(np.array(reference), np.array(value))
+    check(result > 30.0, f"interpolated 5 MHz tone at every phase, SER {result:.1f} dB")
+
+
+def check_aperture(build):
+    """Integer aperture terms against their real-valued meaning."""
+    settings = Settings(aperture_slope=16384, aperture_min=16)
+    example = Firing(0, Descriptor(start_depth=1000, sample_count=1, range_step=128), settings, 0)
+    _, gain_mant, gain_shift = aperture_terms(build, example)
+    check((gain_mant[0, 0], gain_shift[0, 0]) == (2097, 7),
+          "aperture gain of the worked example (n = 1000, dr = 0.5, F# = 2)")
+
+    index = [window_index(1536, 0, 2048, shift) for shift in (0, 3)]
+    check(index == [224, 56], "window index of the worked example (element 70, pitch 1.0)")
+
+    settings = Settings(aperture_slope=13107, aperture_min=40)
+    desc = Descriptor.from_geometry(x0=-30.5, dx=2.25, sin_theta=-0.4, t0=0, dt0=0, t1=0.5,
+                                    dr=0.75, n0=3, count=2000, wait=0, lag=100)
+    firing = Firing(0, desc, settings, 0)
+    centre, gain_mant, gain_shift = aperture_terms(build, firing)
+    r = ((desc.start_depth + np.arange(desc.sample_count)) * desc.dr)[:, None]
+    exact_centre = (desc.x0 + np.arange(build.beams) * desc.dx)[None, :] + r * desc.sin
+    check(np.abs(centre / 256 - exact_centre).max() <= 0.5 / 256,
+          "aperture centre rounded to the nearest 1/256 sample")
+    half_width = np.maximum(np.floor(16 * r * settings.aperture_slope / 65536) / 16,
+                            max(settings.aperture_min, 16) / 16)
+    product = gain_mant * 2.0 ** -(11 + gain_shift) * half_width
+    check(((product > 1 - 2 ** -11) & (product <= 1)).all(), "aperture gain g h within 2^-11 of 1")
+
+
+def check_window_rule():
+    """Newest frame seen by each lane channel, as tabulated for the shipped builds."""
+    large = newest_frame(BUILDS["large"], np.array([[[100]]]))[0, 0, :2] - 100
+    small = newest_frame(BUILDS["small"], np.array([[[100]]]))[0, 0, :4] - 100
+    check(list(large) == [0, 1] and list(small) == [0, 0, 1, 1],
+          "newest frame per lane channel (large p, p + 1; small p, p, p + 1, p + 1)")
+
+
+def check_dc_removal():
+    """Vector DC removal against a scalar reading of the formula, and its settling."""
+    rng = np.random.default_rng(2)
+    samples = rng.integers(-2048, 2048, (3, 300)) // 4 + np.array([[300], [-700], [2000]])
+    samples = np.clip(samples, -2048, 2047)
+    shift = 3
+    expected = np.zeros_like(samples)
+    for c in range(3):
+        mean = 0
+        for k in range(samples.shape[1]):
+            x = int(samples[c, k])
+            expected[c, k] = min(2047, max(-2048, x - math.floor(mean / 2 ** 15 + 0.5)))
+            mean += math.floor((x * 2 ** 15 - mean) / 2 ** shift)
+    check((dc_removal(samples, shift) == expected).all(), "DC removal matches the formula")
+
+    settled = dc_removal(np.full((1, 200), 500), 4)
+    check(abs(settled[0, -1]) <= 1 and settled[0, 0] == 500, "DC removal settles a constant")
+
+
+def check_pacing():
+    desc = Descriptor(sample_count=6, capture_delay=10, output_lag=20, step_rate=0x6000)
+    periods = Firing(0, desc, None, 100).step_periods() - 130
+    check(list(periods) == [1, 2, 3, 5, 6, 7], "pacing at S = 0.75 skips every fourth period")
+
+
+def check_point_target(build, table):
+    """Model beam sum against ideal focusing of the same point echoes."""
+    case = CASES["point_focused"](build)
+    outcome = run_sequencer(build, case.setup, case.timeline)
+    samples = case.samples()
+    firing = outcome.firings[0]
+    summed = beamform(build, firing, samples, table)
+
+    # Ideal: the noiseless echo evaluated at the exact delay of every pair.
+    tau = delays(build, firing)
+    weight = apodization(build, firing) / 32768
+    positions = element_positions(build, firing.settings.element_pitch)
+    shot = case.shots[0]
+    pulse = case.pulse
+    scatterers = case.scatterers
+    time = firing.capture_index + tau
+    ideal = np.zeros(tau.shape)
+    transmit = shot.transmit.arrival(scatterers.x, scatterers.z)
+    for s in range(len(scatterers.x)):
+        arrival = shot.period + transmit[s] + np.hypot(scatterers.x[s] - positions, scatterers.z[s])
+        ideal += scatterers.amplitude[s] * pulse(time - arrival[None, None, :])
+    ideal = (case.echo_gain * ideal * weight).sum(axis=2)
+
+    result = ser_db(ideal, summed.rf)
+    check(result > 30.0, f"point target beam sum against ideal focusing, SER {result:.1f} dB")
+    beam = case.build.beams // 2
+    peak = np.argmax(np.abs(ideal[:, beam]))
+    check(abs(np.argmax(np.abs(summed.rf[:, beam])) - peak) <= 1,
+          "point target peak at the expected depth")
+
+
+def check_cases(build):
+    """Each case shows what it is meant to show."""
+    table = load_interp_table()
+    for name in ("start_depth_0", "shallow", "ring_wrap", "init_minimum"):
+        case = CASES[name](build)
+        outcome = run_sequencer(build, case.setup, case.timeline)
+        samples = case.samples()
+        sums = [beamform(build, firing, samples, table) for firing in outcome.firings]
+        check(not any(s.window_error for s in sums), f"{name}: no WINDOW_ERROR")
+        firing = outcome.firings[0]
+        read, phase = quantize_delay(sums[0].tau)
+        first_tap = firing.capture_index + read - 1
+        weighted = sums[0].weight != 0
+        if name == "start_depth_0":
+            check(((first_tap < firing.capture_index) & weighted).any(),
+                  f"{name}: a weighted tap lies before capture opening")
+        if name == "shallow":
+            check(np.all(sums[0].rf[:8] == 0), f"{name}: zero output before the aperture opens")
+            check((~weighted[:8]).all(), f"{name}: no element in the aperture at first")
+            valid = tap_valid(build, first_tap, firing.step_periods()[:, None, None])
+            check((~valid).any(), f"{name}: unweighted pairs read outside the ring")
+        if name == "ring_wrap":
+            ring = build.ring_depth
+            straddles = (first_tap // ring) != ((first_tap + 3) // ring)
+            check((straddles & weighted).any(), f"{name}: weighted taps straddle the ring end")
+        if name == "init_minimum":
+            check(outcome.counts.get("DESCRIPTOR_ERROR") == 1 and len(outcome.firings) == 1,
+                  f"{name}: the short firing is skipped and the next one accepted")
+
+
+def check_fixed_point_twin():
+    """A design that follows every stated rounding must reach 60 dB on every case."""
+    for build_name, names in (("large", sorted(CASES)), ("small", ["small_build"])):
+        for name in names:
+            case, _, samples, blocks = generate(name, build_name)
+            ring = dc_removal(samples, case.dc_shift)
+            worst = math.inf
+            for block in blocks:
+                in_phase, quadrature = exact_line(BUILDS[build_name], block.firing, ring)
+                reference = np.concatenate([block.in_phase.ravel(), block.quadrature.ravel()])
+                worst = min(worst, ser_db(reference, np.concatenate([in_phase.ravel(),
+                                                                     quadrature.ravel()])))
+            check(worst >= TWIN_SER_DB,
+                  f"{name} ({build_name}): bit-exact twin at {worst:.1f} dB against the reference")
+
+
+def main():
+    build = BUILDS["large"]
+    table = load_interp_table()
+    check_delays(build, table)
+    check_interpolator(table)
+    check_aperture(build)
+    check_window_rule()
+    check_pacing()
+    check_dc_removal()
+    check_point_target(build, table)
+    check_cases(build)
+    check_fixed_point_twin()
+    print(f"{len(failures)} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
