@@ -312,6 +312,32 @@ def shallow(build):
     return case
 
 
+def sparse_rf(build):
+    settings = base_settings(rf_mode=1, gain_shift=4, aperture_min=1.0, f_number=2.0)
+    pitch = settings.element_pitch / 256
+    scatterers = Scatterers.points([(pitch / 2, 40.0), (1.5 * pitch, 80.0), (0.0, 140.0)])
+    transmit = FocusedTransmit(0.0, 200.0, fire=24.0)
+    case, _ = _single(build, settings, transmit, scatterers, 0, 400, wait=24,
+                      spacing=pitch, centre=pitch / 2 + pitch * (build.beams - 1) / 2)
+    return case
+
+
+def dead_element(build):
+    middle = build.channels // 2
+    mask = (1 << middle) | (1 << (middle + 3))
+    sets = [
+        base_settings(decimation=1, gain_shift=3),
+        base_settings(decimation=1, gain_shift=3, dead_mask=mask),
+        base_settings(decimation=1, gain_shift=3),
+    ]
+    rng = np.random.default_rng(21)
+    scatterers = Scatterers.speckle(rng, 3000, (-100.0, 100.0), (180.0, 480.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 300.0), (6.0, 420.0)])
+    transmit = FocusedTransmit(0.0, 350.0, fire=16.0)
+    return _sequence(build, sets, transmit, scatterers, 400, 400)
+
+
 def ring_wrap(build):
     settings = base_settings(decimation=1, gain_shift=3)
     spacing = settings.element_pitch / 512
@@ -477,6 +503,8 @@ CASES = {
     "plane_wave_30": plane_wave_30,
     "start_depth_0": start_depth_0,
     "shallow": shallow,
+    "sparse_rf": sparse_rf,
+    "dead_element": dead_element,
     "ring_wrap": ring_wrap,
     "back_to_back": back_to_back,
     "shadow_commit": shadow_commit,
