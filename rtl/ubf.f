@@ -4,13 +4,13 @@ rtl/common/ubf_ram_1r1w.sv
 rtl/common/ubf_ram_1rw.sv
 rtl/common/ubf_sync.sv
 rtl/common/ubf_reset_sync.sv
+rtl/common/ubf_mult.sv
 rtl/front/ubf_timebase.sv
 rtl/front/ubf_ingress.sv
 rtl/ctrl/ubf_apb_bridge.sv
 rtl/ctrl/ubf_regs.sv
 rtl/ctrl/ubf_desc_table.sv
 rtl/ctrl/ubf_sequencer.sv
-rtl/lane/ubf_delay_mult.sv
 rtl/lane/ubf_beam_geometry.sv
 rtl/lane/ubf_delay_init.sv
 rtl/lane/ubf_delay_engine.sv
@@ -19,7 +19,6 @@ rtl/lane/ubf_interp_coef.sv
 rtl/lane/ubf_interpolator.sv
 rtl/lane/ubf_apodization.sv
 rtl/lane/ubf_lane.sv
-rtl/back/ubf_mult.sv
 rtl/back/ubf_sine_table.sv
 rtl/back/ubf_channel_sum.sv
 rtl/back/ubf_iq_demod.sv

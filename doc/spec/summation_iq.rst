@@ -126,8 +126,9 @@ its history is zero at the first step of every line, per beam. The pairs
 multiplied by coefficient t, and the eight products are added exactly in
 ``beam_sum_w + 21`` bits (46 in the large build). The only roundings are the
 mixer's and the final one, both half up, and sat16 clips to -32768 .. 32767.
-Every multiply takes two pipeline stages, as two half-width partial products
-and their sum (``ubf_mult``).
+Every multiply takes two pipeline stages, partial products over 12-bit slices
+of the coefficient and then their sum (``ubf_mult``, which the delay generator
+uses too).
 
 A tone at the NCO frequency, ``x = A * cos(2 pi f0 n dr / fs + phi)``, comes
 out as ``I + jQ = (A / 2) * e^(j phi) * (sum of h_t / 2^15) / 2^g``, apart from

@@ -2,7 +2,7 @@ rtl/pkg/ubf_pkg.sv
 rtl/lane/ubf_delay_pkg.sv
 rtl/common/ubf_ram_1r1w.sv
 rtl/front/ubf_timebase.sv
-rtl/lane/ubf_delay_mult.sv
+rtl/common/ubf_mult.sv
 rtl/lane/ubf_beam_geometry.sv
 rtl/lane/ubf_sample_buffer.sv
 rtl/ctrl/ubf_regs.sv

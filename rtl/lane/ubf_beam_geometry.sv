@@ -79,34 +79,34 @@ module ubf_beam_geometry
   logic signed [  KSinW-1:0] step_sin;
   logic signed [KSlopeW-1:0] step_slope;
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KW),
       .BW(KW)
   ) u_step_square (
       .clk(clk),
       .a_i(range_step),
       .b_i(range_step),
-      .p_o(step_square)
+      .product_o(step_square)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KW),
       .BW(SIN_W)
   ) u_step_sin (
       .clk(clk),
       .a_i(range_step),
       .b_i(lane_ctx_i.sin_theta),
-      .p_o(step_sin)
+      .product_o(step_sin)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KW),
       .BW(APERTURE_SLOPE_W + 1)
   ) u_step_slope (
       .clk(clk),
       .a_i(range_step),
       .b_i(slope),
-      .p_o(step_slope)
+      .product_o(step_slope)
   );
 
   logic signed [SquareW+DepthW:0] square_depth;
@@ -115,54 +115,54 @@ module ubf_beam_geometry
   logic signed [KSinW+DepthW-1:0] sin_depth;
   logic signed [ApertureW-1:0] slope_depth;
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(SquareW),
       .BW(DepthW + 1)
   ) u_square_depth (
       .clk(clk),
       .a_i(step_square),
       .b_i(odd_depth),
-      .p_o(square_depth)
+      .product_o(square_depth)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KSinW),
       .BW(POS_W)
   ) u_sin_origin (
       .clk(clk),
       .a_i(step_sin),
       .b_i(lane_ctx_i.beam_origin),
-      .p_o(sin_origin)
+      .product_o(sin_origin)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KSinW),
       .BW(POS_W)
   ) u_sin_spacing (
       .clk(clk),
       .a_i(step_sin),
       .b_i(lane_ctx_i.beam_spacing),
-      .p_o(sin_spacing)
+      .product_o(sin_spacing)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KSinW),
       .BW(DepthW)
   ) u_sin_depth (
       .clk(clk),
       .a_i(step_sin),
       .b_i(start_depth),
-      .p_o(sin_depth)
+      .product_o(sin_depth)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KSlopeW),
       .BW(DepthW)
   ) u_slope_depth (
       .clk(clk),
       .a_i(step_slope),
       .b_i(start_depth),
-      .p_o(slope_depth)
+      .product_o(slope_depth)
   );
 
   // Per-beam increments of the broadcast terms

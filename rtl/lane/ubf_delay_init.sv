@@ -67,54 +67,54 @@ module ubf_delay_init
   logic signed [RangeSinW-1:0] range_sin;
   logic signed [KSinW+PitchW-1:0] sin_pitch;
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(DepthW),
       .BW(KW)
   ) u_range (
       .clk(clk),
       .a_i(start_depth),
       .b_i(range_step),
-      .p_o(range)
+      .product_o(range)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KW),
       .BW(SIN_W)
   ) u_step_sin (
       .clk(clk),
       .a_i(range_step),
       .b_i(init_ctx_i.sin_theta),
-      .p_o(step_sin)
+      .product_o(step_sin)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(RangeW),
       .BW(RangeW)
   ) u_range_square (
       .clk(clk),
       .a_i(range),
       .b_i(range),
-      .p_o(range_square)
+      .product_o(range_square)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(RangeW),
       .BW(SIN_W)
   ) u_range_sin (
       .clk(clk),
       .a_i(range),
       .b_i(init_ctx_i.sin_theta),
-      .p_o(range_sin)
+      .product_o(range_sin)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(KSinW),
       .BW(PitchW)
   ) u_sin_pitch (
       .clk(clk),
       .a_i(step_sin),
       .b_i(pitch),
-      .p_o(sin_pitch)
+      .product_o(sin_pitch)
   );
 
   // ---------------------------------------------------------------------------
@@ -264,24 +264,24 @@ module ubf_delay_init
   logic signed [RangeSinW+SpanW-1:0] cross_term;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(SpanW),
       .BW(SpanW)
   ) u_span_square (
       .clk(clk),
       .a_i(span_q),
       .b_i(span_q),
-      .p_o(span_square)
+      .product_o(span_square)
   );
 
-  ubf_delay_mult #(
+  ubf_mult #(
       .AW(SpanW),
       .BW(RangeSinW)
   ) u_cross (
       .clk(clk),
       .a_i(span_q),
       .b_i(range_sin),
-      .p_o(cross_term)
+      .product_o(cross_term)
   );
 
   // The wide sum is split into two 31-bit halves over two cycles

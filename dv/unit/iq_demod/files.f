@@ -1,6 +1,6 @@
 rtl/pkg/ubf_pkg.sv
 rtl/back/ubf_sine_table.sv
-rtl/back/ubf_mult.sv
+rtl/common/ubf_mult.sv
 rtl/back/ubf_iq_demod.sv
 dv/unit/iq_demod/iq_demod_harness.sv
 dv/unit/iq_demod/tb_iq_demod.sv

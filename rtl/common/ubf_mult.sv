@@ -1,5 +1,5 @@
 // Signed multiplier in two pipeline stages, partial products by 12-bit slices of b.
-module ubf_delay_mult #(
+module ubf_mult #(
     parameter int unsigned AW = 16,
     parameter int unsigned BW = 16,
     parameter int unsigned ChunkW = 12,
@@ -8,7 +8,7 @@ module ubf_delay_mult #(
     input  logic                 clk,
     input  logic signed [AW-1:0] a_i,
     input  logic signed [BW-1:0] b_i,
-    output logic signed [PW-1:0] p_o
+    output logic signed [PW-1:0] product_o
 );
 
   localparam int unsigned Chunks = (BW + ChunkW - 1) / ChunkW;
@@ -38,7 +38,7 @@ module ubf_delay_mult #(
     logic signed [PW-1:0] sum;
     sum = '0;
     for (int k = 0; k < Chunks; k++) sum += partial_q[k];
-    p_o <= sum;
+    product_o <= sum;
   end
 
 endmodule
