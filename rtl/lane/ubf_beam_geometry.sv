@@ -47,7 +47,7 @@ module ubf_beam_geometry
 
   function automatic beam_table_t beam_table();
     beam_table_t table_value;
-    for (int slot = 0; slot < SLOTS; slot++) table_value[slot] = 3'(slot_beam(Cfg, slot));
+    for (int index = 0; index < SLOTS; index++) table_value[index] = 3'(slot_beam(Cfg, index));
     return table_value;
   endfunction
 

@@ -167,6 +167,9 @@ module ubf_delay_engine
 
     always_comb begin
       logic [TERM_W-1:0] op_a, op_b, op_c;
+      // Sign extended by hand; the bits the right shift fills in leave again in
+      // the left shift, so the shift kind does not matter
+      logic signed [TERM_W-1:0] moves_wide;
       logic [TERM_W-1:0] sum_1, carry_1;
       logic [DIST_LOW_W-1:0] reach;
       logic [DIST_LOW_W-2:0] limit;
@@ -183,14 +186,19 @@ module ubf_delay_engine
       // far, so twice the offset needs no adder: the high bits are B with its top
       // bit inverted (up moves: the other bits inverted), and the low bits only
       // hold a constant.
+      moves_wide = '0;
       if (k == 0) begin
         op_c = up ? UpFirst : DownFirst;
       end else if (up) begin
-        op_c = (TERM_W'(signed'({moves_in[SEARCH_STEPS-1], ~moves_in[SEARCH_STEPS-2:0]})) >>>
-                (Move + 1) << (Move + 3)) | UpLow;
+        moves_wide = {
+          {(TERM_W - SEARCH_STEPS + 1) {moves_in[SEARCH_STEPS-1]}}, ~moves_in[SEARCH_STEPS-2:0]
+        };
+        op_c = ((moves_wide >> (Move + 1)) << (Move + 3)) | UpLow;
       end else begin
-        op_c = (TERM_W'(signed'({~moves_in[SEARCH_STEPS-1], moves_in[SEARCH_STEPS-2:0]})) >>>
-                (Move + 1) << (Move + 3)) | DownLow;
+        moves_wide = {
+          {(TERM_W - SEARCH_STEPS + 1) {~moves_in[SEARCH_STEPS-1]}}, moves_in[SEARCH_STEPS-2:0]
+        };
+        op_c = ((moves_wide >> (Move + 1)) << (Move + 3)) | DownLow;
       end
 
       sum_1 = op_a ^ op_b ^ op_c;
