@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete case,
 and the plan was changed before the RTL was written. A second review of the
 plan added rows S1 to S6. The last column names the test or run that covers
-the row. Where that test is not written yet, or does not pass yet, the row
-says so.
+the row. Every test named here passes on main. Where no test exists yet,
+because the unit is not built, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +28,7 @@ says so.
        captured at acceptance and travels with the line. The lanes switch at
        step 0, and the IQ demodulator and the writer read it through the
        context index carried in the tags.
-     - Top-level test ``back_to_back`` (not passing yet, see the known
-       issues).
+     - Top-level tests ``back_to_back`` and ``back_to_back_small``.
    * - R2
      - Software rewrites the window table (about 66 APB writes, 3 to 5 us)
        while imaging. A trigger accepted part-way through gives one firing a
@@ -37,8 +36,8 @@ says so.
      - serious
      - SHADOW_COMMIT. The live set is copied only at the first acceptance
        after software sets the bit, which then clears.
-     - Unit test ``regs`` (commit and no-commit copies); top-level test
-       ``shadow_commit`` (not passing yet).
+     - Unit test ``regs``; proofs ``regs.sby`` and ``shadow_commit.sby``;
+       top-level test ``shadow_commit``.
    * - R3
      - ``rst_n`` alone during a write burst. After reset the next burst's
        beats complete the old burst, and stale B responses retire new bursts
@@ -58,7 +57,8 @@ says so.
        same frame at the previous angle takes the partial sums as zero and
        flags ANGLE_SEQUENCE.
      - Not built yet: the compounding engine is later work. The frame number
-       is in the header now.
+       and angle index are in the header now, and the rule is in the
+       Interface specification, section Compounding.
    * - R5
      - W + L of 40 periods against 64 for initialization. The last pairs load
        their start state at step 23 and stay wrong for the whole line.
@@ -66,7 +66,7 @@ says so.
      - W + L below the initialization time is rejected at acceptance as
        DESCRIPTOR_ERROR, so initialization always ends before step 0.
      - Unit test ``sequencer`` (rejection of each field); top-level test
-       ``init_minimum`` (not passing yet).
+       ``init_minimum``.
    * - R6
      - The header is issued right after the last data burst, so an error
        response that returns later is missing from it. Waiting for those
@@ -76,14 +76,16 @@ says so.
        response, without blocking the next line. The FIFO is 768 beats, and
        the Output path specification states the sizing case.
      - Unit test ``output_path`` (error in a data burst reaches its header,
-       stall without loss); top-level test ``axi_write_error``.
+       stall without loss); top-level tests ``axi_write_error`` and
+       ``fifo_overflow``.
    * - R7
      - A proof build with four slots per period cannot hold the delay
        engine's update loop, which is one sample period long.
      - serious
      - The proof build keeps sixteen slots, twelve of them idle.
-     - The proof build elaborates in ``make elab`` and runs the shipped RTL.
-       The formal proofs on it are not written yet.
+     - The proof build elaborates in ``make elab``, and ``make formal`` runs
+       the slot-map, sample-buffer, shadow-set, accumulator and output proofs
+       on it (outside CI).
    * - R8
      - Plane wave steered 30 degrees into unsteered receive lines. The read
        point falls 549 samples behind over 8,192 steps and leaves the ring.
@@ -91,7 +93,7 @@ says so.
      - Step pacing with a step rate S of at most 1.0, together with the
        programmable range step of row S1. Idle periods advance nothing.
      - Unit test ``delay_large`` (idle periods leave the state unchanged);
-       top-level test ``plane_wave_30`` (not passing yet).
+       top-level tests ``plane_wave_30`` and ``plane_wave_30_small``.
    * - R9
      - Focused line from n0 = 0 with the beam on an element. At step 0 tap
        q - 1 lies before capture opening, so every normal line raises
@@ -99,8 +101,8 @@ says so.
      - medium
      - Validity depends on the ring contents alone. Samples from before
        capture opening are real samples.
-     - Unit test ``sample_buffer``; top-level test ``start_depth_0`` (not
-       passing yet).
+     - Unit test ``sample_buffer``; top-level tests ``start_depth_0`` and
+       ``start_depth_0_small``.
    * - S1
      - Step pacing can only slow the read point. With r = n / 2 the delay of a
        30 degree plane wave grows 0.933 samples per step, so no S of at most
@@ -113,7 +115,7 @@ says so.
        covers a change of up to dr per step, and software scales the NCO step
        by dr.
      - Unit test ``delay_large`` (plane waves at 30 degrees with matched dr
-       and S); top-level test ``plane_wave_30`` (not passing yet).
+       and S); top-level test ``plane_wave_30``.
    * - S2
      - After a first angle truncated by overflow, the next angle accepts the
        old frame's data beyond the valid length and reports the full length
@@ -122,7 +124,9 @@ says so.
      - Partial sums at or beyond the stored valid length are taken as zero,
        and each new header carries the smallest valid length of the angles so
        far. This is part of the compounding engine.
-     - Not built yet: the compounding engine is later work.
+     - Not built yet: the compounding engine is later work. The rule is in
+       the Interface specification, section Compounding, and the case is in
+       the Verification plan.
    * - S3
      - With a free-running slot counter, channel B's strobe two cycles after
        channel A's can fall into the next period and shift B by one sample
@@ -157,4 +161,5 @@ says so.
      - medium
      - The ring-fit rejection is removed. Such a firing runs, and its taps
        outside the ring contribute zero with WINDOW_ERROR.
-     - Unit test ``sample_buffer`` (taps outside the window).
+     - Unit test ``sample_buffer`` (taps outside the window); proof
+       ``sample_buffer.sby``.

@@ -151,9 +151,10 @@ ref)^2)``, which must be at least 60 dB. The header masks cover only the
 reserved bits, because no case is expected to saturate, overflow or see an
 AXI error. The generator refuses a case whose output would saturate.
 
-An IQ line delivers ``ceil(N / D)`` output depths, while header word 2 holds
-the beats of ``floor(N / D)`` depths (Output path specification, Line
-framing). Every case uses an N that is a multiple of D, where the two agree.
+An IQ line delivers ``ceil(N / D)`` output depths, and header word 2 holds
+the beats of those depths (Output path specification, Line framing). Every
+case uses an N that is a multiple of D, so a line with a remainder is covered
+only by the unit tests so far.
 
 Test plan
 ---------
@@ -224,12 +225,97 @@ Every case runs on the large build unless it says otherwise.
      - As ``throughput_rf`` in IQ mode at decimation 1, which is 2 bytes per
        cycle.
      - Throughput
+   * - ``sparse_rf``
+     - Three point targets at shallow depth in RF mode, with no speckle. The
+       line reaches 57.9 dB, below the target, and the test is listed as a
+       known failure (see below).
+     - Output accuracy
+   * - ``dead_element``
+     - Three firings of one geometry, with two elements near the centre
+       masked through SHADOW_COMMIT for the second firing only.
+     - Dead element masked mid-frame
    * - ``small_build``
      - Points over speckle on the small build, IQ at decimation 8.
      - Small build
+   * - ``start_depth_0_small``, ``plane_wave_30_small``,
+       ``back_to_back_small``
+     - The same cases on the small build.
+     - Small build, R1, R8, R9
+   * - ``register_map`` (both builds)
+     - Reset value, access type and fields of every register, byte strobes,
+       descriptor words, and PSLVERR outside the map.
+     - Register specification
+   * - ``reset_core_mid_burst``
+     - ``rst_n`` alone three beats into a burst, with the memory model reset
+       with it, then a clean line and an APB access in the first cycle after
+       the reset.
+     - R3
+   * - ``quiesce_idle``
+     - ENABLE cleared during a line, IDLE after the last B response, then a
+       reset and a clean line.
+     - R3
+   * - ``reset_apb_mid_access``
+     - ``presetn`` alone in the middle of writes, twelve times: each write
+       lands whole or not at all, and the first access after the reset is
+       correct.
+     - R3
+   * - ``trigger_overrun``
+     - A trigger before the previous line has drained is ignored, counted and
+       raises the interrupt.
+     - Trigger before the previous line has drained
+   * - ``axi_write_error``
+     - SLVERR and DECERR on data bursts reach the header, STATUS and the error
+       capture registers, and the next line is clean.
+     - R6
+   * - ``fifo_overflow``
+     - A 2,048-cycle stall is absorbed, and a 16,000-cycle stall overflows
+       with the valid length and OVERFLOW in the header, the counter and the
+       interrupt, and a clean next line.
+     - R6, overflow never silent
+   * - ``throughput``
+     - RF and IQ at decimation 1 with all channels and beams and 2 us of
+       write latency, with no lost sample. Prints the measured write rate.
+     - Throughput
    * - ``selftest.py``
      - The model against independent calculations, listed below.
      - Model check
+
+Planned tests
+-------------
+
+The compounding engine is not built yet. These cases are planned for it and
+follow the rules of the Interface specification, section Compounding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it will show
+     - Requirement or review row
+   * - ``compound_dropped_first``
+     - The first angle of a line is lost to a trigger overrun, and in a second
+       run to a skipped descriptor. The next angle flags ANGLE_SEQUENCE and
+       holds no data of the previous frame.
+     - R4
+   * - ``compound_truncated_first``
+     - The first angle overflows the FIFO after 100 beats. The second angle
+       treats the beats beyond 100 as zero, and its header keeps 100 as the
+       valid length.
+     - S2
+   * - ``compound_disabled_between``
+     - Two-angle compounding with ENABLE cleared between the angles, so that
+       one angle of each kind is ignored. The next accepted angle flags
+       ANGLE_SEQUENCE.
+     - S4
+   * - ``compound_axi_error``
+     - An error response on a read and on a write in the middle of a
+       compounded frame. The frame carries on, the beat reads as zero, and
+       the header, STATUS and the address capture report it.
+     - AXI error in a compounded frame
+   * - ``compound_read_order`` (proof)
+     - A read of a line slot never passes an outstanding write to it.
+     - Compounding order
 
 Model self-check
 ----------------
@@ -306,4 +392,11 @@ plane_wave_30      small   75.3             not run
 ring_wrap          small   70.1             not run
 =================  ======  ===============  ===========
 
-The other cases were not run on the small build.
+The other cases were not run on the small build. The test list that
+``make test`` runs is ``dv/top/tests.txt``, and tests that are known to fail
+are listed with their reason in ``dv/known_issues.txt``. The ``sparse_rf``
+line matches the fixed-point twin bit for bit, and the twin itself reaches
+only 57.9 dB against the double-precision reference, because about 0.05 % of
+its delays round to the other 1/16 step than the double-precision delay. On a
+line of a few bright points, one such channel is enough to bring the line
+below 60 dB.
