@@ -39,15 +39,24 @@ run_top() {
 export -f run_unit run_top
 export build results
 
+# Each top-level build is compiled once, alongside the unit tests, before its tests share it
+top_builds=()
+if [ "$scope" = top ] || [ "$scope" = all ]; then
+  for config in $(awk '!/^#/ && NF {print $2}' dv/top/tests.txt 2>/dev/null | sort -u); do
+    ( make --no-print-directory top-build CONFIG="$config" BUILD="$build" SIM_JOBS=4 \
+        > "$results/top-build-$config.log" 2>&1 \
+        || echo "top-level build $config failed" >> "$results/build-errors" ) &
+    top_builds+=($!)
+  done
+fi
+
 if [ "$scope" = unit ] || [ "$scope" = all ]; then
   ls dv/unit | grep -E "$filter" | xargs -r -P "$jobs" -I{} bash -c 'run_unit {}'
 fi
 
 if [ "$scope" = top ] || [ "$scope" = all ]; then
-  # Compile each build once before the tests share it
-  for config in $(awk '!/^#/ && NF {print $2}' dv/top/tests.txt 2>/dev/null | sort -u); do
-    make --no-print-directory top-build CONFIG="$config" BUILD="$build" > "$results/top-build-$config.log" 2>&1 \
-      || echo "top-level build $config failed" >> "$results/build-errors"
+  for pid in "${top_builds[@]}"; do
+    wait "$pid"
   done
   grep -vE '^#|^\s*$' dv/top/tests.txt 2>/dev/null | grep -E "^[^ ]*($filter)" |
     xargs -r -P "$jobs" -L1 bash -c 'run_top "$@"' _

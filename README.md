@@ -66,6 +66,52 @@ unit and top-level test, in parallel). A single unit test runs with
 reason in `dv/known_issues.txt`; they still run, and are reported as expected
 failures.
 
-## Status
+## What works on main
 
-This section is filled in from what runs on main.
+- The whole chain from the AFE inputs to AXI, in the large and the small
+  build: strobe alignment and DC removal, sample rings in SRAM, the focus
+  delay generator (per-pair distance trackers with additions only, one shared
+  square-root unit for the start depth), 4-tap 16-phase interpolation,
+  dynamic apodization with a 64-entry window and a dead-element mask,
+  summation, IQ demodulation with decimation by 1, 2, 4 or 8 or RF output,
+  line headers, a 768-beat output FIFO and an AXI4 master with 16 write
+  bursts outstanding.
+- The firing sequencer with 1,024 descriptors, step pacing, a programmable
+  range step, firing contexts, shadow settings with SHADOW_COMMIT, and every
+  error of the Interface specification except those of compounding.
+- The APB4 slave across its own clock domain, the register file, the level
+  interrupt and the software header `sw/ubf_regs.h`.
+
+Not built yet: the compounding engine (accumulating firings write their line
+as a plain write) and the ingress test-pattern source.
+
+## Measured results
+
+| Figure | Target | Measured | Run by |
+|---|---|---|---|
+| Delay error, largest | 1/16 sample | 0.0313 sample over 4,822,016 delays | `make unit UNIT=delay_large` |
+| Delays within 1/32 sample | at least 99 % | 99.97 % | `make unit UNIT=delay_large` |
+| Output signal-to-error, model cases | 60 dB | 64.5 to 74.4 dB on 14 cases, 57.9 dB on `sparse_rf` | `make test` (top-level cases) |
+| RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
+| IQ write rate at decimation 1, 2 us write latency | no lost sample | 1,208.8 MB/s, no lost sample | same test |
+| Standard cells of the large build | at most 900,000 | not measured yet | `make synth` |
+
+## Known issues
+
+- `sparse_rf` reaches 57.9 dB, below the 60 dB output target. The RTL matches
+  the bit-exact model of the specification. About 0.05 % of delays round to
+  the other 1/16 step than the double-precision delay (the delay target
+  allows this), and on a line of a few bright points one such channel brings
+  the line below 60 dB. The test stays in and is listed in
+  `dv/known_issues.txt`.
+- Area. The unit designers' estimates put the 64 delay engines at about
+  533,000 cells against a plan of 220,000, and the ingress, IQ demodulator and
+  apodization over their plans too, so the large build is expected to exceed
+  the 900,000-cell target. `make synth` has not yet been run to completion on
+  the large build.
+- Timing at 600 MHz has been estimated per unit only. No full-design timing
+  run exists yet.
+- The formal proofs (`make formal`) and their Verilator twins
+  (`make formal-sim`) run outside CI. The output-path proof is bounded at 24
+  cycles, and the SHADOW_COMMIT proof at 20.
+- Coverage and mutation runs do not exist yet.
