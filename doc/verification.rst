@@ -152,9 +152,9 @@ reserved bits, because no case is expected to saturate, overflow or see an
 AXI error. The generator refuses a case whose output would saturate.
 
 An IQ line delivers ``ceil(N / D)`` output depths, and header word 2 holds
-the beats of those depths (Output path specification, Line framing). Every
-case uses an N that is a multiple of D, so a line with a remainder is covered
-only by the unit tests so far.
+the beats of those depths (Output path specification, Line framing). The
+``odd_length`` case has N = 603 at D = 4, so its last output depth has a
+remainder.
 
 Test plan
 ---------
@@ -225,6 +225,10 @@ Every case runs on the large build unless it says otherwise.
      - As ``throughput_rf`` in IQ mode at decimation 1, which is 2 bytes per
        cycle.
      - Throughput
+   * - ``odd_length``
+     - IQ at decimation 4 with N = 603, so the line ends on a partial group of
+       steps and has 151 output depths.
+     - Output depth count
    * - ``sparse_rf``
      - Three point targets at shallow depth in RF mode, with no speckle. The
        line reaches 57.9 dB, below the target, and the test is listed as a

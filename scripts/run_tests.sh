@@ -51,7 +51,17 @@ if [ "$scope" = top ] || [ "$scope" = all ]; then
 fi
 
 if [ "$scope" = unit ] || [ "$scope" = all ]; then
+  # The reference model checks itself against independent calculations
+  if echo model_selftest | grep -qE "$filter"; then
+    ( if python3 dv/model/selftest.py > "$results/unit-model_selftest.log" 2>&1; then
+        echo pass > "$results/unit-model_selftest.status"
+      else
+        echo fail > "$results/unit-model_selftest.status"
+      fi ) &
+    selftest=$!
+  fi
   ls dv/unit | grep -E "$filter" | xargs -r -P "$jobs" -I{} bash -c 'run_unit {}'
+  [ -z "${selftest:-}" ] || wait "$selftest"
 fi
 
 if [ "$scope" = top ] || [ "$scope" = all ]; then

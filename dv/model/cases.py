@@ -312,6 +312,17 @@ def shallow(build):
     return case
 
 
+def odd_length(build):
+    settings = base_settings(decimation=2, gain_shift=3)
+    rng = np.random.default_rng(22)
+    scatterers = Scatterers.speckle(rng, 3000, (-100.0, 100.0), (180.0, 520.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 320.0), (-10.0, 450.0)])
+    transmit = FocusedTransmit(0.0, 350.0, fire=16.0)
+    case, _ = _single(build, settings, transmit, scatterers, 400, 603)
+    return case
+
+
 def sparse_rf(build):
     settings = base_settings(rf_mode=1, gain_shift=4, aperture_min=1.0, f_number=2.0)
     pitch = settings.element_pitch / 256
@@ -504,6 +515,7 @@ CASES = {
     "start_depth_0": start_depth_0,
     "shallow": shallow,
     "sparse_rf": sparse_rf,
+    "odd_length": odd_length,
     "dead_element": dead_element,
     "ring_wrap": ring_wrap,
     "back_to_back": back_to_back,

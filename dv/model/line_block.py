@@ -26,20 +26,13 @@ def data_beats(build, firing, depths):
     return -(-depths * build.beams * bytes_per_beam // BEAT_BYTES)
 
 
-def line_depths(firing):
-    """Output depths of the full line as the writer computes them for header word 2."""
-    if firing.settings.rf_mode:
-        return firing.descriptor.sample_count
-    return firing.descriptor.sample_count >> firing.settings.decimation
-
-
 def line_block(build, firing, samples, table):
     desc = firing.descriptor
     settings = firing.settings
     summed = beamform(build, firing, samples, table)
     in_phase, quadrature, clipped = demodulate(firing, summed.rf)
     beats = data_beats(build, firing, in_phase.shape[0])
-    expected = data_beats(build, firing, line_depths(firing))
+    expected = data_beats(build, firing, output_count(firing))
 
     flags = (FLAG_WINDOW_ERROR if summed.window_error else 0)
     flags |= (settings.rf_mode & 1) << 8 | (settings.decimation & 3) << 9

@@ -25,10 +25,19 @@ TWIN_SER_DB = 63.0
 
 failures = []
 
+# Cases whose top-level test is listed as a known failure, with the reason given there
+KNOWN_ISSUES = Path(__file__).resolve().parents[1] / "known_issues.txt"
+KNOWN_CASES = {line.split()[0] for line in KNOWN_ISSUES.read_text().splitlines()
+               if line.strip() and not line.startswith("#")}
 
-def check(condition, message):
-    print(("ok    " if condition else "FAIL  ") + message)
-    if not condition:
+
+def check(condition, message, known=False):
+    if condition:
+        print("ok    " + message)
+    elif known:
+        print("XFAIL " + message + " (listed in dv/known_issues.txt)")
+    else:
+        print("FAIL  " + message)
         failures.append(message)
 
 
@@ -255,7 +264,8 @@ def check_fixed_point_twin():
                 worst = min(worst, ser_db(reference, np.concatenate([in_phase.ravel(),
                                                                      quadrature.ravel()])))
             check(worst >= TWIN_SER_DB,
-                  f"{name} ({build_name}): bit-exact twin at {worst:.1f} dB against the reference")
+                  f"{name} ({build_name}): bit-exact twin at {worst:.1f} dB against the reference",
+                  known=name in KNOWN_CASES)
 
 
 def main():

@@ -91,7 +91,7 @@ as a plain write) and the ingress test-pattern source.
 |---|---|---|---|
 | Delay error, largest | 1/16 sample | 0.0313 sample over 4,822,016 delays | `make unit UNIT=delay_large` |
 | Delays within 1/32 sample | at least 99 % | 99.97 % | `make unit UNIT=delay_large` |
-| Output signal-to-error, model cases | 60 dB | 64.5 to 74.4 dB on 14 cases, 57.9 dB on `sparse_rf` | `make test` (top-level cases) |
+| Output signal-to-error, model cases | 60 dB | 64.5 to 76.1 dB on 19 cases, 57.9 dB on `sparse_rf` | `make test` (top-level cases) |
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ write rate at decimation 1, 2 us write latency | no lost sample | 1,208.8 MB/s, no lost sample | same test |
 | Standard cells of the large build | at most 900,000 | not measured yet | `make synth` |
