@@ -12,7 +12,7 @@ This document specifies what is seen at the ports and in memory. The units'
 own behaviour, which verification also needs, is specified in the documents
 named in each section: Register specification, Sequencer specification, Delay
 generator specification, Lane specification, Ingress specification, Summation
-and IQ specification, and Output path specification.
+and IQ demodulator specification, and Output path specification.
 
 Builds
 ------

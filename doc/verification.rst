@@ -77,7 +77,7 @@ weight is nonzero.
 
 The weighted samples are summed over the channels. In IQ mode the sum is mixed
 with the table NCO value of the absolute depth index (the 1024-entry sine
-table of the Summation and IQ specification), filtered by the 16-tap
+table of the Summation and IQ demodulator specification), filtered by the 16-tap
 symmetric filter from a zero history, and kept at steps ``m * D``. Both modes
 then divide by ``2^GAIN_SHIFT`` and saturate to 16 bits.
 
