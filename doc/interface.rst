@@ -267,13 +267,13 @@ Descriptor table, APB against the sequencer
    specification gives the exact order.
 
 Register write against a trigger acceptance
-   A live register written in the same cycle as an acceptance with
-   SHADOW_COMMIT pending is either in the copied set or not, depending on
-   whether the write lands in the core domain before the acceptance cycle.
-   Software avoids the race by finishing the whole set before it writes
-   SHADOW_COMMIT, because the commit is the last write and lands after the
-   others. SHADOW_COMMIT written in the acceptance cycle takes effect at the
-   next acceptance.
+   The copy is made at the end of the acceptance cycle from the live set as
+   it stands in that cycle, so a live register written in the acceptance
+   cycle itself reaches the shadow set only at the next commit. Because APB
+   writes land in order, software that writes the whole set and then
+   SHADOW_COMMIT never has a half-new set copied. A SHADOW_COMMIT written in
+   the acceptance cycle stays pending for the next acceptance. The Register
+   specification, section Shadow set, gives the cycle rules.
 
 Trigger against a firing in progress
    A trigger while steps of the previous firing remain is ignored and counted
