@@ -13,23 +13,23 @@ module ubf_top
     parameter type axi_req_t = ubf_pkg::axi_req_t,
     parameter type axi_resp_t = ubf_pkg::axi_resp_t
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               pclk,
-    input  logic                               presetn,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         pclk,
+    input  logic                                         presetn,
     // APB4 slave
-    input  apb_req_t                           apb_req_i,
-    output apb_resp_t                          apb_resp_o,
+    input  apb_req_t                                     apb_req_i,
+    output apb_resp_t                                    apb_resp_o,
     // AXI4 master
-    output axi_req_t                           axi_req_o,
-    input  axi_resp_t                          axi_resp_i,
+    output axi_req_t                                     axi_req_o,
+    input  axi_resp_t                                    axi_resp_i,
     // AFE deserializers
-    input  logic      [Cfg.channels-1:0][SAMPLE_W-1:0] afe_sample_i,
-    input  logic      [Cfg.channels-1:0]               afe_valid_i,
+    input  logic      [  Cfg.channels-1:0][SAMPLE_W-1:0] afe_sample_i,
+    input  logic      [  Cfg.channels-1:0]               afe_valid_i,
     // Transmit controller
-    input  logic                               trigger_i,
-    input  logic      [FIRING_INDEX_W-1:0]     trigger_index_i,
-    output logic                               irq_o
+    input  logic                                         trigger_i,
+    input  logic      [FIRING_INDEX_W-1:0]               trigger_index_i,
+    output logic                                         irq_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
@@ -348,6 +348,20 @@ module ubf_top
   end
 
   assign events = sequencer_events | lane_events | writer_events | axi_events;
-  assign idle = !sequencer_busy && !init_busy && !writer_busy && !axi_busy;
+  assign idle   = !sequencer_busy && !init_busy && !writer_busy && !axi_busy;
+
+`ifndef SYNTHESIS
+  for (genvar lane = 1; lane < Lanes; lane++) begin : g_lockstep
+    lanes_in_lockstep :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_tag[lane] == lane_tag[0]);
+  end
+
+  idle_means_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !axi_req_o.aw_valid && !axi_req_o.w_valid);
+
+  irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq_o));
+`endif
 
 endmodule
