@@ -63,8 +63,14 @@ builds), `make elab` (Yosys reads every build and rejects latches,
 combinational loops, undriven and multiply driven nets) and `make test` (every
 unit and top-level test, in parallel). A single unit test runs with
 `make unit UNIT=name`. Tests that are known to fail are listed with their
-reason in `dv/known_issues.txt`; they still run, and are reported as expected
+reason in `dv/known_issues.txt`. They still run and are reported as expected
 failures.
+
+Outside CI, `make formal` runs the SymbiYosys proofs on the proof build,
+`make formal-sim` runs their concurrent SVA twins in Verilator, and
+`make synth SYNTH_BUILD=large` synthesizes a build with the stock OpenROAD
+flow in `$FLOW_HOME` and prints its standard-cell count without the RAM
+macros.
 
 ## What works on main
 
