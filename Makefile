@@ -147,3 +147,24 @@ synth:
 	@report=$(SYNTH_WORK)/reports/asap7/ubf_$(SYNTH_BUILD)/base/synth_stat.txt; \
 	test -f $$report || { echo "synth: no statistics report"; exit 1; }; \
 	$(PYTHON) scripts/synth_cells.py $$report
+
+# One unit of the large build, synthesized and timed on its own before placement:
+# make synth-unit UNIT=ubf_lane (results in $(BUILD)/synth_units)
+UNIT_WORK := $(abspath $(BUILD))/synth_units
+UNIT_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/unit_config.mk) UNIT=$(UNIT) WORK_HOME=$(UNIT_WORK)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT"; exit 1; }
+	@mkdir -p $(UNIT_WORK)
+	TMPDIR=/tmp $(UNIT_FLOW) synth > $(UNIT_WORK)/$(UNIT)_flow.log 2>&1 || { tail -30 $(UNIT_WORK)/$(UNIT)_flow.log; exit 1; }
+	@$(PYTHON) scripts/synth_cells.py $(UNIT_WORK)/reports/asap7/$(UNIT)/base/synth_stat.txt
+	@libs=$$($(UNIT_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://'); \
+	{ for lib in $$libs; do echo "read_liberty $$lib"; done; \
+		echo "read_verilog $(UNIT_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v"; \
+		echo "link_design $(UNIT)"; \
+		echo "read_sdc $(abspath syn/unit_constraint.sdc)"; \
+		echo "report_checks -path_delay max -group_path_count 5"; \
+		echo "report_worst_slack -max"; \
+	} | DESIGN_NAME=$(UNIT) sta -no_splash > $(UNIT_WORK)/$(UNIT)_sta.log 2>&1; \
+	grep -E "^(worst slack|Error)" $(UNIT_WORK)/$(UNIT)_sta.log; \
+	grep -q "^worst slack" $(UNIT_WORK)/$(UNIT)_sta.log && ! grep -q "^Error" $(UNIT_WORK)/$(UNIT)_sta.log

@@ -4,7 +4,6 @@ import re
 import sys
 
 MACROS = ("fakeregfile_", "fakeram")
-TARGET = 900_000
 
 text = open(sys.argv[1]).read()
 
@@ -18,5 +17,4 @@ cells = int(total.group(1))
 tail = body[total.end():]
 macros = sum(int(count) for count, name in re.findall(r"^\s+(\d+)\s+\S+\s+(\S+)\s*$", tail, re.M)
              if name.startswith(MACROS))
-print(f"standard cells: {cells - macros}, RAM macros: {macros}, "
-      f"target for the large build: {TARGET}")
+print(f"standard cells: {cells - macros}, RAM macros: {macros}")

@@ -297,8 +297,10 @@ module ubf_iq_demod
   // ---------------------------------------------------------------------------
 
   // The ring turns once per operation, so operation o of every step finds the
-  // history that operation o of the previous step left.
-  mix_t history_q[Ops][History];
+  // history that operation o of the previous step left. It is a packed array so
+  // that synthesis keeps it in flip-flops; every entry moves every operation,
+  // which no RAM could do.
+  mix_t [Ops-1:0][History-1:0] history_q;
   mix_t window[FILTER_TAPS];
   pre_t [FILTER_COEFS-1:0] pre_sum_q;
   logic signed [FILTER_COEFS-1:0][FILTER_COEF_W-1:0] coef_q;

@@ -100,7 +100,8 @@ as a plain write) and the ingress test-pattern source.
 | Output signal-to-error, model cases | 60 dB | 64.5 to 76.1 dB on 19 cases, 57.9 dB on `sparse_rf` | `make test` (top-level cases) |
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ write rate at decimation 1, 2 us write latency | no lost sample | 1,208.8 MB/s, no lost sample | same test |
-| Standard cells of the large build | at most 900,000 | not measured yet | `make synth` |
+| Standard cells of the large build | at most 900,000 | about 2,100,000, the sum of per-unit synthesis (64 lanes of 29,012 cells each) | `make synth-unit UNIT=<unit>` for each unit |
+| Worst setup slack per unit at 1,667 ps, WC corner, before placement | no negative slack | +277 ps (`ubf_delay_init`), every unit positive | `make synth-unit UNIT=<unit>` |
 
 ## Known issues
 
@@ -110,13 +111,15 @@ as a plain write) and the ingress test-pattern source.
   allows this), and on a line of a few bright points one such channel brings
   the line below 60 dB. The test stays in and is listed in
   `dv/known_issues.txt`.
-- Area. The unit designers' estimates put the 64 delay engines at about
-  533,000 cells against a plan of 220,000, and the ingress, IQ demodulator and
-  apodization over their plans too, so the large build is expected to exceed
-  the 900,000-cell target. `make synth` has not yet been run to completion on
-  the large build.
-- Timing at 600 MHz has been estimated per unit only. No full-design timing
-  run exists yet.
+- Area misses the target by more than a factor of two: about 2.1 million
+  standard cells against 900,000. One lane takes 29,012 cells, of which the
+  delay engine takes 13,433, the apodization 7,953 and the interpolator
+  5,812, against planned shares of about 3,400, 2,000 and 2,500. The figures
+  come from per-unit synthesis (Unit synthesis results). `make synth` on the
+  whole large build synthesizes every lane apart and did not finish in the
+  time available, so no whole-design figure exists yet.
+- Timing has been measured per unit before placement only. No full-design
+  timing run, hold check or fast-corner check exists yet.
 - The formal proofs (`make formal`) and their Verilator twins
   (`make formal-sim`) run outside CI. The output-path proof is bounded at 24
   cycles, and the SHADOW_COMMIT proof at 20.
