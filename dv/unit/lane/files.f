@@ -8,4 +8,5 @@ rtl/lane/ubf_apodization.sv
 rtl/lane/ubf_lane.sv
 dv/unit/lane/delay_engine_standin.sv
 dv/unit/lane/lane_bench.sv
+dv/common/tb_bench_verdict.sv
 dv/unit/lane/tb_lane.sv

@@ -81,30 +81,20 @@ module tb_lane;
   end
 
   initial begin
-    int total_errors;
     if ($bits(ubf_delay_pkg::delay_bcast_t) < $bits(ubf_tap_t)) begin
       $display("TEST FAILED: the delay broadcast cannot carry a tap position");
       $fatal(1);
     end
-    fork
-      wait (&done);
-      begin
-        repeat (WatchdogCycles) @(posedge clk);
-        $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
-        $fatal(1);
-      end
-    join_any
-    total_errors = 0;
-    for (int bench = 0; bench < Benches; bench++) begin
-      total_errors += errors[bench];
-      if (checks[bench] == 0) total_errors++;
-    end
-    if (total_errors != 0) begin
-      $display("TEST FAILED: %0d mismatches or missed cases", total_errors);
-      $fatal(1);
-    end
-    $display("TEST PASSED");
-    $finish;
   end
+
+  tb_bench_verdict #(
+      .Benches       (Benches),
+      .WatchdogCycles(WatchdogCycles)
+  ) u_verdict (
+      .clk     (clk),
+      .done_i  (done),
+      .errors_i(errors),
+      .checks_i(checks)
+  );
 
 endmodule

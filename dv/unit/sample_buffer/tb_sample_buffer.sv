@@ -45,27 +45,14 @@ module tb_sample_buffer;
       .checks_o(checks[2])
   );
 
-  initial begin
-    int total_errors;
-    fork
-      wait (&done);
-      begin
-        repeat (WatchdogCycles) @(posedge clk);
-        $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
-        $fatal(1);
-      end
-    join_any
-    total_errors = 0;
-    for (int build = 0; build < Builds; build++) begin
-      total_errors += errors[build];
-      if (checks[build] == 0) total_errors++;
-    end
-    if (total_errors != 0) begin
-      $display("TEST FAILED: %0d mismatches or missed cases", total_errors);
-      $fatal(1);
-    end
-    $display("TEST PASSED");
-    $finish;
-  end
+  tb_bench_verdict #(
+      .Benches       (Builds),
+      .WatchdogCycles(WatchdogCycles)
+  ) u_verdict (
+      .clk     (clk),
+      .done_i  (done),
+      .errors_i(errors),
+      .checks_i(checks)
+  );
 
 endmodule
