@@ -16,6 +16,9 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 	--x-assign unique --x-initial unique -O2 --output-split 20000 -j $(SIM_JOBS)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
+# A simulation passes only when it exits 0, prints TEST PASSED and reports no error
+run_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "%Error|%Fatal|TEST FAILED" $(1)
+
 .PHONY: all check lint elab test unit top top-build formal formal-sim synth clean
 
 all: check
@@ -73,7 +76,7 @@ unit: $(BUILD)/unit/$(UNIT)/Vtb
 	@if [ -f dv/unit/$(UNIT)/gen.py ]; then $(PYTHON) dv/unit/$(UNIT)/gen.py $(BUILD)/unit/$(UNIT); fi
 	cd $(BUILD)/unit/$(UNIT) && ./Vtb $(SIM_RUN_FLAGS) $(ARGS) > run.log 2>&1; \
 		status=$$?; cat run.log; \
-		[ $$status -eq 0 ] && grep -q "TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|TEST FAILED" run.log
+		$(call run_verdict,run.log)
 
 # Top-level testbench, compiled once per build: make top-build CONFIG=large
 CONFIG ?= large
@@ -97,7 +100,7 @@ top: top-build
 	cd $(BUILD)/top_runs/$(TEST) && $(abspath $(BUILD))/top_$(CONFIG)/Vtb_top $(SIM_RUN_FLAGS) \
 		+case=. $(PLUSARGS) > run.log 2>&1; \
 		status=$$?; tail -30 run.log; \
-		[ $$status -eq 0 ] && grep -q "TEST PASSED" run.log && ! grep -qE "%Error|%Fatal|TEST FAILED" run.log
+		$(call run_verdict,run.log)
 
 clean:
 	rm -rf $(BUILD)
@@ -130,7 +133,7 @@ formal-sim:
 		|| (tail -40 $(BUILD)/formal_sim/build.log; exit 1)
 	$(BUILD)/formal_sim/Vtb $(SIM_RUN_FLAGS) > $(BUILD)/formal_sim/run.log 2>&1; status=$$?; \
 		tail -5 $(BUILD)/formal_sim/run.log; \
-		[ $$status -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/formal_sim/run.log
+		$(call run_verdict,$(BUILD)/formal_sim/run.log)
 
 # ---------------------------------------------------------------------------
 # Synthesis with the stock OpenROAD flow: make synth SYNTH_BUILD=large
