@@ -288,33 +288,82 @@ Trigger against the line contexts
    CONTEXT_FULL.
 
 Compounding read against a write of the same line slot
-   A line is never read while a write to that line slot from an earlier
-   firing is queued or has not had its B response. Compounding is not built
-   yet, and the section Compounding below gives the rules it will follow.
+   A line is never read while a write to its line slot from an earlier
+   firing is queued or has not had its B response, the header's included.
+   The compounding engine compares the new line's slot with the slots of the
+   other lines in flight when the line opens (there are at most four, one
+   per context) and holds its read until every earlier line with the same
+   slot has its header response. A write to another slot holds nothing.
+   Reads are issued in line order, so a line's read can still wait behind
+   the read of an earlier accumulating line.
+
+Compounding read against the line's own writes
+   A data beat of an accumulating line is written only after its partial
+   sum has arrived, and the line's header only after every read of the line
+   has its data.
 
 Compounding
 -----------
 
-The compounding engine is not built yet, so every firing writes its line as
-a plain write whatever its ``accumulate`` flag. These are the rules the engine
-must follow, and the tests that will check them are listed in the
-Verification plan.
+A frame is made of up to 16 firings (angles) onto the same line slots. The
+descriptor of the first angle has ``accumulate`` clear, and its line is a
+plain write. Every later angle has ``accumulate`` set and an angle index one
+above the previous one. The last firing of the frame has ``frame_end`` set,
+which advances the frame number for the next frame. Compounding works in IQ
+and RF mode and at every decimation, and all angles of a line must use the
+same mode, decimation, start depth and range step.
 
-An accumulating firing reads the header and the partial sums of its line
-block before it adds its own samples. It continues the line only when the
-stored header has the same frame number and the previous angle index. Any
-other header (a first angle that was dropped, skipped or reset away) makes the
-partial sums count as zero, and the line is flagged ANGLE_SEQUENCE in its
-header and in STATUS. Partial-sum beats at or beyond the stored valid length
-also count as zero, and each new header carries the smallest valid length of
-all angles so far, so data that a truncated angle never wrote are never
-reported as valid. A read error response replaces the partial sums of that
-beat with zero and sets READ_ERROR. Sums saturate at 16 bits and set
-SATURATED.
+For an accumulating firing the engine reads the whole line block (header and
+the line's expected data beats) into its read buffer before the writes, adds
+the new samples to the partial sums and writes the results in the same bursts
+as a plain line. Each 16-bit sample (I, Q or RF) is added on its own with
+saturation to -32,768 and 32,767. A saturated sum sets SATURATED in the
+header.
 
-Because the frame number advances on the frame-end flag of every trigger,
-accepted or not, a frame that lost any firing to an ignored trigger is never
-joined by the next frame's angles.
+The stored header decides how the partial sums are used:
+
+==========================================================  ==============================================
+Stored header                                               Partial sums
+==========================================================  ==============================================
+Same frame number, angle index one below the line's         Used, up to the stored valid length
+Any other frame or angle (also an accumulating angle 0)     Zero, ANGLE_SEQUENCE in the header and STATUS
+Read with an error response                                 Zero, READ_ERROR
+==========================================================  ==============================================
+
+A first angle that was dropped, skipped or reset away therefore never has a
+later angle added to it, and neither has the previous frame. Because the
+frame number advances on the frame-end flag of every trigger, accepted or
+not, a frame that lost any firing to an ignored trigger is never joined by
+the next frame's angles.
+
+When the line continues, partial-sum beats at or beyond the stored valid
+length count as zero, and the new header carries the smaller of its own
+valid length and the stored one, so the header always gives the smallest
+valid length of all angles so far. A beat whose read had an error response
+counts as zero and sets READ_ERROR. The header of an accumulating line holds:
+
+=========================================  ==========================================================
+Field                                      Value
+=========================================  ==========================================================
+Valid data beats                           Own count, or the smaller of own and stored when continuing
+OVERFLOW, WRITE_ERROR, WINDOW_ERROR        Own flag, ORed with the stored flag when continuing
+READ_ERROR                                 A read of this line had an error, ORed as above
+ANGLE_SEQUENCE                             The stored header did not continue the frame, ORed as above
+SATURATED                                  A sum of this line saturated, ORed as above
+Other fields                               As for a plain line
+=========================================  ==========================================================
+
+A read error on a data beat zeroes the partial sums of that beat only, and
+the frame carries on to its end. An error on a write leaves that part of the
+line undefined in memory and sets WRITE_ERROR, which the following angles
+carry on. Read errors are reported in STATUS (READ_ERROR) with the address of
+the failing beat and the firing index in READ_ERROR_ADDR and
+READ_ERROR_FIRING.
+
+Reads are INCR bursts of 16-byte beats, at most 16 beats long, that never
+cross a 4 KB boundary, issued with one ID (ARID 0) and up to 16 outstanding.
+The engine reserves read-buffer space for a burst before its AR, so RREADY is
+always high.
 
 Errors
 ------
@@ -323,7 +372,7 @@ Errors
 Condition                                               Action                                    Report
 ======================================================  ========================================  ==============================================
 Trigger while steps remain                              Ignored                                   TRIGGER_OVERRUN and count
-Trigger while ENABLE is clear or before the timebase   Ignored                                   TRIGGER_DISABLED and count
+Trigger while ENABLE is clear or before the timebase    Ignored                                   TRIGGER_DISABLED and count
 Invalid descriptor                                      Firing skipped at acceptance              DESCRIPTOR_ERROR and count
 No free line context                                    Firing skipped at acceptance              CONTEXT_FULL
 Tap outside the ring window with nonzero weight         Pair contributes zero                     WINDOW_ERROR, count and header
@@ -331,5 +380,8 @@ Missing, double or misplaced strobe                     Zero sample, or second s
 Full-scale input sample                                 Passed on                                 Per-channel saturation counter
 Output FIFO full                                        Rest of the line dropped                  OVERFLOW, count, valid length in the header
 AXI write error response                                Data undefined, line carries on           WRITE_ERROR, address capture, header
+AXI read error response                                 Partial sums of the beat taken as zero    READ_ERROR, address capture, header
+Accumulating line that does not continue its frame      Partial sums taken as zero                ANGLE_SEQUENCE, header
+Compounded sum out of the 16-bit range                  Saturated                                 SATURATED in the header
 Unmapped APB address, or access while ``clk`` is reset  No effect                                 PSLVERR
 ======================================================  ========================================  ==============================================

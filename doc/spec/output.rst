@@ -5,23 +5,31 @@ The output path turns the stream of beamformed output samples into line
 blocks in memory. ``ubf_output_writer`` packs the samples of a line into
 128-bit beats, queues them in the output FIFO, cuts them into bursts and keeps
 the line's header aside until the line is finished in memory.
-``ubf_axi_master`` puts those bursts on the AXI write channels and returns the
-responses in order. The layout of a line block is given in the Interface
-specification, section Line block in memory. This document says how the two
-units produce it and in what order things happen on the bus.
+``ubf_compound`` sits between the writer and ``ubf_axi_master``. It passes
+plain lines through and turns the bursts of an accumulating line into
+read-add-write, reading the line's header and partial sums ahead into its
+read buffer. ``ubf_axi_master`` puts the bursts on the AXI write and read
+channels and returns the responses in order. The layout of a line block and
+the compounding rules are given in the Interface specification, sections Line
+block in memory and Compounding. This document says how the three units
+produce them and in what order things happen on the bus.
 
 A line moves through the writer like this:
 
 1. The first sample of the line (``first`` set, beam 0) opens it on its line
    context. The writer reads the line's settings from ``line_ctx_i[ctx]`` and
-   works out the block address and the expected number of data beats.
+   works out the block address and the expected number of data beats, and
+   announces the line to the compounding engine (``line_open_o``).
 2. The packer places every sample into the current beat. A beat goes into the
    output FIFO when it is full or when the line's last sample has been placed.
 3. The burst former cuts the queued beats of the oldest unfinished line into
-   INCR bursts. Lines leave the FIFO strictly in order.
+   INCR bursts. Lines leave the FIFO strictly in order. A burst of an
+   accumulating line waits until the partial sums of all its beats are in
+   the compounding engine's read buffer.
 4. When every beat of the line is in a burst, the line's header joins the
    header queue. The header is issued as a one-beat burst once every data
-   burst of its line has its B response. Meanwhile the next line's bursts keep
+   burst of its line has its B response (and, for an accumulating line, every
+   read of the line has its data). Meanwhile the next line's bursts keep
    going.
 5. The B response of the header releases the line context
    (``ctx_release_o``) and pulses ``line_done``.
@@ -43,6 +51,10 @@ Port                      Dir    Type                       Description
 ``line_ctx_i``            in     ``ubf_line_ctx_t`` x 4     Line contexts, held by the sequencer until release
 ``ctx_release_o``         out    1                          One-cycle pulse, the header of a line has its response
 ``ctx_release_index_o``   out    2                          Context released, valid with ``ctx_release_o``
+``line_open_o``           out    ``ubf_line_open_t``        Pulse with the context, block address and expected beats
+``line_end_o``            out    ``ubf_line_end_t``         Pulse, every beat of the line is in a burst or dropped
+``sums_ready_i``          in     16 x 4                     Partial-sum beats of each line in the read buffer so far
+``sums_done_i``           in     4                          Every read of the line has its data
 ``wr_cmd_valid_o``        out    1                          Burst command valid
 ``wr_cmd_ready_i``        in     1                          Burst command accepted
 ``wr_cmd_o``              out    ``ubf_wr_cmd_t``           Address, ``len`` (beats minus one) and tag
@@ -55,38 +67,67 @@ Port                      Dir    Type                       Description
 ``busy_o``                out    1                          A line is open, a beat is queued or a header is pending
 ========================  =====  =========================  ==========================================================
 
+``sums_ready_i`` and ``sums_done_i`` are looked at only for accumulating
+lines. Without a compounding engine they are tied to all ones.
+
+``ubf_compound`` (parameter ``Cfg``):
+
+========================  =====  =========================  ==========================================================
+Port                      Dir    Type                       Description
+========================  =====  =========================  ==========================================================
+``clk``, ``rst_n``        in     1                          Core clock and asynchronous active-low reset
+``line_ctx_i``            in     ``ubf_line_ctx_t`` x 4     Line contexts (accumulate, frame, angle, slot)
+``line_open_i``           in     ``ubf_line_open_t``        From the writer
+``line_end_i``            in     ``ubf_line_end_t``         From the writer
+``sums_ready_o``          out    16 x 4                     To the writer
+``sums_done_o``           out    4                          To the writer
+``wr_*_i/o`` (writer)     both   as the writer              Burst commands, beats and responses from and to the writer
+``wr_*_o/i`` (master)     both   as the writer              The same towards the AXI master
+``rd_cmd_valid_o``        out    1                          Read burst command valid
+``rd_cmd_ready_i``        in     1                          Read burst command accepted
+``rd_cmd_o``              out    ``ubf_rd_cmd_t``           Address, ``len`` and tag, laid out as a write tag
+``rd_data_valid_i``       in     1                          One R beat, always accepted
+``rd_data_i``             in     ``ubf_rd_data_t``          Data, error flag, ``last`` and tag of the burst
+``events_o``              out    ``ubf_events_t``           ``angle_sequence`` pulse, other bits zero
+``busy_o``                out    1                          A line is open or a command, beat or read is in flight
+========================  =====  =========================  ==========================================================
+
 ``ubf_axi_master`` (type parameters ``axi_req_t``, ``axi_resp_t``):
 
 ==========================  =====  =========================  ====================================================
 Port                        Dir    Type                       Description
 ==========================  =====  =========================  ====================================================
 ``clk``, ``rst_n``          in     1                          Core clock and asynchronous active-low reset
-``wr_cmd_*_i/o``            both   as the writer              Burst commands from the writer
-``wr_data_*_i/o``           both   as the writer              Beats from the writer
+``wr_cmd_*_i/o``            both   as the writer              Burst commands
+``wr_data_*_i/o``           both   as the writer              Beats
 ``wr_resp_valid_o``         out    1                          One response per burst, in burst order
 ``wr_resp_o``               out    ``ubf_wr_resp_t``          Error (SLVERR or DECERR) and the burst's tag
+``rd_cmd_*_i/o``            both   as ``ubf_compound``        Read burst commands
+``rd_data_valid_o``         out    1                          One R beat, one cycle after the R handshake
+``rd_data_o``               out    ``ubf_rd_data_t``          Data, error, ``last`` and the burst's tag
 ``axi_req_o``               out    ``axi_req_t``              AW, W, B ready, AR and R ready
 ``axi_resp_i``              in     ``axi_resp_t``             AW ready, W ready, B, AR ready and R
-``events_o``                out    ``ubf_events_t``           ``write_error`` pulse, other bits zero
+``events_o``                out    ``ubf_events_t``           ``write_error`` and ``read_error`` pulses
 ``write_error_capture_o``   out    ``ubf_error_capture_t``    Address and firing index of the latest failing burst
-``read_error_capture_o``    out    ``ubf_error_capture_t``    Zero, the read channel is not used
+``read_error_capture_o``    out    ``ubf_error_capture_t``    Address and firing index of the latest failing R beat
 ``busy_o``                  out    1                          A command or beat is queued or a burst is outstanding
 ==========================  =====  =========================  ====================================================
 
-Between the two units
----------------------
+Between the units
+-----------------
 
 The command and data paths are valid/ready handshakes, and a command or beat
-is held with its payload until it is accepted. The response path has no
-ready. Responses come back in the order the commands were accepted. The
-writer's tag is laid out as follows.
+is held with its payload until it is accepted. The response and R paths have
+no ready. Responses come back in the order the commands were accepted, and R
+beats in the order of the read commands. Write and read tags are laid out as
+follows.
 
 =====  =========================================================
 Bits   Field
 =====  =========================================================
 9:0    Firing index of the line (the AXI master captures it on an error)
 11:10  Line context
-12     Set for a header burst
+12     Set for a header burst (write) or the burst that holds the header (read)
 15:13  Zero
 =====  =========================================================
 
@@ -187,7 +228,8 @@ Line slot, n0, N        ``line_ctx_i[ctx]`` (line_slot, start_depth, sample_coun
 OVERFLOW                Set when a beat of the line was dropped
 WRITE_ERROR             Set when any data burst of the line had SLVERR or DECERR
 WINDOW_ERROR            OR of ``window_error`` over the line's samples (set on its last depth)
-Compounding flags       Zero (READ_ERROR, ANGLE_SEQUENCE, SATURATED), compounding is not built
+Compounding flags       Zero from the writer. ``ubf_compound`` merges the stored header of an
+                        accumulating line into the header beat on its way to AXI
 RF mode, decimation     ``line_ctx_i[ctx].settings``
 Beams                   ``Cfg.beams``
 Expected data beats     The table in Line framing
@@ -211,6 +253,59 @@ pulses once for that line. The next line starts with a clean state and keeps
 its beats if the FIFO has room. A line that opens while the FIFO is still full
 can end with zero valid beats.
 
+Compounding engine
+------------------
+
+``ubf_compound`` keeps a small table with one entry per line context. The
+writer's ``line_open_o`` fills the entry with the block address, the expected
+data beats, the line slot and the accumulate flag of the line. A plain line
+passes through the engine untouched, with one register stage on each path. An
+accumulating line goes through four steps.
+
+1. Hazard. When the line opens, the engine records which other open lines
+   have the same line slot. All of them are earlier firings, because lines
+   open in firing order. Each bit of that record clears when the header of
+   that line has its B response. The header goes last, after every data
+   response of its line, so once the record is clear no write to the slot
+   from an earlier firing is queued or outstanding. The check is four slot
+   comparators on the line table, and no memory is searched.
+2. Reads. Accumulating lines are read in the order they opened. Once the
+   line's record is clear, the read issuer covers the block from its header
+   (beat 0) to the last expected data beat with INCR bursts of at most 16
+   beats that stop at 4 KB boundaries, one burst every three cycles at most.
+   Before each AR it reserves read-buffer entries for the burst's data beats
+   and waits while the buffer cannot take them. When the writer reports the
+   line's end (``line_end_o``), no new burst of that line is issued beyond
+   the first one, which holds the header, because the rest of the line will
+   not be written.
+3. Partial sums. R beats come back in order. The header beat is checked
+   against the line's frame and angle and its valid length and flags are
+   kept in the table. Each data beat is written into the read buffer, or zero
+   in its place when the line does not continue, when the beat index is at
+   or beyond the stored valid length, or when the beat had an error
+   response. ``sums_ready_o[ctx]`` counts the data beats of the line that
+   have arrived. ``sums_done_o[ctx]`` is set once the header has arrived and
+   no read of the line is still to be issued or outstanding.
+4. Writes. The writer issues a data burst of an accumulating line only when
+   its beats are counted in ``sums_ready_o``, so its sums are always in the
+   buffer when the beats pass. The engine reads one entry per beat, adds the
+   eight 16-bit halfwords with saturation and passes the result on. The
+   header of an accumulating line is issued only with ``sums_done_o`` set,
+   and the engine merges the stored header into it on its way out, as the
+   Interface specification, section Compounding, gives.
+
+The read buffer is a ``ubf_ram_1r1w`` of 256 beats of 128 bits (32 in the
+proof build), used as one queue in line order. Entries of a line that the
+writes did not use (the line overflowed) are dropped in one step when the
+next accumulating line's first beat or the line's own header passes. Reads
+are issued in line order, so a later line can wait behind an earlier line
+whose read is held by its hazard, but never behind a write to another slot.
+
+Deadlock cannot arise. A held read waits only for header responses of
+earlier lines. Those headers wait for their own data responses and reads,
+which come earlier in line order, and the writer issues headers ahead of data
+bursts, so no burst of a waiting line stands in their way.
+
 Sizing case
 -----------
 
@@ -218,26 +313,31 @@ The worst rate into the FIFO is a large-build IQ line at decimation 1: eight
 32-bit samples per sample period of 16 cycles, which is 2 bytes per cycle or
 one beat every 8 cycles. With 16 bursts of 16 beats outstanding and 2 us
 (1,200 cycles) of write latency, the port drains 256 beats per 1,200 cycles,
-about 1.7 times that rate, so latency alone never backs the FIFO up. Holding
-headers costs no FIFO space either, because a header is built from the line
-table when it is sent. What fills the FIFO is a stall of the port.
+about 1.7 times that rate, and the read channel keeps the same pace, so
+latency alone never backs the FIFO up for a plain line. Holding headers costs
+no FIFO space, because a header is built from the line table when it is sent.
+
+The case that fills the FIFO is compounding onto the same line slot in
+back-to-back firings at decimation 1 with the smallest W + L (71 periods in
+the large build). Line k + 1 opens about 72 periods (1,152 cycles) after the
+last sample of line k. Its data must then wait for the data responses of
+line k (1,200 cycles), the header response of line k (1,200 cycles) and its
+own header and partial-sum read (1,200 cycles), and a 2,048-cycle stall of
+the whole port can come on top.
 
 ================================================================  ==========
 Beats held in the FIFO, large build, IQ, decimation 1              Beats
 ================================================================  ==========
+Waiting for the previous line and the read, (3,600 - 1,152) / 8    306
+2,048-cycle stall of AW, W, B, AR and R at one beat per 8 cycles   256
 Burst being filled (fewer than 16 beats queued)                    15
 Formed bursts not yet read out (four-entry beat order queue)       64
-2,048-cycle stall of AW, W and B at one beat per 8 cycles          256
-Upper bound                                                        335
-Measured peak in the unit test                                     256
+Upper bound                                                        641
+FIFO size                                                          768
 ================================================================  ==========
 
-The measured peak comes from the unit test's sizing phase: six back-to-back IQ
-lines at decimation 1, 2 us latency on every response and one 2,048-cycle
-stall of the whole port. No line overflowed. The small build peaked at 134
-beats in the same phase. The remaining 433 beats are the margin for
-compounding, whose read-modify-write adds the partial-sum read latency to the
-time a line's data waits.
+The unit test ``compound`` runs this case in its sizing phase (see
+Verification).
 
 AXI master
 ----------
@@ -245,18 +345,18 @@ AXI master
 ===========  ===================  ========================================
 Signal       Value                Note
 ===========  ===================  ========================================
-AWID         0                    Responses return in order
-AWSIZE       4                    16-byte beats
-AWBURST      INCR
-AWLEN        0 to 15              ``len`` of the command
+AWID, ARID   0                    Responses return in order
+AWSIZE       4                    16-byte beats, the same for AR
+AWBURST      INCR                 The same for AR
+AWLEN        0 to 15              ``len`` of the command, the same for AR
 AWCACHE      4'b0011              Normal, non-cacheable, bufferable
-AWPROT       0
-AWLOCK       0
-AWQOS        0
+ARCACHE      4'b0011
+AWPROT       0                    The same for AR
+AWLOCK       0                    The same for AR
+AWQOS        0                    The same for AR
 WSTRB        all ones
-BREADY       1                    Responses are always accepted
-ARVALID      0                    Read channel not used
-RREADY       1
+BREADY       1                    Low during reset and the cycle after it
+RREADY       1                    Low during reset and the cycle after it
 ===========  ===================  ========================================
 
 Commands and beats pass through two-entry queues. A W beat is sent only after
@@ -275,14 +375,27 @@ its tag. The capture always holds the latest error, and the register file
 keeps the first one. A B response with no outstanding burst is ignored (an
 assertion flags it in simulation).
 
+Reads work the same way. Read commands pass through a two-entry queue onto
+AR, at most 16 read bursts are outstanding from AR acceptance to the last R
+beat, and ARVALID is held with a stable payload until ARREADY. R beats are
+matched to the oldest outstanding read burst and counted, so each beat is
+passed on with the burst's tag, and RLAST is checked against the count by an
+assertion. An R beat with SLVERR or DECERR pulses ``events_o.read_error`` and
+loads ``read_error_capture_o`` with the address of that beat and the firing
+index from the tag.
+
 Reset
 -----
 
-``rst_n`` empties every queue and the line table, and no line context is
-released for the lines that were open. The subordinate on the AXI link must
-be reset with ``rst_n``, because a burst cut in half cannot be completed by
-one side alone. A sample may arrive in the first cycle after reset and opens
-its line normally.
+``rst_n`` empties every queue, the line table, the hazard records and the
+read buffer, and no line context is released for the lines that were open.
+A reset in the middle of a read-add-write leaves AXI with no valid asserted,
+like a reset in a plain write. The subordinate on the AXI link must be reset
+with ``rst_n``, because a burst cut in half cannot be completed by one side
+alone. BREADY and RREADY are low while ``rst_n`` is asserted and in the first
+cycle after it, so no port takes a transfer while the logic behind it is in
+reset. A sample may arrive in the first cycle after reset and opens its line
+normally.
 
 Verification
 ------------
