@@ -91,6 +91,22 @@
 #define UBF_SATURATION_COUNT(ch)    (0x200u + 4u * (uint32_t)(ch))
 #define UBF_SATURATION_COUNT_MASK   0xFFFFu
 
+/* Test pattern, live, applies from the second period boundary after the write */
+#define UBF_TEST_PATTERN            0x0E0u
+#define UBF_TEST_PATTERN_MODE_SHIFT 0
+#define UBF_TEST_PATTERN_MODE_MASK  0x7u
+#define UBF_TEST_PATTERN_AFE        0u
+#define UBF_TEST_PATTERN_CONSTANT   1u
+#define UBF_TEST_PATTERN_RAMP       2u
+#define UBF_TEST_PATTERN_PRBS       3u
+#define UBF_TEST_PATTERN_IMPULSE    4u
+#define UBF_TEST_PATTERN_VALUE_SHIFT 16 /* signed 12-bit sample */
+#define UBF_TEST_PATTERN_VALUE_MASK  0xFFFu
+#define UBF_TEST_PATTERN_INTERVAL   0x0E4u
+#define UBF_TEST_PATTERN_INTERVAL_SHIFT 0 /* samples, 0 is 65536 */
+#define UBF_TEST_PATTERN_INTERVAL_MASK  0xFFFFu
+#define UBF_TEST_PATTERN_PRBS_SEED(ch)  (0x800u + (uint32_t)(ch))
+
 /* Descriptor table: word w of descriptor i */
 #define UBF_DESC_BASE               0x8000u
 #define UBF_DESC_WORDS              8u

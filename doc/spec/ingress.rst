@@ -130,6 +130,69 @@ a strobe in cycle t is visible in cycle t + 2. ``sat_clear_i`` clears a
 channel's counter at the end of the cycle in which it is high, and wins over a
 count in the same cycle.
 
+Test pattern
+------------
+
+For bring-up without a probe the ingress can replace the AFE samples of every
+channel by a test pattern. The pattern takes the place of the sample that an
+accepted strobe carries, so the strobes still come from the AFE and are aligned
+exactly as above. A channel whose strobe is accepted in the window of period k
+gets the pattern sample p(c, k), and a channel without one gets 0 and raises
+ALIGN_ERROR. From there the pattern goes through the same chain as AFE
+samples: saturation counting, DC-offset removal, the rings, the dead-element
+mask of the apodization and everything behind it.
+
+Two live registers select the pattern (Register specification). They are not
+shadowed and SHADOW_COMMIT has no effect on them. Frame k uses the values the
+registers hold in slot 13 of period k - 2, so a write that lands before slot 13
+of period j takes effect with frame j + 2 and stays in effect from then on.
+Frames 0 and 1 after reset always carry AFE samples.
+
+===============================  =======================================================
+Field                            Meaning
+===============================  =======================================================
+TEST_PATTERN.MODE [2:0]          0 AFE samples, 1 constant, 2 ramp, 3 pseudo-random,
+                                 4 impulse. Values 5 to 7 act as 0.
+TEST_PATTERN.VALUE [27:16]       Signed 12-bit value of the constant and the impulse
+TEST_PATTERN_INTERVAL.N [15:0]   Impulse interval in samples, 1 to 65,535, 0 means 65,536
+===============================  =======================================================
+
+With k the frame index as ``frame_index_o`` shows it (modulo 2^16), c the
+channel and V the value, the pattern sample is
+
+==============  ==============================================================
+Mode            p(c, k), a 12-bit two's-complement sample
+==============  ==============================================================
+constant        V
+ramp            (k + c) mod 4096, so the ramp runs up to 2047 and wraps to -2048
+pseudo-random   the state of the channel's generator in frame k (below)
+impulse         V when k mod N = 0, else 0
+==============  ==============================================================
+
+Because k wraps at 2^16, an interval N that does not divide 65,536 gives one
+shorter gap at the wrap. For example, with N = 1000 the impulses fall on frames
+0, 1000, ..., 65000 and then 0 again after 536 frames.
+
+Every channel has its own 12-bit linear feedback shift register with the
+polynomial x^12 + x^6 + x^4 + x + 1. One step shifts the state left by one bit
+and feeds in the XOR of state bits 11, 5, 3 and 0:
+
+.. code-block:: text
+
+   step(s)   = ((s << 1) & 0xFFF) | (s[11] ^ s[5] ^ s[3] ^ s[0])
+   state(c, k) = 0x800 + c                       when k mod 2^16 = 0
+   state(c, k) = step applied 12 times to state(c, k - 1)   otherwise
+
+So every sample holds twelve new bits, and the sequence of a channel repeats
+after 1,365 frames. The generators advance in every period from the start of
+the timebase, whatever the mode, so state(c, k) depends only on c and k. For
+example, channel 0 starts with 0x800 in frame 0, and channel 5 with 0x805.
+
+The impulse is the pattern for checking the chain end to end. Every channel
+gets V in the same frames, so after DC removal is turned off (DC_CONTROL = 0)
+the rings hold a train of impulses, and each line shows the point spread of
+the impulse at the delays of the firing.
+
 Ports of the ingress
 --------------------
 
@@ -140,6 +203,7 @@ Port                    Direction  Width                            Meaning
 ``afe_valid_i``         in         channels                         Strobes, one per channel per period
 ``time_i``              in         ``ubf_time_t``                   Timebase
 ``dc_shift_i``          in         ``DC_SHIFT_W``                   DC_CONTROL shift, 0 turns removal off
+``test_pattern_i``      in         ``ubf_test_pattern_t``           Test pattern mode, value and interval
 ``strobe_seen_o``       out        1                                First strobe after reset, one pulse
 ``frame_valid_o``       out        1                                Slot 15 of every running period
 ``frame_index_o``       out        ``SAMPLE_INDEX_W``               Period of the frame

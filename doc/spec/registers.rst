@@ -161,6 +161,8 @@ Address          Name                          Type    Reset           Fields
 0x060 + 4w       DEAD_MASK0..3                 RW, S   0               bit i is channel 32w + i, 32w < C
 0x080 + 4k       FILTER_COEF0..7               RW, S   0               [15:0] signed Q1.15
 0x0C0 + 4w       ALIGN_ERROR0..3               W1C     0               bit i is channel 32w + i, 32w < C
+0x0E0            TEST_PATTERN                  RW      0               [2:0] MODE, [27:16] VALUE (signed)
+0x0E4            TEST_PATTERN_INTERVAL         RW      0               [15:0] impulse interval N, 0 is 65,536
 0x100 + 4k       WINDOW0..63                   RW, S   0               [15:0] window weight, unsigned Q1.15
 0x200 + 4c       SATURATION_COUNT0..127        WC      0               [15:0] saturation count of channel c, c < C
 0x8000 + 32i     descriptor i, words 0 to 7    RW      not reset       word w at 0x8000 + 32i + 4w, i < D
@@ -168,6 +170,10 @@ Address          Name                          Type    Reset           Fields
 
 S marks a shadowed setting. The descriptor word layout is given in the
 Interface specification, Firing descriptor.
+
+DC_CONTROL, TEST_PATTERN and TEST_PATTERN_INTERVAL are live settings that the
+ingress takes once per sample period. The Ingress specification gives the
+period from which a write applies and the meaning of the pattern fields.
 
 Every other address, a DEAD_MASK or ALIGN_ERROR word with 32w >= C, a
 SATURATION_COUNT with c >= C, and a descriptor with i >= D answer PSLVERR with
@@ -260,6 +266,7 @@ Port                       Dir  Type                     Description
 ``desc_rsp_i``             in   ``ubf_desc_rsp_t``       Answer of the sequencer
 ``enable_o``               out  1                        CTRL.ENABLE
 ``dc_shift_o``             out  4                        DC_CONTROL shift, live
+``test_pattern_o``         out  ``ubf_test_pattern_t``   TEST_PATTERN and TEST_PATTERN_INTERVAL, live
 ``lane_settings_o``        out  ``ubf_lane_settings_t``  Shadow lane settings
 ``line_settings_o``        out  ``ubf_line_settings_t``  Shadow line settings
 ``accept_i``               in   1                        Trigger accepted, one-cycle pulse
