@@ -19,7 +19,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 # A simulation passes only when it exits 0, prints TEST PASSED and reports no error
 run_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "%Error|%Fatal|TEST FAILED" $(1)
 
-.PHONY: all check lint elab test unit top top-build formal formal-sim synth clean
+.PHONY: all check lint elab test unit top top-build formal formal-sim mutants synth clean
 
 all: check
 
@@ -109,21 +109,21 @@ clean:
 # Formal proofs: every dv/formal/*.sby on the proof build
 # ---------------------------------------------------------------------------
 
+FORMAL_JOBS ?= $(shell nproc)
+
 formal:
-	@mkdir -p $(BUILD)/formal
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/failed
 	@proofs=$$(ls dv/formal/*.sby 2>/dev/null); \
 	if [ -z "$$proofs" ]; then echo "formal: no proof files found"; exit 1; fi; \
-	failed=0; \
-	for proof in $$proofs; do \
-		name=$$(basename $$proof .sby); \
-		if sby -f -d $(BUILD)/formal/$$name $$proof > $(BUILD)/formal/$$name.log 2>&1 \
+	printf '%s\n' $$proofs | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+		'name=$$(basename {} .sby); \
+		if sby -f -d $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1 \
 			&& grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
 			echo "PASS  $$name"; \
 		else \
-			echo "FAIL  $$name (log: $(BUILD)/formal/$$name.log)"; failed=$$((failed + 1)); \
-		fi; \
-	done; \
-	[ $$failed -eq 0 ]
+			echo "FAIL  $$name (log: $(BUILD)/formal/$$name.log)"; echo $$name >> $(BUILD)/formal/failed; \
+		fi'; \
+	if [ -s $(BUILD)/formal/failed ]; then rm -f $(BUILD)/formal/failed; exit 1; fi
 
 # Concurrent SVA twins of the proofs, in Verilator
 formal-sim:
@@ -134,6 +134,17 @@ formal-sim:
 	$(BUILD)/formal_sim/Vtb $(SIM_RUN_FLAGS) > $(BUILD)/formal_sim/run.log 2>&1; status=$$?; \
 		tail -5 $(BUILD)/formal_sim/run.log; \
 		$(call run_verdict,$(BUILD)/formal_sim/run.log)
+
+# ---------------------------------------------------------------------------
+# Mutants: every row of dv/mutants/mutants.tsv, applied to a copy of the tree and
+# run against its unit test. make mutants-draw appends new rows and is run by hand.
+# ---------------------------------------------------------------------------
+
+mutants:
+	BUILD=$(BUILD) $(PYTHON) scripts/run_mutants.py
+
+mutants-draw:
+	$(PYTHON) scripts/draw_mutants.py --count 30 --seed $(or $(SEED),1)
 
 # ---------------------------------------------------------------------------
 # Synthesis with the stock OpenROAD flow: make synth SYNTH_BUILD=large

@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Runs every mutant of the table on a copy of the tree against its unit test and reports kills."""
+
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+TABLE = Path("dv/mutants/mutants.tsv")
+WORK = Path(os.environ.get("BUILD", "build")) / "mutants"
+TIMEOUT = 1200
+
+
+def read_table():
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        rows.append(dict(zip(["id", "kind", "file", "line", "operator", "old", "new", "test", "status"],
+                             fields)))
+    return rows
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for item in ("rtl", "dv", "scripts", "Makefile"):
+        if Path(item).is_dir():
+            shutil.copytree(item, target / item)
+        else:
+            shutil.copy(item, target / item)
+
+
+def run_test(tree, test):
+    """Returns built, timed_out, passed for one unit test in a copied tree."""
+    try:
+        result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), "unit", f"UNIT={test}",
+                                 "BUILD=build", "SIM_JOBS=1"], capture_output=True, text=True,
+                                timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return (tree / "build/unit" / test / "Vtb").exists(), True, False
+    (tree / "run_mutant.log").write_text(result.stdout + result.stderr)
+    built = (tree / "build/unit" / test / "Vtb").exists()
+    return built, False, result.returncode == 0
+
+
+def locate(row):
+    """Finds the line of the row: at its number, or else the one line with the same text."""
+    lines = Path(row["file"]).read_text().splitlines()
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def baseline(test):
+    tree = WORK / f"clean_{test}"
+    copy_tree(tree)
+    built, timed_out, passed = run_test(tree, test)
+    return test, built and not timed_out and passed
+
+
+def mutant(row):
+    number = locate(row)
+    if number is None:
+        return row, "line gone"
+    tree = WORK / row["id"]
+    copy_tree(tree)
+    target = tree / row["file"]
+    lines = target.read_text().split("\n")
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    built, timed_out, passed = run_test(tree, row["test"])
+    if not built:
+        return row, "does not build"
+    if timed_out:
+        return row, "time-out"
+    return row, "survived" if passed else "killed"
+
+
+def main():
+    rows = read_table()
+    if len(sys.argv) > 1:
+        rows = [row for row in rows if row["id"] in sys.argv[1:]]
+    if not rows:
+        print("mutants: the table has no rows")
+        return 1
+    jobs = max(1, int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2)))
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        clean = dict(pool.map(baseline, sorted({row["test"] for row in rows})))
+        for test, passed in sorted(clean.items()):
+            if not passed:
+                print(f"ERROR  unit test {test} fails without a mutant, so its mutants cannot be judged")
+                failures += 1
+        runnable = [row for row in rows if clean[row["test"]]]
+        results = list(pool.map(mutant, runnable))
+
+    waived = 0
+    for row, verdict in results:
+        note = ""
+        if verdict == "survived" and row["status"].startswith("waived"):
+            waived += 1
+            note = f" ({row['status']})"
+        elif verdict != "killed":
+            failures += 1
+        print(f"{verdict.upper():15s} {row['id']} {row['kind']:7s} {row['test']:14s} "
+              f"{row['file']}:{row['line']} {row['operator']}{note}")
+    killed = sum(1 for _, verdict in results if verdict == "killed")
+    print(f"mutants: {killed} killed, {waived} waived, {failures} failing of {len(rows)}")
+    if waived > 2:
+        print("mutants: more than two waivers")
+        failures += 1
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
