@@ -26,5 +26,6 @@ rtl/output/ubf_flop_fifo.sv
 rtl/output/ubf_output_fifo.sv
 rtl/output/ubf_output_packer.sv
 rtl/output/ubf_output_writer.sv
+rtl/output/ubf_compound.sv
 rtl/output/ubf_axi_master.sv
 rtl/top/ubf_top.sv

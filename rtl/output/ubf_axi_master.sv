@@ -1,9 +1,9 @@
-// AXI4 master for the output writer's bursts.
+// AXI4 master for the output path's write and read bursts.
 //
-// Commands and beats pass through two-entry queues onto AW and W. A W beat is
-// sent only after the AW of its own burst has been accepted, and at most 16
-// bursts are outstanding. B responses come back in order with the tag that
-// went out with the burst. The read channel is parked.
+// Commands and beats pass through two-entry queues onto AW, W and AR. A W beat
+// is sent only after the AW of its own burst has been accepted, and at most 16
+// write and 16 read bursts are outstanding. B responses and R beats come back
+// in order with the tag that went out with their burst.
 module ubf_axi_master
   import ubf_pkg::*;
 #(
@@ -23,8 +23,13 @@ module ubf_axi_master
     input  ubf_wr_data_t       wr_data_i,
     output logic               wr_resp_valid_o,
     output ubf_wr_resp_t       wr_resp_o,
+    input  logic               rd_cmd_valid_i,
+    output logic               rd_cmd_ready_o,
+    input  ubf_rd_cmd_t        rd_cmd_i,
+    output logic               rd_data_valid_o,
+    output ubf_rd_data_t       rd_data_o,
     output axi_req_t           axi_req_o,
-    // The read channel is parked, so its response fields are not looked at.
+    // IDs are checked by assertions only
     /* verilator lint_off UNUSEDSIGNAL */
     input  axi_resp_t          axi_resp_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,6 +44,14 @@ module ubf_axi_master
   localparam int unsigned CreditW = $clog2(MaxOutstanding + 1);
   localparam logic [2:0] BeatSize = 3'($clog2(AXI_BEAT_BYTES));
   localparam logic [3:0] WriteCache = 4'b0011;
+  localparam logic [3:0] ReadCache = 4'b0011;
+  localparam int unsigned BurstIndexW = 4;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]  addr;
+    logic [BurstIndexW-1:0] len;
+    logic [WR_TAG_W-1:0]    tag;
+  } read_outstanding_t;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
@@ -63,6 +76,20 @@ module ubf_axi_master
   logic b_done;
   logic response_error;
   logic [CreditW-1:0] w_credit_q;
+  logic ready_q;
+  logic read_command_empty;
+  logic read_command_full;
+  ubf_rd_cmd_t read_command;
+  logic read_outstanding_empty;
+  logic read_outstanding_full;
+  read_outstanding_t read_outstanding_in;
+  read_outstanding_t read_outstanding_head;
+  logic ar_valid;
+  logic ar_done;
+  logic r_done;
+  logic r_burst_done;
+  logic r_error;
+  logic [BurstIndexW-1:0] r_beat_q;
 
   // ---------------------------------------------------------------------------
   // Write address
@@ -140,8 +167,15 @@ module ubf_axi_master
       .full_o (outstanding_full)
   );
 
-  // A response with nothing outstanding is dropped and trips an assertion
-  assign b_done = axi_resp_i.b_valid && !outstanding_empty;
+  // B and R are taken from the second cycle after reset on, and never while
+  // rst_n is low, even before the first clock edge of the reset. A response
+  // with nothing outstanding is dropped and trips an assertion.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  assign b_done = axi_resp_i.b_valid && ready_q && !outstanding_empty;
   assign response_error = axi_resp_i.b.resp[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,10 +196,82 @@ module ubf_axi_master
       end
       events_o <= '0;
       events_o.write_error <= b_done && response_error;
+      events_o.read_error <= r_done && r_error;
     end
   end
 
-  assign read_error_capture_o = '0;
+  // ---------------------------------------------------------------------------
+  // Read address
+  // ---------------------------------------------------------------------------
+
+  ubf_flop_fifo #(
+      .Depth (QueueDepth),
+      .data_t(ubf_rd_cmd_t)
+  ) u_read_command_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (rd_cmd_valid_i && rd_cmd_ready_o),
+      .data_i (rd_cmd_i),
+      .pop_i  (ar_done),
+      .data_o (read_command),
+      .empty_o(read_command_empty),
+      .full_o (read_command_full)
+  );
+
+  assign rd_cmd_ready_o = !read_command_full;
+  assign ar_valid = !read_command_empty && !read_outstanding_full;
+  assign ar_done = ar_valid && axi_resp_i.ar_ready;
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+
+  assign read_outstanding_in.addr = read_command.addr;
+  assign read_outstanding_in.len = read_command.len;
+  assign read_outstanding_in.tag = read_command.tag;
+
+  ubf_flop_fifo #(
+      .Depth (MaxOutstanding),
+      .data_t(read_outstanding_t)
+  ) u_read_outstanding_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (ar_done),
+      .data_i (read_outstanding_in),
+      .pop_i  (r_burst_done),
+      .data_o (read_outstanding_head),
+      .empty_o(read_outstanding_empty),
+      .full_o (read_outstanding_full)
+  );
+
+  // Beats are counted against the burst length, so a wrong RLAST cannot
+  // shift later bursts. It trips an assertion instead.
+  assign r_done = axi_resp_i.r_valid && ready_q && !read_outstanding_empty;
+  assign r_burst_done = r_done && r_beat_q == read_outstanding_head.len;
+  assign r_error = axi_resp_i.r.resp[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_beat_q <= '0;
+      rd_data_valid_o <= 1'b0;
+      rd_data_o <= '0;
+      read_error_capture_o <= '0;
+    end else begin
+      if (r_done) r_beat_q <= r_burst_done ? '0 : r_beat_q + 1'b1;
+      rd_data_valid_o <= r_done;
+      if (r_done) begin
+        rd_data_o.data  <= axi_resp_i.r.data;
+        rd_data_o.error <= r_error;
+        rd_data_o.last  <= r_burst_done;
+        rd_data_o.tag   <= read_outstanding_head.tag;
+      end
+      if (r_done && r_error) begin
+        read_error_capture_o.address <= read_outstanding_head.addr +
+            AXI_ADDR_W'({r_beat_q, 4'b0});
+        read_error_capture_o.firing_index <= read_outstanding_head.tag[FIRING_INDEX_W-1:0];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // AXI request
@@ -184,12 +290,19 @@ module ubf_axi_master
     axi_req_o.w.strb = '1;
     axi_req_o.w.last = data.last;
     axi_req_o.w_valid = w_valid;
-    axi_req_o.b_ready = 1'b1;
-    axi_req_o.ar_valid = 1'b0;
-    axi_req_o.r_ready = 1'b1;
+    axi_req_o.b_ready = ready_q && rst_n;
+    axi_req_o.ar.id = '0;
+    axi_req_o.ar.addr = read_command.addr;
+    axi_req_o.ar.len = 8'(read_command.len);
+    axi_req_o.ar.size = BeatSize;
+    axi_req_o.ar.burst = AXI_BURST_INCR;
+    axi_req_o.ar.cache = ReadCache;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.r_ready = ready_q && rst_n;
   end
 
-  assign busy_o = !command_empty || !data_empty || !outstanding_empty;
+  assign busy_o = !command_empty || !data_empty || !outstanding_empty || !read_command_empty ||
+      !read_outstanding_empty || rd_data_valid_o;
 
 `ifndef SYNTHESIS
   // Stability of AW and W
@@ -232,8 +345,36 @@ module ubf_axi_master
   no_w_without_aw :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_credit_q != '0);
 
-  read_parked :
-  assert property (@(posedge clk) disable iff (!rst_n) !axi_req_o.ar_valid);
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && !axi_resp_i.ar_ready |=> ar_valid && $stable(
+      read_command
+  ));
+
+  read_command_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_cmd_valid_i && !rd_cmd_ready_o |=> rd_cmd_valid_i && $stable(
+      rd_cmd_i
+  ));
+
+  read_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_resp_i.r_valid |-> !read_outstanding_empty);
+
+  read_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_resp_i.r_valid |-> axi_resp_i.r.id == '0);
+
+  read_last_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_done |-> axi_resp_i.r.last == (r_beat_q == read_outstanding_head.len));
+
+  read_burst_inside_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid |-> {1'b0, read_command.addr[11:4]} + 9'(read_command.len) < 9'd256);
+
+  no_response_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !axi_req_o.b_ready && !axi_req_o.r_ready);
 `endif
 
 endmodule

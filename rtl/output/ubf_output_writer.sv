@@ -3,6 +3,8 @@
 // line's header waits aside until every data burst of the line has its
 // response, so it carries the final status, while the next line's bursts
 // carry on behind it. The header's own response releases the line context.
+// Bursts of an accumulating line wait for their partial sums in the
+// compounding engine, and its header for the last of the line's reads.
 module ubf_output_writer
   import ubf_pkg::*;
 #(
@@ -17,6 +19,10 @@ module ubf_output_writer
     input  ubf_line_ctx_t   [       CONTEXTS-1:0] line_ctx_i,
     output logic                                  ctx_release_o,
     output logic            [CONTEXT_INDEX_W-1:0] ctx_release_index_o,
+    output ubf_line_open_t                        line_open_o,
+    output ubf_line_end_t                         line_end_o,
+    input  logic            [CONTEXTS-1:0][LINE_BEATS_W-1:0] sums_ready_i,
+    input  logic            [       CONTEXTS-1:0] sums_done_i,
     output logic                                  wr_cmd_valid_o,
     input  logic                                  wr_cmd_ready_i,
     output ubf_wr_cmd_t                           wr_cmd_o,
@@ -77,6 +83,7 @@ module ubf_output_writer
   logic [CONTEXTS-1:0][BeatCountW-1:0] expected_beats_q;
   logic [CONTEXTS-1:0][OpenBurstsW-1:0] open_bursts_q;
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] line_address_q;
+  logic [CONTEXTS-1:0][BeatCountW-1:0] sent_beats_q;
   logic [CONTEXTS-1:0] context_starts;
   logic [CONTEXTS-1:0] context_accepts;
   logic [CONTEXTS-1:0] context_drops;
@@ -137,6 +144,10 @@ module ubf_output_writer
   logic [BeatCountW-1:0] head_pending;
   logic full_burst;
   logic [BurstBeatsW-1:0] burst_beats;
+  logic [BeatCountW:0] sums_room;
+  logic [BeatCountW-1:0] sums_room_q;
+  logic sums_cover;
+  logic header_sums_done;
   logic head_load;
   logic data_issue;
   logic head_finish;
@@ -303,6 +314,7 @@ module ubf_output_writer
       address_ready_q <= '0;
       valid_beats_q <= '0;
       pending_beats_q <= '0;
+      sent_beats_q <= '0;
       open_bursts_q <= '0;
     end else begin
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
@@ -331,6 +343,8 @@ module ubf_output_writer
         ));
         open_bursts_q[ctx] <= open_bursts_q[ctx] + OpenBurstsW'(context_issues[ctx]) -
             OpenBurstsW'(context_responses[ctx]);
+        sent_beats_q[ctx] <= (context_starts[ctx] ? '0 : sent_beats_q[ctx]) +
+            (context_issues[ctx] ? BeatCountW'(burst_beats) : '0);
         if (context_responses[ctx] && wr_resp_i.error) write_error_q[ctx] <= 1'b1;
 
         // Address known
@@ -347,6 +361,21 @@ module ubf_output_writer
       line_address_q[address_b_ctx_q] <= address_b_base_q + address_b_low_q +
           (address_b_high_q << SlotSplit);
       expected_beats_q[address_b_ctx_q] <= line_beats;
+    end
+  end
+
+  // Announced to the compounding engine one cycle later, from the line table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open_o <= '0;
+    end else begin
+      line_open_o.valid <= address_b_valid_q;
+      if (address_b_valid_q) begin
+        line_open_o.ctx <= address_b_ctx_q;
+        line_open_o.address <= address_b_base_q + address_b_low_q +
+            (address_b_high_q << SlotSplit);
+        line_open_o.beats <= line_beats;
+      end
     end
   end
 
@@ -381,10 +410,23 @@ module ubf_output_writer
   assign burst_beats = full_burst ? burst_cap_q : BurstBeatsW'(head_pending);
   assign settled = (settle_q == '0);
 
+  // Partial sums in the read buffer ahead of the bursts issued so far. The
+  // count only grows, so a value one cycle old is safe, and the two rest
+  // cycles after each burst and line load cover its refresh.
+  assign sums_room = {1'b0, sums_ready_i[head_ctx]} - {1'b0, sent_beats_q[head_ctx]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sums_room_q <= '0;
+    else sums_room_q <= sums_room[BeatCountW] ? '0 : sums_room[BeatCountW-1:0];
+  end
+
+  assign sums_cover = !line_ctx_i[head_ctx].accumulate ||
+      (BeatCountW'(burst_beats) <= sums_room_q);
+
   assign command_space = !command_full && !order_full;
   assign head_load = settled && !line_queue_empty && !head_loaded_q && address_ready_q[head_ctx];
   assign data_issue = settled && !line_queue_empty && head_loaded_q && command_space &&
-      !header_issue && (full_burst || (ended_q[head_ctx] && head_pending != '0));
+      !header_issue && (full_burst || (ended_q[head_ctx] && head_pending != '0)) && sums_cover;
   assign head_finish = settled && !line_queue_empty && head_loaded_q && ended_q[head_ctx] &&
       head_pending == '0;
   assign line_queue_pop = head_finish;
@@ -431,7 +473,9 @@ module ubf_output_writer
       .full_o (header_queue_full)
   );
 
-  assign header_issue = !header_queue_empty && open_bursts_q[header_ctx] == '0 && command_space;
+  assign header_sums_done = !line_ctx_i[header_ctx].accumulate || sums_done_i[header_ctx];
+  assign header_issue = !header_queue_empty && open_bursts_q[header_ctx] == '0 &&
+      header_sums_done && command_space;
   assign header_queue_pop = header_issue;
 
   // Command and beat order
@@ -558,9 +602,12 @@ module ubf_output_writer
     if (!rst_n) begin
       ctx_release_o <= 1'b0;
       ctx_release_index_o <= '0;
+      line_end_o <= '0;
       events_o <= '0;
     end else begin
       ctx_release_o <= header_response;
+      line_end_o.valid <= head_finish;
+      if (head_finish) line_end_o.ctx <= head_ctx;
       if (header_response) ctx_release_index_o <= response_tag.ctx;
       events_o <= '0;
       events_o.line_done <= header_response;

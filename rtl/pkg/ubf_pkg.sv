@@ -478,6 +478,43 @@ package ubf_pkg;
   } ubf_wr_resp_t;
 
   // ---------------------------------------------------------------------------
+  // Output writer to compounding engine, compounding engine to AXI master reads
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LINE_BEATS_W = 16;
+  localparam int unsigned READ_BUFFER_BEATS = 256;
+
+  // The proof build keeps the read buffer as small as its output FIFO.
+  function automatic int unsigned read_buffer_beats(input ubf_cfg_t cfg);
+    return (cfg.fifo_beats < READ_BUFFER_BEATS) ? cfg.fifo_beats : READ_BUFFER_BEATS;
+  endfunction
+
+  typedef struct packed {
+    logic                       valid;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+    logic [AXI_ADDR_W-1:0]      address;
+    logic [LINE_BEATS_W-1:0]    beats;
+  } ubf_line_open_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+  } ubf_line_end_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [3:0]            len;
+    logic [WR_TAG_W-1:0]   tag;
+  } ubf_rd_cmd_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  error;
+    logic                  last;
+    logic [WR_TAG_W-1:0]   tag;
+  } ubf_rd_data_t;
+
+  // ---------------------------------------------------------------------------
   // Events and status towards the register file
   // ---------------------------------------------------------------------------
 

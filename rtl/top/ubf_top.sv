@@ -3,7 +3,8 @@
 // Samples enter through the ingress and are written into the lane rings every
 // period. The sequencer accepts a trigger, the delay initialization loads every
 // pair, and from step 0 the lanes delay, interpolate and weight one pair per slot.
-// The channel sum, IQ demodulator and output writer carry each line to AXI.
+// The channel sum, IQ demodulator, output writer and compounding engine carry
+// each line to AXI.
 module ubf_top
   import ubf_pkg::*;
 #(
@@ -52,6 +53,7 @@ module ubf_top
   ubf_events_t sequencer_events;
   ubf_events_t lane_events;
   ubf_events_t writer_events;
+  ubf_events_t compound_events;
   ubf_events_t axi_events;
   ubf_events_t events;
   ubf_error_capture_t write_error_capture;
@@ -61,6 +63,7 @@ module ubf_top
   logic [Cfg.channels-1:0] sat_clear;
   logic sequencer_busy;
   logic writer_busy;
+  logic compound_busy;
   logic axi_busy;
   logic idle;
   logic [FRAME_W-1:0] frame;
@@ -101,7 +104,21 @@ module ubf_top
   ubf_beam_tag_t beam_tag;
   ubf_out_sample_t out_sample;
 
-  // Writer to AXI master
+  // Writer to compounding engine
+  ubf_line_open_t line_open;
+  ubf_line_end_t line_end;
+  logic [CONTEXTS-1:0][LINE_BEATS_W-1:0] sums_ready;
+  logic [CONTEXTS-1:0] sums_done;
+  logic line_cmd_valid;
+  logic line_cmd_ready;
+  ubf_wr_cmd_t line_cmd;
+  logic line_data_valid;
+  logic line_data_ready;
+  ubf_wr_data_t line_data;
+  logic line_resp_valid;
+  ubf_wr_resp_t line_resp;
+
+  // Compounding engine to AXI master
   logic wr_cmd_valid;
   logic wr_cmd_ready;
   ubf_wr_cmd_t wr_cmd;
@@ -110,6 +127,11 @@ module ubf_top
   ubf_wr_data_t wr_data;
   logic wr_resp_valid;
   ubf_wr_resp_t wr_resp;
+  logic rd_cmd_valid;
+  logic rd_cmd_ready;
+  ubf_rd_cmd_t rd_cmd;
+  logic rd_data_valid;
+  ubf_rd_data_t rd_data;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -304,16 +326,55 @@ module ubf_top
       .line_ctx_i         (line_ctx),
       .ctx_release_o      (ctx_release),
       .ctx_release_index_o(ctx_release_index),
-      .wr_cmd_valid_o     (wr_cmd_valid),
-      .wr_cmd_ready_i     (wr_cmd_ready),
-      .wr_cmd_o           (wr_cmd),
-      .wr_data_valid_o    (wr_data_valid),
-      .wr_data_ready_i    (wr_data_ready),
-      .wr_data_o          (wr_data),
-      .wr_resp_valid_i    (wr_resp_valid),
-      .wr_resp_i          (wr_resp),
+      .line_open_o        (line_open),
+      .line_end_o         (line_end),
+      .sums_ready_i       (sums_ready),
+      .sums_done_i        (sums_done),
+      .wr_cmd_valid_o     (line_cmd_valid),
+      .wr_cmd_ready_i     (line_cmd_ready),
+      .wr_cmd_o           (line_cmd),
+      .wr_data_valid_o    (line_data_valid),
+      .wr_data_ready_i    (line_data_ready),
+      .wr_data_o          (line_data),
+      .wr_resp_valid_i    (line_resp_valid),
+      .wr_resp_i          (line_resp),
       .events_o           (writer_events),
       .busy_o             (writer_busy)
+  );
+
+  ubf_compound #(
+      .Cfg(Cfg)
+  ) u_compound (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line_ctx_i     (line_ctx),
+      .line_open_i    (line_open),
+      .line_end_i     (line_end),
+      .sums_ready_o   (sums_ready),
+      .sums_done_o    (sums_done),
+      .wr_cmd_valid_i (line_cmd_valid),
+      .wr_cmd_ready_o (line_cmd_ready),
+      .wr_cmd_i       (line_cmd),
+      .wr_data_valid_i(line_data_valid),
+      .wr_data_ready_o(line_data_ready),
+      .wr_data_i      (line_data),
+      .wr_resp_valid_o(line_resp_valid),
+      .wr_resp_o      (line_resp),
+      .wr_cmd_valid_o (wr_cmd_valid),
+      .wr_cmd_ready_i (wr_cmd_ready),
+      .wr_cmd_o       (wr_cmd),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_ready_i(wr_data_ready),
+      .wr_data_o      (wr_data),
+      .wr_resp_valid_i(wr_resp_valid),
+      .wr_resp_i      (wr_resp),
+      .rd_cmd_valid_o (rd_cmd_valid),
+      .rd_cmd_ready_i (rd_cmd_ready),
+      .rd_cmd_o       (rd_cmd),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i      (rd_data),
+      .events_o       (compound_events),
+      .busy_o         (compound_busy)
   );
 
   ubf_axi_master #(
@@ -330,6 +391,11 @@ module ubf_top
       .wr_data_i            (wr_data),
       .wr_resp_valid_o      (wr_resp_valid),
       .wr_resp_o            (wr_resp),
+      .rd_cmd_valid_i       (rd_cmd_valid),
+      .rd_cmd_ready_o       (rd_cmd_ready),
+      .rd_cmd_i             (rd_cmd),
+      .rd_data_valid_o      (rd_data_valid),
+      .rd_data_o            (rd_data),
       .axi_req_o            (axi_req_o),
       .axi_resp_i           (axi_resp_i),
       .events_o             (axi_events),
@@ -347,8 +413,8 @@ module ubf_top
     lane_events.window_error = |lane_window_error;
   end
 
-  assign events = sequencer_events | lane_events | writer_events | axi_events;
-  assign idle   = !sequencer_busy && !init_busy && !writer_busy && !axi_busy;
+  assign events = sequencer_events | lane_events | writer_events | compound_events | axi_events;
+  assign idle = !sequencer_busy && !init_busy && !writer_busy && !compound_busy && !axi_busy;
 
 `ifndef SYNTHESIS
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_lockstep
@@ -358,7 +424,7 @@ module ubf_top
 
   idle_means_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> !axi_req_o.aw_valid && !axi_req_o.w_valid);
+      idle |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid);
 
   irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq_o));

@@ -1,0 +1,1235 @@
+// One build of the output writer, compounding engine and AXI master against a
+// memory model with reads. Expected blocks follow the Interface specification,
+// section Compounding, applied to the blocks that earlier lines left in memory.
+module compound_harness
+  import ubf_pkg::*;
+#(
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    parameter int unsigned Seed = 1,
+    parameter string Name = "large",
+    parameter bit RunSizing = 1'b1
+) (
+    input  logic clk,
+    output logic done_o,
+    output int   failures_o,
+    output int   checks_o
+);
+
+  localparam int unsigned Beams = Cfg.beams;
+  localparam int unsigned MaxOutstanding = 16;
+  localparam int unsigned MaxLatency = 1200;
+  localparam int unsigned StallCycles = 2048;
+  localparam int unsigned BufferBeats = read_buffer_beats(Cfg);
+  localparam logic [31:0] Base = 32'h1000_0F40;
+  localparam logic [31:0] Stride = 32'h0002_0010;
+
+  // ---------------------------------------------------------------------------
+  // Random numbers
+  // ---------------------------------------------------------------------------
+
+  class rng_t;
+    int unsigned state;
+
+    function new(int unsigned seed);
+      state = seed ^ 32'h9E37_79B9;
+      if (state == 0) state = 1;
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int unsigned range(int unsigned low, int unsigned high);
+      return low + next() % (high - low + 1);
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return (next() % 100) < percent;
+    endfunction
+  endclass
+
+  class line_t;
+    int id;
+    int ctx;
+    ubf_line_ctx_t context_value;
+    bit [31:0] address;
+    int depths;
+    int expected_beats;
+    bit window_error;
+    bit data_error;
+    bit header_error;
+    bit allow_overflow;
+    bit expect_overflow;
+    bit expect_mismatch;
+    bit expect_continue;
+    logic [2*OUT_SAMPLE_W-1:0] samples[$];
+    logic [127:0] beats[$];
+    bit got_write_error;
+    bit held_by_hazard;
+    logic [127:0] written[bit [31:0]];
+    int write_times[bit [31:0]];
+  endclass
+
+  rng_t source_rng = new(Seed);
+  rng_t memory_rng = new(Seed * 7 + 3);
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic rst_n;
+  ubf_out_sample_t sample;
+  ubf_line_ctx_t [CONTEXTS-1:0] line_ctx;
+  logic ctx_release;
+  logic [CONTEXT_INDEX_W-1:0] ctx_release_index;
+  ubf_line_open_t line_open;
+  ubf_line_end_t line_end;
+  logic [CONTEXTS-1:0][LINE_BEATS_W-1:0] sums_ready;
+  logic [CONTEXTS-1:0] sums_done;
+  logic line_cmd_valid;
+  logic line_cmd_ready;
+  ubf_wr_cmd_t line_cmd;
+  logic line_data_valid;
+  logic line_data_ready;
+  ubf_wr_data_t line_data;
+  logic line_resp_valid;
+  ubf_wr_resp_t line_resp;
+  logic wr_cmd_valid;
+  logic wr_cmd_ready;
+  ubf_wr_cmd_t wr_cmd;
+  logic wr_data_valid;
+  logic wr_data_ready;
+  ubf_wr_data_t wr_data;
+  logic wr_resp_valid;
+  ubf_wr_resp_t wr_resp;
+  logic rd_cmd_valid;
+  logic rd_cmd_ready;
+  ubf_rd_cmd_t rd_cmd;
+  logic rd_data_valid;
+  ubf_rd_data_t rd_data;
+  ubf_events_t writer_events;
+  ubf_events_t compound_events;
+  ubf_events_t axi_events;
+  ubf_error_capture_t write_error_capture;
+  ubf_error_capture_t read_error_capture;
+  logic writer_busy;
+  logic compound_busy;
+  logic axi_busy;
+  axi_req_t axi_req;
+  axi_resp_t axi_resp;
+
+  ubf_output_writer #(
+      .Cfg(Cfg)
+  ) u_writer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sample_i           (sample),
+      .line_ctx_i         (line_ctx),
+      .ctx_release_o      (ctx_release),
+      .ctx_release_index_o(ctx_release_index),
+      .line_open_o        (line_open),
+      .line_end_o         (line_end),
+      .sums_ready_i       (sums_ready),
+      .sums_done_i        (sums_done),
+      .wr_cmd_valid_o     (line_cmd_valid),
+      .wr_cmd_ready_i     (line_cmd_ready),
+      .wr_cmd_o           (line_cmd),
+      .wr_data_valid_o    (line_data_valid),
+      .wr_data_ready_i    (line_data_ready),
+      .wr_data_o          (line_data),
+      .wr_resp_valid_i    (line_resp_valid),
+      .wr_resp_i          (line_resp),
+      .events_o           (writer_events),
+      .busy_o             (writer_busy)
+  );
+
+  ubf_compound #(
+      .Cfg(Cfg)
+  ) u_compound (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line_ctx_i     (line_ctx),
+      .line_open_i    (line_open),
+      .line_end_i     (line_end),
+      .sums_ready_o   (sums_ready),
+      .sums_done_o    (sums_done),
+      .wr_cmd_valid_i (line_cmd_valid),
+      .wr_cmd_ready_o (line_cmd_ready),
+      .wr_cmd_i       (line_cmd),
+      .wr_data_valid_i(line_data_valid),
+      .wr_data_ready_o(line_data_ready),
+      .wr_data_i      (line_data),
+      .wr_resp_valid_o(line_resp_valid),
+      .wr_resp_o      (line_resp),
+      .wr_cmd_valid_o (wr_cmd_valid),
+      .wr_cmd_ready_i (wr_cmd_ready),
+      .wr_cmd_o       (wr_cmd),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_ready_i(wr_data_ready),
+      .wr_data_o      (wr_data),
+      .wr_resp_valid_i(wr_resp_valid),
+      .wr_resp_i      (wr_resp),
+      .rd_cmd_valid_o (rd_cmd_valid),
+      .rd_cmd_ready_i (rd_cmd_ready),
+      .rd_cmd_o       (rd_cmd),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i      (rd_data),
+      .events_o       (compound_events),
+      .busy_o         (compound_busy)
+  );
+
+  ubf_axi_master #(
+      .axi_req_t (axi_req_t),
+      .axi_resp_t(axi_resp_t)
+  ) u_axi_master (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .wr_cmd_valid_i       (wr_cmd_valid),
+      .wr_cmd_ready_o       (wr_cmd_ready),
+      .wr_cmd_i             (wr_cmd),
+      .wr_data_valid_i      (wr_data_valid),
+      .wr_data_ready_o      (wr_data_ready),
+      .wr_data_i            (wr_data),
+      .wr_resp_valid_o      (wr_resp_valid),
+      .wr_resp_o            (wr_resp),
+      .rd_cmd_valid_i       (rd_cmd_valid),
+      .rd_cmd_ready_o       (rd_cmd_ready),
+      .rd_cmd_i             (rd_cmd),
+      .rd_data_valid_o      (rd_data_valid),
+      .rd_data_o            (rd_data),
+      .axi_req_o            (axi_req),
+      .axi_resp_i           (axi_resp),
+      .events_o             (axi_events),
+      .write_error_capture_o(write_error_capture),
+      .read_error_capture_o (read_error_capture),
+      .busy_o               (axi_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+
+  int failures = 0;
+  int cycle = 0;
+  int lines_started = 0;
+  int lines_checked = 0;
+  int accumulated_lines = 0;
+  int continued_lines = 0;
+  int mismatch_lines = 0;
+  int saturated_lines = 0;
+  int overflow_lines = 0;
+  int truncated_continues = 0;
+  int hazard_holds = 0;
+  int reads_checked = 0;
+  int read_errors_sent = 0;
+  int header_read_errors = 0;
+  int write_errors_sent = 0;
+  int angle_events = 0;
+  int read_error_events = 0;
+  int buffer_full_cycles = 0;
+  int peak_fifo = 0;
+  int sizing_peak_fifo = 0;
+  int max_reads_outstanding = 0;
+  bit measuring_sizing = 0;
+  int modes_seen[2][4];
+  line_t open_lines[CONTEXTS];
+  bit context_busy[CONTEXTS];
+  bit in_reset;
+  bit after_reset;
+  bit checking = 0;
+  bit abort_source = 0;
+
+  // Memory and the blocks as the last finished line left them
+  logic [127:0] memory[bit [31:0]];
+  bit read_error_plan[bit [31:0]];
+  bit read_error_served[bit [31:0]];
+  logic [127:0] committed[bit [31:0]];
+
+  int ready_percent = 100;
+  int r_percent = 100;
+  int latency_min = 0;
+  int latency_max = 0;
+  int read_latency_min = 0;
+  int read_latency_max = 0;
+  int write_error_percent = 0;
+  bit stall = 0;
+
+  typedef struct {
+    bit [31:0] address;
+    int beats;
+    int received;
+    int ctx;
+    bit header;
+    bit error;
+  } burst_t;
+
+  typedef struct {
+    int due;
+    bit error;
+    bit [31:0] address;
+    int firing_index;
+  } response_t;
+
+  typedef struct {
+    int due;
+    bit [31:0] address;
+    int beats;
+    int sent;
+  } read_t;
+
+  burst_t address_queue[$];
+  response_t response_queue[$];
+  response_t error_queue[$];
+  read_t read_queue[$];
+  response_t read_error_queue[$];
+  int outstanding = 0;
+  int reads_outstanding = 0;
+  int last_due = 0;
+  int last_read_due = 0;
+
+  task automatic fail(input string message);
+    failures++;
+    $display("[%s] cycle %0d: %s", Name, cycle, message);
+  endtask
+
+  function automatic logic [127:0] unwritten(input bit [31:0] address);
+    // Frame 0xDEAD never matches a test frame, so an unwritten block never continues
+    return {address ^ 32'h5A5A_5A5A, ~address, address, 16'hDEAD, address[15:0]};
+  endfunction
+
+  function automatic logic [127:0] read_memory(input bit [31:0] address);
+    return memory.exists(address) ? memory[address] : unwritten(address);
+  endfunction
+
+  function automatic logic [127:0] read_committed(input bit [31:0] address);
+    return committed.exists(address) ? committed[address] : read_memory(address);
+  endfunction
+
+  function automatic int block_of(input bit [31:0] address, input int ctx);
+    line_t line = open_lines[ctx];
+    return (context_busy[ctx] && address >= line.address &&
+            address <= line.address + 16 * line.expected_beats) ? 1 : 0;
+  endfunction
+
+  function automatic int open_count();
+    int count = 0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) count += context_busy[ctx];
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (int'(u_writer.u_fifo.count_q) > peak_fifo) peak_fifo = int'(u_writer.u_fifo.count_q);
+    if (measuring_sizing && int'(u_writer.u_fifo.count_q) > sizing_peak_fifo) begin
+      sizing_peak_fifo = int'(u_writer.u_fifo.count_q);
+    end
+    if (rst_n && u_compound.issuer_loaded_q && u_compound.issuer_settle_q == '0 &&
+        !u_compound.issuer_cancel && !u_compound.buffer_room) begin
+      buffer_full_cycles++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI memory model and protocol checks
+  // ---------------------------------------------------------------------------
+
+  axi_ax_t aw_previous;
+  axi_ax_t ar_previous;
+  axi_w_t w_previous;
+  logic aw_waiting;
+  logic ar_waiting;
+  logic w_waiting;
+
+  function automatic bit bad_attributes(input axi_ax_t ax, input logic [3:0] cache);
+    return ax.id != '0 || ax.size != 3'd4 || ax.burst != 2'b01 || ax.cache != cache ||
+        ax.prot != '0 || ax.lock || ax.len > 8'd15 || ax.addr[3:0] != '0 ||
+        {20'd0, ax.addr[11:0]} + 16 * (32'(ax.len) + 1) > 4096;
+  endfunction
+
+  always @(posedge clk) begin
+    if (checking && (!rst_n || after_reset)) begin
+      if (axi_req.aw_valid || axi_req.w_valid || axi_req.ar_valid) begin
+        fail("valid asserted during reset or in the first cycle after it");
+      end
+      if (axi_req.b_ready || axi_req.r_ready) fail("ready asserted during reset or just after");
+    end
+
+    if (!rst_n) begin
+      axi_resp <= '0;
+      address_queue.delete();
+      response_queue.delete();
+      read_queue.delete();
+      outstanding = 0;
+      reads_outstanding = 0;
+      last_due = 0;
+      last_read_due = 0;
+      aw_waiting <= 1'b0;
+      ar_waiting <= 1'b0;
+      w_waiting <= 1'b0;
+    end else begin
+      // Stability while waiting
+      if (aw_waiting && (!axi_req.aw_valid || axi_req.aw != aw_previous)) fail("AW changed");
+      if (ar_waiting && (!axi_req.ar_valid || axi_req.ar != ar_previous)) fail("AR changed");
+      if (w_waiting && (!axi_req.w_valid || axi_req.w != w_previous)) fail("W changed");
+      aw_waiting <= axi_req.aw_valid && !axi_resp.aw_ready;
+      ar_waiting <= axi_req.ar_valid && !axi_resp.ar_ready;
+      w_waiting <= axi_req.w_valid && !axi_resp.w_ready;
+      aw_previous <= axi_req.aw;
+      ar_previous <= axi_req.ar;
+      w_previous <= axi_req.w;
+
+      // Write address
+      if (axi_req.aw_valid && axi_resp.aw_ready) begin
+        burst_t burst;
+        if (bad_attributes(axi_req.aw, 4'b0011)) fail($sformatf("bad AW %p", axi_req.aw));
+        burst.address = axi_req.aw.addr;
+        burst.beats = int'(axi_req.aw.len) + 1;
+        burst.received = 0;
+        burst.ctx = int'(u_axi_master.command.tag[11:10]);
+        burst.header = u_axi_master.command.tag[12];
+        burst.error = memory_rng.chance(write_error_percent);
+        if (!context_busy[burst.ctx]) begin
+          fail($sformatf("write at %h for an idle context", burst.address));
+        end else begin
+          line_t line;
+          line = open_lines[burst.ctx];
+          if (burst.header != (burst.address == line.address) ||
+              block_of(burst.address + 16 * (burst.beats - 1), burst.ctx) == 0 ||
+              block_of(burst.address, burst.ctx) == 0) begin
+            fail($sformatf("write at %h outside the block of line %0d", burst.address, line.id));
+          end
+          if (burst.header && line.header_error) burst.error = 1'b1;
+          if (!burst.header && line.data_error && burst.address == line.address + 16) begin
+            burst.error = 1'b1;
+          end
+          if (burst.error && !burst.header) open_lines[burst.ctx].got_write_error = 1'b1;
+          if (burst.error) write_errors_sent++;
+        end
+        address_queue.push_back(burst);
+        outstanding++;
+        if (outstanding > MaxOutstanding) fail("more than 16 writes outstanding");
+      end
+
+      // Read address. The reading line must be the oldest open line of its
+      // block, so no write of an earlier firing to it is queued or unanswered.
+      if (axi_req.ar_valid && axi_resp.ar_ready) begin
+        read_t read;
+        int reader;
+        int due;
+        if (bad_attributes(axi_req.ar, 4'b0011)) fail($sformatf("bad AR %p", axi_req.ar));
+        reader = int'(u_axi_master.read_command.tag[11:10]);
+        if (block_of(axi_req.ar.addr, reader) == 0 ||
+            block_of(axi_req.ar.addr + 16 * 32'(axi_req.ar.len), reader) == 0) begin
+          fail($sformatf("read at %h outside its line's block", axi_req.ar.addr));
+        end else if (!open_lines[reader].context_value.accumulate) begin
+          fail("read for a plain line");
+        end
+        for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+          if (ctx != reader && context_busy[ctx] && context_busy[reader] &&
+              open_lines[ctx].address == open_lines[reader].address &&
+              open_lines[ctx].id < open_lines[reader].id) begin
+            fail($sformatf("read of line %0d passes a write of line %0d", open_lines[reader].id,
+                           open_lines[ctx].id));
+          end
+        end
+        reads_checked++;
+        due = cycle + int'(memory_rng.range(read_latency_min, read_latency_max));
+        if (due < last_read_due) due = last_read_due;
+        last_read_due = due;
+        read.due = due;
+        read.address = axi_req.ar.addr;
+        read.beats = int'(axi_req.ar.len) + 1;
+        read.sent = 0;
+        read_queue.push_back(read);
+        reads_outstanding++;
+        if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
+        if (reads_outstanding > MaxOutstanding) fail("more than 16 reads outstanding");
+      end
+
+      // Write data
+      if (axi_req.w_valid && axi_resp.w_ready) begin
+        if (address_queue.size() == 0) begin
+          fail("W beat ahead of its AW");
+        end else begin
+          bit [31:0] beat_address;
+          beat_address = address_queue[0].address + 16 * address_queue[0].received;
+          if (axi_req.w.strb != '1) fail("W strobes not all set");
+          memory[beat_address] = axi_req.w.data;
+          if (context_busy[address_queue[0].ctx]) begin
+            line_t line;
+            line = open_lines[address_queue[0].ctx];
+            line.written[beat_address] = axi_req.w.data;
+            if (line.write_times.exists(beat_address)) line.write_times[beat_address]++;
+            else line.write_times[beat_address] = 1;
+          end
+          address_queue[0].received++;
+          if (axi_req.w.last != (address_queue[0].received == address_queue[0].beats)) begin
+            fail("WLAST does not match AWLEN");
+          end
+          if (address_queue[0].received == address_queue[0].beats) begin
+            response_t response;
+            int due;
+            due = cycle + int'(memory_rng.range(latency_min, latency_max));
+            if (due < last_due) due = last_due;
+            last_due = due;
+            response.due = due;
+            response.address = address_queue[0].address;
+            response.error = address_queue[0].error;
+            response.firing_index = int'(open_lines[address_queue[0].ctx].context_value.firing_index);
+            response_queue.push_back(response);
+            void'(address_queue.pop_front());
+          end
+        end
+      end
+
+      // Write response
+      if (axi_resp.b_valid && axi_req.b_ready) begin
+        if (response_queue[0].error) error_queue.push_back(response_queue[0]);
+        void'(response_queue.pop_front());
+        outstanding--;
+      end
+      if (axi_resp.b_valid && !axi_req.b_ready) begin
+        axi_resp.b_valid <= 1'b1;
+      end else if (!stall && response_queue.size() != 0 && response_queue[0].due <= cycle) begin
+        axi_resp.b_valid <= 1'b1;
+        axi_resp.b.id <= '0;
+        axi_resp.b.resp <= response_queue[0].error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end else begin
+        axi_resp.b_valid <= 1'b0;
+      end
+
+      // Read data, sampled from memory as each beat goes out
+      if (axi_resp.r_valid && !axi_req.r_ready) fail("R beat refused");
+      if (axi_resp.r_valid && axi_req.r_ready) begin
+        read_queue[0].sent++;
+        if (read_queue[0].sent == read_queue[0].beats) begin
+          void'(read_queue.pop_front());
+          reads_outstanding--;
+        end
+      end
+      if (!stall && read_queue.size() != 0 && read_queue[0].due <= cycle &&
+          memory_rng.chance(r_percent)) begin
+        bit [31:0] address;
+        address = read_queue[0].address + 16 * read_queue[0].sent;
+        axi_resp.r_valid <= 1'b1;
+        axi_resp.r.id <= '0;
+        axi_resp.r.data <= read_memory(address);
+        axi_resp.r.last <= (read_queue[0].sent + 1 == read_queue[0].beats);
+        if (read_error_plan.exists(address)) begin
+          read_error_plan.delete(address);
+          read_error_served[address] = 1;
+          axi_resp.r.resp <= AXI_RESP_SLVERR;
+          read_errors_sent++;
+          begin
+            response_t response;
+            int reader;
+            reader = int'(u_compound.read_order_head.ctx);
+            response.address = address;
+            response.firing_index =
+                (reader >= 0) ? int'(open_lines[reader].context_value.firing_index) : -1;
+            read_error_queue.push_back(response);
+          end
+        end else begin
+          axi_resp.r.resp <= AXI_RESP_OKAY;
+        end
+      end else begin
+        axi_resp.r_valid <= 1'b0;
+      end
+
+      axi_resp.aw_ready <= !stall && memory_rng.chance(ready_percent);
+      axi_resp.w_ready <= !stall && memory_rng.chance(ready_percent);
+      axi_resp.ar_ready <= !stall && memory_rng.chance(ready_percent);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events, error capture and line checks
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      if (compound_events.angle_sequence) angle_events++;
+      if (axi_events.write_error) begin
+        if (error_queue.size() == 0) begin
+          fail("write error event without an error response");
+        end else begin
+          if (write_error_capture.address != error_queue[0].address) begin
+            fail($sformatf("write error capture %h, expected %h", write_error_capture.address,
+                           error_queue[0].address));
+          end
+          void'(error_queue.pop_front());
+        end
+      end
+      if (axi_events.read_error) begin
+        read_error_events++;
+        if (read_error_queue.size() == 0) begin
+          fail("read error event without an error response");
+        end else begin
+          if (read_error_capture.address != read_error_queue[0].address ||
+              int'(read_error_capture.firing_index) != read_error_queue[0].firing_index) begin
+            fail($sformatf(
+                 "read error capture %h/%0d, expected %h/%0d",
+                 read_error_capture.address,
+                 read_error_capture.firing_index,
+                 read_error_queue[0].address,
+                 read_error_queue[0].firing_index
+                 ));
+          end
+          void'(read_error_queue.pop_front());
+        end
+      end
+      if (ctx_release) check_line(int'(ctx_release_index));
+    end
+  end
+
+  function automatic logic [31:0] word_of(input logic [127:0] beat, input int word);
+    return beat[32*word+:32];
+  endfunction
+
+  function automatic logic [15:0] saturating_add(input logic [15:0] own, input logic [15:0] partial,
+                                                 inout bit saturated);
+    int total;
+    total = int'($signed(own)) + int'($signed(partial));
+    if (total > 32767) begin
+      saturated = 1;
+      return 16'h7FFF;
+    end
+    if (total < -32768) begin
+      saturated = 1;
+      return 16'h8000;
+    end
+    return 16'(total);
+  endfunction
+
+  task automatic check_line(input int ctx);
+    line_t line;
+    logic [127:0] stored_header;
+    logic [127:0] header;
+    logic [31:0] expected_word[4];
+    int own_valid;
+    int stored_valid;
+    int header_valid;
+    bit own_overflow;
+    bit continues;
+    bit mismatch;
+    bit read_error;
+    bit saturated;
+    logic [5:0] flags;
+
+    if (!context_busy[ctx]) begin
+      fail($sformatf("release of idle context %0d", ctx));
+      return;
+    end
+    line = open_lines[ctx];
+    lines_checked++;
+    modes_seen[line.context_value.settings.rf_mode][line.context_value.settings.decimation]++;
+
+    if (!line.write_times.exists(line.address) || line.write_times[line.address] != 1) begin
+      fail($sformatf("line %0d: header written %0d times", line.id,
+                     line.write_times.exists(line.address) ? line.write_times[line.address] : 0));
+      context_busy[ctx] = 0;
+      return;
+    end
+    header = line.written[line.address];
+
+    // The writer's own count and overflow
+    own_valid = int'(u_writer.valid_beats_q[ctx]);
+    own_overflow = u_writer.overflow_q[ctx];
+    if (own_overflow != (own_valid < line.expected_beats)) fail("own overflow and count disagree");
+    if (own_overflow && !line.allow_overflow) fail($sformatf("line %0d: unexpected overflow", line.id));
+    if (!own_overflow && line.expect_overflow) fail($sformatf("line %0d: overflow missing", line.id));
+    if (own_overflow) overflow_lines++;
+
+    // Stored block, and whether this line continues it
+    stored_header = read_committed(line.address);
+    stored_valid = int'(stored_header[15:0]);
+    read_error = 0;
+    for (int beat = 0; beat <= line.expected_beats; beat++) begin
+      bit [31:0] address = line.address + 16 * beat;
+      if (read_error_served.exists(address)) begin
+        if (line.context_value.accumulate) read_error = 1;
+        else fail($sformatf("line %0d: plain line read", line.id));
+      end
+    end
+    continues = 0;
+    mismatch = 0;
+    if (line.context_value.accumulate) begin
+      accumulated_lines++;
+      if (read_error_served.exists(line.address)) begin
+        header_read_errors++;
+      end else if (stored_header[31:16] == line.context_value.frame &&
+                   line.context_value.angle != 0 &&
+                   stored_header[45:42] == line.context_value.angle - 1'b1) begin
+        continues = 1;
+      end else begin
+        mismatch = 1;
+      end
+      if (continues) continued_lines++;
+      if (mismatch) mismatch_lines++;
+      if (line.expect_mismatch && !mismatch) fail($sformatf("line %0d: should not continue", line.id));
+      if (line.expect_continue && !continues) fail($sformatf("line %0d: should continue", line.id));
+    end
+
+    // Data beats
+    saturated = 0;
+    for (int beat = 0; beat < line.expected_beats; beat++) begin
+      bit [31:0] address;
+      logic [127:0] expected;
+      logic [127:0] partial;
+      address = line.address + 16 * (beat + 1);
+      expected = line.beats[beat];
+      if (line.context_value.accumulate) begin
+        partial = '0;
+        if (continues && beat < stored_valid && !read_error_served.exists(address)) begin
+          partial = read_committed(address);
+        end
+        for (int halfword = 0; halfword < 8; halfword++) begin
+          expected[16*halfword+:16] = saturating_add(
+              line.beats[beat][16*halfword+:16], partial[16*halfword+:16], saturated);
+        end
+      end
+      if (beat < own_valid) begin
+        if (!line.write_times.exists(address) || line.write_times[address] != 1) begin
+          fail($sformatf("line %0d: beat %0d written %0d times", line.id, beat,
+                         line.write_times.exists(address) ? line.write_times[address] : 0));
+        end else if (line.written[address] !== expected) begin
+          fail($sformatf("line %0d: beat %0d is %h, expected %h", line.id, beat,
+                         line.written[address], expected));
+        end
+      end else if (line.write_times.exists(address)) begin
+        fail($sformatf("line %0d: beat %0d written past the valid length", line.id, beat));
+      end
+    end
+    if (saturated) saturated_lines++;
+
+    // Header
+    header_valid = own_valid;
+    if (continues && stored_valid < own_valid) begin
+      header_valid = stored_valid;
+      truncated_continues++;
+    end
+    flags = {saturated, mismatch, line.window_error, read_error, line.got_write_error, own_overflow};
+    if (continues) flags |= stored_header[69:64];
+    expected_word[0] = {line.context_value.frame, 16'(header_valid)};
+    expected_word[1] = {
+      6'd0,
+      line.context_value.line_slot,
+      line.context_value.frame_end,
+      line.context_value.accumulate,
+      line.context_value.angle,
+      line.context_value.firing_index
+    };
+    expected_word[2] = {
+      16'(line.expected_beats),
+      4'(Beams),
+      1'b0,
+      line.context_value.settings.decimation,
+      line.context_value.settings.rf_mode,
+      2'b0,
+      flags
+    };
+    expected_word[3] = {1'b0, line.context_value.sample_count, 2'b0, line.context_value.start_depth};
+    for (int word = 0; word < 4; word++) begin
+      if (word_of(header, word) != expected_word[word]) begin
+        fail($sformatf("line %0d: header word %0d is %h, expected %h", line.id, word,
+                       word_of(header, word), expected_word[word]));
+      end
+    end
+
+    // The block as this line leaves it is what the next angle reads
+    foreach (line.written[address]) committed[address] = line.written[address];
+    for (int beat = 0; beat <= line.expected_beats; beat++) begin
+      bit [31:0] address = line.address + 16 * beat;
+      if (read_error_served.exists(address)) read_error_served.delete(address);
+    end
+    context_busy[ctx] = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Line source
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int slot;
+    int frame;
+    int angle;
+    bit accumulate;
+    bit frame_end;
+    bit rf_mode;
+    int decimation;
+    int count;
+    int start_depth;
+  } firing_t;
+
+  int sample_style = 0;
+
+  function automatic line_t make_line(input firing_t firing);
+    line_t line = new();
+    int bytes_per_depth;
+    logic [7:0] bytes[$];
+    bit full_scale = source_rng.chance(20);
+
+    line.id = lines_started;
+    line.context_value = '0;
+    line.context_value.firing_index = FIRING_INDEX_W'(lines_started);
+    line.context_value.frame = FRAME_W'(firing.frame);
+    line.context_value.angle = ANGLE_W'(firing.angle);
+    line.context_value.accumulate = firing.accumulate;
+    line.context_value.frame_end = firing.frame_end;
+    line.context_value.sample_count = COUNT_W'(firing.count);
+    line.context_value.start_depth = DEPTH_W'(firing.start_depth);
+    line.context_value.line_slot = LINE_SLOT_W'(firing.slot);
+    line.context_value.settings.rf_mode = firing.rf_mode;
+    line.context_value.settings.decimation = DECIM_W'(firing.decimation);
+    line.context_value.settings.output_base = Base;
+    line.context_value.settings.output_stride = Stride;
+    line.depths = firing.rf_mode ? firing.count :
+        (firing.count + (1 << firing.decimation) - 1) / (1 << firing.decimation);
+    bytes_per_depth = Beams * (firing.rf_mode ? 2 : 4);
+    line.expected_beats = (line.depths * bytes_per_depth + 15) / 16;
+    line.address = Base + Stride * firing.slot;
+
+    // Full-scale values now and then, so that sums saturate
+    for (int depth = 0; depth < line.depths; depth++) begin
+      for (int beam = 0; beam < int'(Beams); beam++) begin
+        logic [31:0] value = source_rng.next();
+        if (sample_style == 0) value = {{4{value[27]}}, value[27:16], {4{value[11]}}, value[11:0]};
+        if (full_scale && source_rng.chance(3)) value = source_rng.chance(50) ? 32'h7F00_7F00 : 32'h8100_8100;
+        if (firing.rf_mode) value[31:16] = '0;
+        line.samples.push_back(value);
+        bytes.push_back(value[7:0]);
+        bytes.push_back(value[15:8]);
+        if (!firing.rf_mode) begin
+          bytes.push_back(value[23:16]);
+          bytes.push_back(value[31:24]);
+        end
+      end
+    end
+    while (bytes.size() % 16 != 0) bytes.push_back(8'h00);
+    for (int beat = 0; beat < bytes.size() / 16; beat++) begin
+      logic [127:0] value;
+      for (int byte_index = 0; byte_index < 16; byte_index++) begin
+        value[8*byte_index+:8] = bytes[16*beat+byte_index];
+      end
+      line.beats.push_back(value);
+    end
+    lines_started++;
+    return line;
+  endfunction
+
+  // Waits for a free context, opens the line on it and sends its samples
+  task automatic send_line(input line_t line, input int sample_gap, input int window_percent,
+                           input bit synchronized = 0);
+    int ctx;
+    int free_list[$];
+
+    if (!synchronized) @(negedge clk);
+    forever begin
+      free_list.delete();
+      for (int candidate = 0; candidate < CONTEXTS; candidate++) begin
+        if (!context_busy[candidate]) free_list.push_back(candidate);
+      end
+      if (free_list.size() != 0 || abort_source) break;
+      @(negedge clk);
+    end
+    if (abort_source) return;
+    ctx = free_list[source_rng.range(0, free_list.size()-1)];
+    line.ctx = ctx;
+    for (int other = 0; other < CONTEXTS; other++) begin
+      if (context_busy[other] && open_lines[other].address == line.address &&
+          line.context_value.accumulate) begin
+        line.held_by_hazard = 1;
+      end
+    end
+    if (line.held_by_hazard) hazard_holds++;
+    open_lines[ctx] = line;
+    context_busy[ctx] = 1;
+    line_ctx[ctx] = line.context_value;
+    if ($test$plusargs("verbose")) begin
+      $display("[%s] cycle %0d: line %0d slot %0d frame %0d angle %0d acc %0d on context %0d, %0d beats",
+               Name, cycle, line.id, line.context_value.line_slot, line.context_value.frame,
+               line.context_value.angle, line.context_value.accumulate, ctx, line.expected_beats);
+    end
+
+    for (int depth = 0; depth < line.depths; depth++) begin
+      for (int beam = 0; beam < int'(Beams); beam++) begin
+        ubf_out_sample_t value;
+        if (abort_source) begin
+          sample = '0;
+          return;
+        end
+        value = '0;
+        value.valid = 1'b1;
+        value.beam = 3'(beam);
+        value.first = (depth == 0);
+        value.last = (depth == line.depths - 1);
+        value.ctx = CONTEXT_INDEX_W'(ctx);
+        value.data = line.samples[depth*Beams+beam];
+        if (value.last && source_rng.chance(window_percent)) begin
+          value.window_error = 1'b1;
+          line.window_error  = 1'b1;
+        end
+        sample = value;
+        @(negedge clk);
+        if (sample_gap != 0) begin
+          sample = '0;
+          repeat (sample_gap) @(negedge clk);
+        end
+      end
+    end
+    sample = '0;
+  endtask
+
+  // Plans read errors on the header or a data beat of an accumulating line
+  task automatic plan_read_error(input line_t line, input bit on_header);
+    int beat;
+    beat = on_header ? 0 : int'(source_rng.range(1, line.expected_beats));
+    read_error_plan[line.address+16*beat] = 1;
+  endtask
+
+  function automatic firing_t firing(input int slot, input int frame, input int angle,
+                                     input bit accumulate, input bit rf_mode, input int decimation,
+                                     input int count);
+    firing_t value;
+    value.slot = slot;
+    value.frame = frame;
+    value.angle = angle;
+    value.accumulate = accumulate;
+    value.frame_end = 0;
+    value.rf_mode = rf_mode;
+    value.decimation = decimation;
+    value.count = count;
+    value.start_depth = 100;
+    return value;
+  endfunction
+
+  task automatic wait_idle(input string phase);
+    int waited = 0;
+    while ((open_count() != 0 || writer_busy || compound_busy || axi_busy) && waited < 400000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 400000) fail($sformatf("%s: not idle after 400000 cycles", phase));
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    in_reset = 1;
+    rst_n = 1'b0;
+    sample = '0;
+    repeat (cycles) @(negedge clk);
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) context_busy[ctx] = 0;
+    error_queue.delete();
+    read_error_queue.delete();
+    read_error_plan.delete();
+    read_error_served.delete();
+    rst_n = 1'b1;
+    in_reset = 0;
+  endtask
+
+  always @(posedge clk) after_reset <= !rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  int frame_number = 1;
+
+  // Frames of one to four angles over two or three interleaved slots, with
+  // random modes, latencies, stalls and error responses on R and B
+  task automatic phase_mixed(input int frames);
+    ready_percent = 70;
+    r_percent = 80;
+    latency_min = 1;
+    latency_max = MaxLatency;
+    read_latency_min = 1;
+    read_latency_max = MaxLatency;
+    write_error_percent = 0;
+    for (int frame = 0; frame < frames; frame++) begin
+      int angles = int'(source_rng.range(1, 4));
+      int slots = int'(source_rng.range(1, 3));
+      bit rf_mode = source_rng.chance(40);
+      int decimation = int'(source_rng.range(0, 3));
+      int count = int'(source_rng.range(1, 120));
+      if (frame < 8) begin
+        rf_mode = frame[0];
+        decimation = frame >> 1;
+      end
+      if (frame % 5 == 3) count = int'(source_rng.range(200, 400));
+      for (int angle = 0; angle < angles; angle++) begin
+        for (int slot = 0; slot < slots; slot++) begin
+          line_t line;
+          firing_t value = firing(slot, frame_number, angle, angle != 0, rf_mode, decimation, count);
+          value.frame_end = (angle == angles - 1) && (slot == slots - 1);
+          line = make_line(value);
+          line.allow_overflow = 1;
+          line.data_error = source_rng.chance(8);
+          line.header_error = source_rng.chance(5);
+          if (angle != 0 && source_rng.chance(10)) plan_read_error(line, source_rng.chance(30));
+          send_line(line, int'(source_rng.range(SLOTS / Beams - 1, SLOTS / Beams + 2)), 20);
+          if (source_rng.chance(15)) repeat (source_rng.range(1, 300)) @(posedge clk);
+        end
+      end
+      frame_number++;
+    end
+    wait_idle("mixed");
+  endtask
+
+  // The first angle of a line is lost (not sent), an accumulating angle 0
+  // is sent, and a frame jumps, so that each later angle flags ANGLE_SEQUENCE
+  task automatic phase_sequence();
+    line_t line;
+    ready_percent = 100;
+    r_percent = 100;
+    latency_min = 1;
+    latency_max = 200;
+    read_latency_min = 1;
+    read_latency_max = 200;
+
+    // Frame with two angles, then the next frame loses its first angle
+    line = make_line(firing(0, frame_number, 0, 0, 0, 1, 40));
+    send_line(line, 0, 0);
+    line = make_line(firing(0, frame_number, 1, 1, 0, 1, 40));
+    line.expect_continue = 1;
+    send_line(line, 0, 0);
+    frame_number++;
+    line = make_line(firing(0, frame_number, 1, 1, 0, 1, 40));
+    line.expect_mismatch = 1;
+    send_line(line, 0, 0);
+    // The flagged angle left a header of this frame, so the next one goes on
+    // from it and carries the flag
+    line = make_line(firing(0, frame_number, 2, 1, 0, 1, 40));
+    line.expect_continue = 1;
+    send_line(line, 0, 0);
+    frame_number++;
+
+    // Accumulating angle 0 onto a good first angle
+    line = make_line(firing(1, frame_number, 0, 0, 1, 0, 30));
+    send_line(line, 0, 0);
+    line = make_line(firing(1, frame_number, 0, 1, 1, 0, 30));
+    line.expect_mismatch = 1;
+    send_line(line, 0, 0);
+    frame_number++;
+
+    // Sixteen angles on one slot
+    for (int angle = 0; angle < 16; angle++) begin
+      line = make_line(firing(2, frame_number, angle, angle != 0, 0, 2, 24));
+      line.expect_continue = (angle != 0);
+      send_line(line, 0, 0);
+    end
+    frame_number++;
+    wait_idle("sequence");
+  endtask
+
+  // Lines longer than the read buffer under long read latency fill it, and
+  // reads wait for room
+  task automatic phase_buffer();
+    int count;
+    ready_percent = 100;
+    r_percent = 100;
+    latency_min = 50;
+    latency_max = 300;
+    read_latency_min = MaxLatency;
+    read_latency_max = MaxLatency;
+    count = (int'(BufferBeats) * 3) * 16 / (int'(Beams) * 4);
+    for (int angle = 0; angle < 3; angle++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        line_t line = make_line(firing(slot + 4, frame_number, angle, angle != 0, 0, 0, count));
+        line.expect_continue = (angle != 0);
+        send_line(line, SLOTS / Beams - 1, 0);
+      end
+    end
+    frame_number++;
+    wait_idle("buffer");
+  endtask
+
+  // A first angle cut by overflow: the next angle counts beats beyond the
+  // stored length as zero and keeps the shorter length
+  task automatic phase_overflow();
+    line_t line;
+    int beats_per_depth = (Beams * 4 + 15) / 16;
+    int depths_to_fill = (int'(Cfg.fifo_beats) + 64) / beats_per_depth + 8;
+    ready_percent = 100;
+    r_percent = 100;
+    latency_min = 1;
+    latency_max = 50;
+    read_latency_min = 1;
+    read_latency_max = 50;
+    stall = 1;
+    line = make_line(firing(6, frame_number, 0, 0, 0, 0, 2 * depths_to_fill));
+    line.expect_overflow = 1;
+    line.allow_overflow = 1;
+    fork
+      send_line(line, 0, 0);
+      begin
+        repeat (depths_to_fill * Beams + 40) @(posedge clk);
+        stall = 0;
+      end
+    join
+    line = make_line(firing(6, frame_number, 1, 1, 0, 0, 2 * depths_to_fill));
+    line.expect_continue = 1;
+    send_line(line, SLOTS / Beams - 1, 0);
+    line = make_line(firing(6, frame_number, 2, 1, 0, 0, 2 * depths_to_fill));
+    line.expect_continue = 1;
+    send_line(line, SLOTS / Beams - 1, 0);
+    frame_number++;
+    wait_idle("overflow");
+  endtask
+
+  // Reset while an accumulating line is being read, added and written, with
+  // the memory model reset too, then clean traffic from the first cycle
+  task automatic phase_reset();
+    line_t line;
+    ready_percent = 70;
+    r_percent = 70;
+    latency_min = 1;
+    latency_max = 300;
+    read_latency_min = 1;
+    read_latency_max = 300;
+    line = make_line(firing(7, frame_number, 0, 0, 0, 0, 100));
+    send_line(line, 0, 0);
+    fork
+      begin
+        line = make_line(firing(7, frame_number, 1, 1, 0, 0, 400));
+        send_line(line, SLOTS / Beams - 1, 0);
+      end
+      begin
+        // Wait until the line is in its read-add-write
+        int waited = 0;
+        while (!(u_compound.reads_open_q != '0 && u_compound.stage_valid_q &&
+                 u_compound.stage_sums_q) && waited < 100000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= 100000) fail("reset phase: no read-add-write seen");
+        repeat (20) @(posedge clk);
+        abort_source = 1;
+      end
+    join
+    apply_reset(3);
+    abort_source = 0;
+    frame_number++;
+    line = make_line(firing(7, frame_number, 1, 1, 1, 0, 90));
+    line.expect_mismatch = 1;
+    send_line(line, 0, 0, 1'b1);
+    line = make_line(firing(7, frame_number, 0, 0, 1, 0, 90));
+    send_line(line, 0, 0);
+    line = make_line(firing(7, frame_number, 1, 1, 1, 0, 90));
+    line.expect_continue = 1;
+    send_line(line, 0, 0);
+    frame_number++;
+    wait_idle("reset");
+  endtask
+
+  // Back-to-back compounding onto one slot at decimation 1 with the smallest
+  // W + L between lines, 2 us write and read latency and one 2,048-cycle stall
+  task automatic phase_sizing();
+    localparam int unsigned LineGap = 72 * SLOTS;
+    ready_percent = 100;
+    r_percent = 100;
+    latency_min = MaxLatency;
+    latency_max = MaxLatency;
+    read_latency_min = MaxLatency;
+    read_latency_max = MaxLatency;
+    measuring_sizing = 1;
+    fork
+      begin
+        repeat (12000) @(posedge clk);
+        stall = 1;
+        repeat (StallCycles) @(posedge clk);
+        stall = 0;
+      end
+      begin
+        for (int angle = 0; angle < 4; angle++) begin
+          line_t line = make_line(firing(8, frame_number, angle, angle != 0, 0, 0, 640));
+          line.expect_continue = (angle != 0);
+          send_line(line, SLOTS / Beams - 1, 0);
+          repeat (LineGap) @(negedge clk);
+        end
+      end
+    join
+    frame_number++;
+    wait_idle("sizing");
+    measuring_sizing = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    done_o = 0;
+    failures_o = 0;
+    checks_o = 0;
+    rst_n = 1'b1;
+    in_reset = 1;
+    sample = '0;
+    line_ctx = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) context_busy[ctx] = 0;
+    rst_n <= 1'b0;
+    checking = 1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    in_reset = 0;
+
+    phase_mixed(24);
+    $display("[%s] cycle %0d: mixed done, %0d lines checked", Name, cycle, lines_checked);
+    phase_sequence();
+    $display("[%s] cycle %0d: sequence done, %0d lines checked", Name, cycle, lines_checked);
+    phase_buffer();
+    $display("[%s] cycle %0d: buffer done, %0d lines checked", Name, cycle, lines_checked);
+    phase_overflow();
+    $display("[%s] cycle %0d: overflow done, %0d lines checked", Name, cycle, lines_checked);
+    if (RunSizing) begin
+      phase_sizing();
+      $display("[%s] cycle %0d: sizing done, %0d lines checked", Name, cycle, lines_checked);
+    end
+    phase_reset();
+    $display("[%s] cycle %0d: reset done, %0d lines checked", Name, cycle, lines_checked);
+
+    // Every case must have happened
+    if (lines_checked + 1 != lines_started) begin
+      fail($sformatf("%0d lines started, %0d checked", lines_started, lines_checked));
+    end
+    if (angle_events != mismatch_lines) begin
+      fail($sformatf("%0d ANGLE_SEQUENCE events for %0d lines", angle_events, mismatch_lines));
+    end
+    if (read_error_events != read_errors_sent) begin
+      fail($sformatf("%0d read error events for %0d error beats", read_error_events,
+                     read_errors_sent));
+    end
+    if (continued_lines == 0 || mismatch_lines < 3 || saturated_lines == 0) fail("rules not covered");
+    if (read_errors_sent == 0 || header_read_errors == 0) fail("no read error on data and header");
+    if (write_errors_sent == 0) fail("no write error");
+    if (hazard_holds == 0) fail("no read held by the hazard");
+    if (buffer_full_cycles == 0) fail("read buffer never full");
+    if (truncated_continues == 0) fail("no continued line after a truncated angle");
+    if (max_reads_outstanding < 8) fail($sformatf("at most %0d reads outstanding", max_reads_outstanding));
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int decimation = 0; decimation < 4; decimation++) begin
+        if (modes_seen[mode][decimation] == 0) begin
+          fail($sformatf("no line with RF mode %0d and decimation %0d", mode, decimation));
+        end
+      end
+    end
+
+    $display(
+        "[%s] %0d lines, %0d accumulating (%0d continued, %0d ANGLE_SEQUENCE, %0d saturated, %0d shortened), %0d overflowed",
+        Name, lines_checked, accumulated_lines, continued_lines, mismatch_lines, saturated_lines,
+        truncated_continues, overflow_lines);
+    $display(
+        "[%s] %0d reads checked against earlier writes, %0d lines held by the hazard, %0d read errors (%0d on headers), %0d write errors, %0d cycles with the read buffer full, %0d reads outstanding at most",
+        Name, reads_checked, hazard_holds, read_errors_sent, header_read_errors, write_errors_sent,
+        buffer_full_cycles, max_reads_outstanding);
+    $display("[%s] peak FIFO %0d beats, sizing peak %0d beats", Name, peak_fifo, sizing_peak_fifo);
+    failures_o = failures;
+    checks_o = lines_checked;
+    done_o = 1;
+  end
+
+endmodule
