@@ -6,6 +6,7 @@ rtl/common/ubf_sync.sv
 rtl/common/ubf_reset_sync.sv
 rtl/common/ubf_mult.sv
 rtl/front/ubf_timebase.sv
+rtl/front/ubf_test_pattern.sv
 rtl/front/ubf_ingress.sv
 rtl/ctrl/ubf_apb_bridge.sv
 rtl/ctrl/ubf_regs.sv

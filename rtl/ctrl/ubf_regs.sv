@@ -21,6 +21,7 @@ module ubf_regs
     input  ubf_desc_rsp_t                                            desc_rsp_i,
     output logic                                                     enable_o,
     output logic               [    DC_SHIFT_W-1:0]                  dc_shift_o,
+    output ubf_test_pattern_t                                        test_pattern_o,
     output ubf_lane_settings_t                                       lane_settings_o,
     output ubf_line_settings_t                                       line_settings_o,
     input  logic                                                     accept_i,
@@ -69,6 +70,8 @@ module ubf_regs
   localparam word_addr_t AddrApertureSlope = word_addr_t'('h054 >> 2);
   localparam word_addr_t AddrApertureMin = word_addr_t'('h058 >> 2);
   localparam word_addr_t AddrDcControl = word_addr_t'('h05C >> 2);
+  localparam word_addr_t AddrTestPattern = word_addr_t'('h0E0 >> 2);
+  localparam word_addr_t AddrTestInterval = word_addr_t'('h0E4 >> 2);
   localparam word_addr_t AddrDeadMaskBase = word_addr_t'('h060 >> 2);
   localparam word_addr_t AddrFilterBase = word_addr_t'('h080 >> 2);
   localparam word_addr_t AddrAlignBase = word_addr_t'('h0C0 >> 2);
@@ -125,6 +128,8 @@ module ubf_regs
   logic hit_aperture_slope;
   logic hit_aperture_min;
   logic hit_dc_control;
+  logic hit_test_pattern;
+  logic hit_test_interval;
   logic hit_dead_mask;
   logic hit_filter;
   logic hit_align;
@@ -175,6 +180,8 @@ module ubf_regs
   assign hit_aperture_slope = (word_addr == AddrApertureSlope);
   assign hit_aperture_min = (word_addr == AddrApertureMin);
   assign hit_dc_control = (word_addr == AddrDcControl);
+  assign hit_test_pattern = (word_addr == AddrTestPattern);
+  assign hit_test_interval = (word_addr == AddrTestInterval);
   assign hit_dead_mask = (word_addr >= AddrDeadMaskBase) && (word_addr < AddrDeadMaskBase + 4) &&
       (32'(channel_word) < ChannelWords);
   assign hit_filter = (word_addr >= AddrFilterBase) && (word_addr <= AddrFilterLast);
@@ -188,6 +195,7 @@ module ubf_regs
       hit_irq_enable || hit_state || hit_counter || hit_last_firing || hit_capture ||
       hit_output_base || hit_output_stride || hit_output_mode || hit_nco_step ||
       hit_element_pitch || hit_aperture_slope || hit_aperture_min || hit_dc_control ||
+      hit_test_pattern || hit_test_interval ||
       hit_dead_mask || hit_filter || hit_align || hit_window || hit_saturation);
 
   // ---------------------------------------------------------------------------
@@ -202,6 +210,7 @@ module ubf_regs
   ubf_error_capture_t write_capture_q;
   ubf_error_capture_t read_capture_q;
   logic [DC_SHIFT_W-1:0] dc_shift_q;
+  ubf_test_pattern_t test_pattern_q;
   logic [Channels-1:0] align_q;
   logic [Channels-1:0] sat_clear_q;
   logic irq_q;
@@ -266,6 +275,7 @@ module ubf_regs
       status_q <= '0;
       irq_enable_q <= '0;
       dc_shift_q <= '0;
+      test_pattern_q <= '0;
       align_q <= '0;
       sat_clear_q <= '0;
       irq_q <= 1'b0;
@@ -287,6 +297,17 @@ module ubf_regs
 
       if (local_write && hit_dc_control && reg_req_i.strb[0]) begin
         dc_shift_q <= reg_req_i.wdata[DC_SHIFT_W-1:0];
+      end
+
+      // Test pattern: MODE [2:0], VALUE [27:16], INTERVAL [15:0]
+      if (local_write && hit_test_pattern) begin
+        if (reg_req_i.strb[0]) test_pattern_q.mode <= reg_req_i.wdata[TEST_MODE_W-1:0];
+        if (reg_req_i.strb[2]) test_pattern_q.value[7:0] <= reg_req_i.wdata[23:16];
+        if (reg_req_i.strb[3]) test_pattern_q.value[SAMPLE_W-1:8] <= reg_req_i.wdata[27:24];
+      end
+      if (local_write && hit_test_interval) begin
+        test_pattern_q.interval <= TEST_INTERVAL_W'(
+            merge(32'(test_pattern_q.interval), reg_req_i.wdata, byte_mask));
       end
 
       align_q <= (align_q & ~align_clear) | align_error_i;
@@ -447,6 +468,11 @@ module ubf_regs
     if (hit_aperture_slope) local_rdata[APERTURE_SLOPE_W-1:0] = lane_live_q.aperture_slope;
     if (hit_aperture_min) local_rdata[APERTURE_MIN_W-1:0] = lane_live_q.aperture_min;
     if (hit_dc_control) local_rdata[DC_SHIFT_W-1:0] = dc_shift_q;
+    if (hit_test_pattern) begin
+      local_rdata[TEST_MODE_W-1:0] = test_pattern_q.mode;
+      local_rdata[27:16] = test_pattern_q.value;
+    end
+    if (hit_test_interval) local_rdata[TEST_INTERVAL_W-1:0] = test_pattern_q.interval;
     if (hit_dead_mask) local_rdata = dead_mask_words[channel_word];
     if (hit_filter) local_rdata[FILTER_COEF_W-1:0] = line_live_q.filter_coef[filter_index];
     if (hit_align) local_rdata = align_words[channel_word];
@@ -512,6 +538,7 @@ module ubf_regs
   assign desc_req_o = desc_req_q;
   assign enable_o = enable_q;
   assign dc_shift_o = dc_shift_q;
+  assign test_pattern_o = test_pattern_q;
   assign lane_settings_o = lane_shadow_q;
   assign line_settings_o = line_shadow_q;
   assign sat_clear_o = sat_clear_q;

@@ -99,6 +99,24 @@ package ubf_pkg;
   localparam int unsigned SAT_COUNT_W = 16;
   localparam int unsigned DC_SHIFT_W = 4;
 
+  // Ingress test pattern
+  localparam int unsigned TEST_MODE_W = 3;
+  localparam int unsigned TEST_INTERVAL_W = 16;
+
+  typedef enum logic [TEST_MODE_W-1:0] {
+    TEST_AFE      = 3'd0,
+    TEST_CONSTANT = 3'd1,
+    TEST_RAMP     = 3'd2,
+    TEST_PRBS     = 3'd3,
+    TEST_IMPULSE  = 3'd4
+  } ubf_test_mode_e;
+
+  typedef struct packed {
+    logic [TEST_MODE_W-1:0]     mode;
+    logic [SAMPLE_W-1:0]        value;
+    logic [TEST_INTERVAL_W-1:0] interval;
+  } ubf_test_pattern_t;
+
   localparam int unsigned CONTEXTS = 4;
   localparam int unsigned CONTEXT_INDEX_W = 2;
 

@@ -47,6 +47,7 @@ module ubf_top
   // Settings and status
   logic enable;
   logic [DC_SHIFT_W-1:0] dc_shift;
+  ubf_test_pattern_t test_pattern;
   ubf_lane_settings_t lane_settings;
   ubf_line_settings_t line_settings;
   logic accept;
@@ -162,6 +163,7 @@ module ubf_top
       .desc_rsp_i           (desc_rsp),
       .enable_o             (enable),
       .dc_shift_o           (dc_shift),
+      .test_pattern_o       (test_pattern),
       .lane_settings_o      (lane_settings),
       .line_settings_o      (line_settings),
       .accept_i             (accept),
@@ -199,6 +201,7 @@ module ubf_top
       .afe_valid_i   (afe_valid_i),
       .time_i        (time_now),
       .dc_shift_i    (dc_shift),
+      .test_pattern_i(test_pattern),
       .strobe_seen_o (strobe_seen),
       .frame_valid_o (frame_valid),
       .frame_index_o (frame_index),

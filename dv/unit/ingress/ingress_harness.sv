@@ -1,5 +1,5 @@
-// One build of the timebase and ingress against a cycle model of alignment, DC
-// removal and saturation counting.
+// One build of the timebase and ingress against a cycle model of alignment, test
+// pattern, DC removal and saturation counting.
 module ingress_harness
   import ubf_pkg::*;
 #(
@@ -23,6 +23,7 @@ module ingress_harness
   logic [Channels-1:0][SAMPLE_W-1:0] afe_sample;
   logic [Channels-1:0] afe_valid;
   logic [DC_SHIFT_W-1:0] dc_shift;
+  ubf_test_pattern_t test_pattern;
   logic [Channels-1:0] sat_clear;
   ubf_time_t time_now;
   logic strobe_seen;
@@ -48,6 +49,7 @@ module ingress_harness
       .afe_valid_i   (afe_valid),
       .time_i        (time_now),
       .dc_shift_i    (dc_shift),
+      .test_pattern_i(test_pattern),
       .strobe_seen_o (strobe_seen),
       .frame_valid_o (frame_valid),
       .frame_index_o (frame_index),
@@ -84,7 +86,14 @@ module ingress_harness
   longint reference = -1;  // cycle of the first strobe after reset
   bit got[Channels];
   int accepted[Channels];
-  bit counting[Channels];  // accepted at the end of the previous cycle
+  bit counting[Channels];  // full-scale sample of the frame, counted in count_cycle
+  longint count_cycle = -1;
+  int frames_seen = 0;
+  int shift_of_frame = 0;
+  int shift_ahead = 0;
+  ubf_test_pattern_t pattern_of_frame;  // taken two periods ahead
+  ubf_test_pattern_t pattern_ahead;
+  int prbs[Channels];
   longint mean[Channels];
   int count[Channels];
   int count_visible[Channels];
@@ -94,6 +103,8 @@ module ingress_harness
   logic [Channels-1:0][SAMPLE_W-1:0] previous_frame;
   logic [Channels-1:0] clear_request = '0;
   logic [DC_SHIFT_W-1:0] shift_request = '0;
+  ubf_test_pattern_t pattern_request = '0;
+  int pattern_frames = 0;
 
   function automatic int saturate12(longint value);
     if (value > 2047) return 2047;
@@ -105,10 +116,36 @@ module ingress_harness
     return int'($signed(value));
   endfunction
 
+  // Test pattern as the Ingress specification defines it
+  function automatic int prbs_step12(int state);
+    int bits = state;
+    for (int step = 0; step < 12; step++)
+      bits = ((bits << 1) & 'hFFF) | (((bits >> 11) ^ (bits >> 5) ^ (bits >> 3) ^ bits) & 1);
+    return bits;
+  endfunction
+
+  function automatic int pattern_sample(ubf_test_pattern_t setting, int channel, int frame);
+    int interval;
+    int raw;
+    interval = (setting.interval == 0) ? 65536 : int'(setting.interval);
+    case (setting.mode)
+      3'd1: raw = int'(setting.value);
+      3'd2: raw = (frame + channel) & 'hFFF;
+      3'd3: raw = prbs[channel];
+      3'd4: raw = (frame % interval == 0) ? int'(setting.value) : 0;
+      default: raw = 0;
+    endcase
+    return to_signed12(SAMPLE_W'(raw));
+  endfunction
+
   task automatic model_reset();
     reference = -1;
     frames.delete();
     error_expected.delete();
+    count_cycle = -1;
+    frames_seen = 0;
+    pattern_of_frame = '0;
+    pattern_ahead = '0;
     for (int channel = 0; channel < Channels; channel++) begin
       got[channel] = 1'b0;
       mean[channel] = 0;
@@ -122,8 +159,7 @@ module ingress_harness
   task automatic model_counters();
     for (int channel = 0; channel < Channels; channel++) begin
       if (sat_clear[channel]) count[channel] = 0;
-      else if (counting[channel] && (accepted[channel] == 2047 || accepted[channel] == -2048) &&
-               count[channel] < 65535)
+      else if (cycle == count_cycle && counting[channel] && count[channel] < 65535)
         count[channel]++;
     end
   endtask
@@ -132,7 +168,6 @@ module ingress_harness
   task automatic model_strobes();
     longint relative;
     int slot;
-    for (int channel = 0; channel < Channels; channel++) counting[channel] = 1'b0;
     if (reference < 0 && |afe_valid) reference = cycle;
     if (reference < 0) return;
     relative = cycle - reference - LeadIn;
@@ -143,34 +178,54 @@ module ingress_harness
       if (slot >= WindowFirst && slot <= WindowLast && !got[channel]) begin
         got[channel] = 1'b1;
         accepted[channel] = to_signed12(afe_sample[channel]);
-        counting[channel] = 1'b1;
       end else begin
         error_expected[cycle+2][channel] = 1'b1;
       end
     end
   endtask
 
-  // Frame k is complete in slot 13 of period k and leaves in slot 15
+  // Frame k is complete in slot 13 of period k, counted in slot 14 and leaves in slot 15.
+  // The shift of frame k is taken in slot 13 of period k - 1 (of period 0 for frame 0),
+  // the pattern setting in slot 13 of period k - 2.
   task automatic model_load();
     longint relative;
     frame_t frame;
+    int frame16;
     if (reference < 0) return;
     relative = cycle - reference - LeadIn;
     if (relative < 0 || relative % 16 != 13) return;
     frame.index = int'(relative / 16);
     frame.cycle = cycle + 2;
+    frame16 = frame.index % 65536;
+    if (frames_seen == 0) shift_of_frame = int'(dc_shift);
+    else shift_of_frame = shift_ahead;
+    shift_ahead = int'(dc_shift);
     for (int channel = 0; channel < Channels; channel++) begin
-      longint x = got[channel] ? accepted[channel] : 0;
+      if (frame16 == 0) prbs[channel] = 'h800 + channel;
+      else prbs[channel] = prbs_step12(prbs[channel]);
+    end
+    if (pattern_of_frame.mode inside {3'd1, 3'd2, 3'd3, 3'd4}) pattern_frames++;
+    for (int channel = 0; channel < Channels; channel++) begin
+      longint x;
+      if (!got[channel]) x = 0;
+      else if (pattern_of_frame.mode inside {3'd1, 3'd2, 3'd3, 3'd4})
+        x = pattern_sample(pattern_of_frame, channel, frame16);
+      else x = accepted[channel];
       if (!got[channel]) error_expected[cycle+1][channel] = 1'b1;
-      if (dc_shift == 0) begin
+      counting[channel] = (x == 2047 || x == -2048);
+      if (shift_of_frame == 0) begin
         frame.sample[channel] = int'(x);
         mean[channel] = 0;
       end else begin
         frame.sample[channel] = saturate12(x - ((mean[channel] + (1 << 14)) >>> 15));
-        mean[channel] = mean[channel] + (((x <<< 15) - mean[channel]) >>> dc_shift);
+        mean[channel] = mean[channel] + (((x <<< 15) - mean[channel]) >>> shift_of_frame);
       end
       got[channel] = 1'b0;
     end
+    count_cycle = cycle + 1;
+    pattern_of_frame = pattern_ahead;
+    pattern_ahead = test_pattern;
+    frames_seen++;
     frames.push_back(frame);
   endtask
 
@@ -281,6 +336,7 @@ module ingress_harness
       sat_clear = clear_request;
       clear_request = '0;
       dc_shift = shift_request;
+      test_pattern = pattern_request;
 
       model_counters();
       model_strobes();
@@ -328,6 +384,7 @@ module ingress_harness
     afe_sample = '0;
     sat_clear  = '0;
     dc_shift   = '0;
+    test_pattern = '0;
 
     // Skews of 2 and 4 cycles at several reset phases, no anomalies
     for (int phase = 0; phase < 16; phase += 3) run(phase, 2, 0, 30);
@@ -357,18 +414,46 @@ module ingress_harness
     end
     repeat (16 * 20) @(negedge clk);
 
+    // Every pattern, changed at random cycles, with the anomalies still on
+    for (int change = 0; change < 300; change++) begin
+      ubf_test_pattern_t setting;
+      setting.mode = TEST_MODE_W'($urandom_range(7));
+      setting.value = SAMPLE_W'($urandom);
+      if (change % 5 == 0) setting.value = ($urandom_range(1) == 1) ? 12'h7FF : 12'h800;
+      case ($urandom_range(4))
+        0: setting.interval = 16'd1;
+        1: setting.interval = 16'd0;
+        2: setting.interval = TEST_INTERVAL_W'($urandom_range(2, 9));
+        default: setting.interval = TEST_INTERVAL_W'($urandom_range(10, 70));
+      endcase
+      pattern_request = setting;
+      shift_request = (change % 3 == 0) ? 4'd0 : DC_SHIFT_W'($urandom_range(1, 15));
+      repeat ($urandom_range(5, 16 * 12)) @(negedge clk);
+    end
+    pattern_request = '0;
+    shift_request = 0;
+    repeat (16 * 4) @(negedge clk);
+
     // Counter saturation with every channel at full scale
     drop_percent = 0;
     extra_permille = 0;
     fullscale_percent = 100;
     repeat (16 * 65540) @(negedge clk);
 
+    // The pseudo-random pattern after the frame index has wrapped
+    fullscale_percent = 5;
+    pattern_request = '{mode: TEST_MODE_W'(3), value: '0, interval: '0};
+    repeat (16 * 40) @(negedge clk);
+    pattern_request = '0;
+
     if (count_visible[0] != 65535 || sat_count[Channels-1] != 16'hFFFF)
       fail("saturation counters did not saturate");
+    if (pattern_frames < 1000) fail($sformatf("only %0d pattern frames checked", pattern_frames));
     if (checked_frames < 1000) fail($sformatf("only %0d frames checked", checked_frames));
     if (checked_errors < 5 * Channels || checked_errors > 1000 * Channels)
       fail($sformatf("%0d align errors is far from the injected rate", checked_errors));
-    $display("%s: %0d frames and %0d align errors checked", Name, checked_frames, checked_errors);
+    $display("%s: %0d frames (%0d with a pattern) and %0d align errors checked", Name,
+             checked_frames, pattern_frames, checked_errors);
     failures_o = failures;
     done_o = 1'b1;
   end

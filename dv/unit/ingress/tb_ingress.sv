@@ -2,7 +2,7 @@
 module tb_ingress;
   import ubf_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 1_300_000;
+  localparam int unsigned WatchdogCycles = 1_400_000;
 
   logic clk = 1'b0;
   logic [1:0] done;

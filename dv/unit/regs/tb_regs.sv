@@ -36,6 +36,7 @@ module tb_regs;
   ubf_desc_rsp_t desc_rsp[2];
   logic enable[2];
   logic [DC_SHIFT_W-1:0] dc_shift[2];
+  ubf_test_pattern_t test_pattern[2];
   ubf_lane_settings_t lane_settings[2];
   ubf_line_settings_t line_settings[2];
   logic accept = 1'b0;
@@ -72,6 +73,7 @@ module tb_regs;
       .desc_rsp_i           (desc_rsp[0]),
       .enable_o             (enable[0]),
       .dc_shift_o           (dc_shift[0]),
+      .test_pattern_o       (test_pattern[0]),
       .lane_settings_o      (lane_settings[0]),
       .line_settings_o      (line_settings[0]),
       .accept_i             (accept),
@@ -100,6 +102,7 @@ module tb_regs;
       .desc_rsp_i           (desc_rsp[1]),
       .enable_o             (enable[1]),
       .dc_shift_o           (dc_shift[1]),
+      .test_pattern_o       (test_pattern[1]),
       .lane_settings_o      (lane_settings[1]),
       .line_settings_o      (line_settings[1]),
       .accept_i             (1'b0),
@@ -201,6 +204,7 @@ module tb_regs;
     if (addr >= 'h060 && addr <= 'h06C) return (addr - 'h060) / 4 * 32 < channels;
     if (addr >= 'h080 && addr <= 'h09C) return 1;
     if (addr >= 'h0C0 && addr <= 'h0CC) return (addr - 'h0C0) / 4 * 32 < channels;
+    if (addr == 'h0E0 || addr == 'h0E4) return 1;
     if (addr >= 'h100 && addr <= 'h1FC) return 1;
     if (addr >= 'h200 && addr <= 'h3FC) return (addr - 'h200) / 4 < channels;
     return 0;
@@ -247,6 +251,8 @@ module tb_regs;
     rw.push_back('{16'h054, 32'h0000_FFFF});
     rw.push_back('{16'h058, 32'h0000_FFFF});
     rw.push_back('{16'h05C, 32'h0000_000F});
+    rw.push_back('{16'h0E0, 32'h0FFF_0007});
+    rw.push_back('{16'h0E4, 32'h0000_FFFF});
     rw.push_back('{16'h010, 32'h0000_07FF});
     for (int w = 0; w < 4; w++) rw.push_back('{16'(16'h060 + 4 * w), 32'hFFFF_FFFF});
     for (int k = 0; k < FILTER_COEFS; k++) rw.push_back('{16'(16'h080 + 4 * k), 32'h0000_FFFF});
@@ -274,6 +280,24 @@ module tb_regs;
     write_reg(16'h05C, 32'h0000_0009);
     @(negedge clk);
     if (dc_shift[0] != 4'd9) fail("dc_shift_o");
+
+    // Test pattern fields reach the ingress at once, without a commit
+    write_reg(16'h0E0, 32'hF5A3_FFF4);
+    write_reg(16'h0E4, 32'hFFFF_03E8);
+    @(negedge clk);
+    if (test_pattern[0].mode != 3'd4 || test_pattern[0].value != 12'h5A3 ||
+        test_pattern[0].interval != 16'd1000)
+      fail("test_pattern_o");
+    expect_reg(16'h0E0, 32'h05A3_0004, "TEST_PATTERN");
+    expect_reg(16'h0E4, 32'h0000_03E8, "TEST_PATTERN_INTERVAL");
+    write_reg(16'h0E0, 32'h0000_0002, 4'b0001);
+    expect_reg(16'h0E0, 32'h05A3_0002, "TEST_PATTERN byte 0");
+    write_reg(16'h0E0, 32'h0800_0000, 4'b1000);
+    @(negedge clk);
+    if (test_pattern[0].mode != 3'd2 || test_pattern[0].value != 12'h8A3)
+      fail("test_pattern_o after a byte write");
+    access (1, 1'b1, 16'h0E4, 32'h0000_0007, 4'hF, rdata, error);
+    if (error || test_pattern[1].interval != 16'd7) fail("TEST_PATTERN_INTERVAL proof");
     write_reg(16'h010, 32'h0);
 
     // Read-only registers ignore writes
