@@ -21,6 +21,7 @@ rtl/lane/ubf_interpolator.sv
 rtl/lane/ubf_apodization.sv
 rtl/lane/ubf_lane.sv
 rtl/back/ubf_sine_table.sv
+rtl/back/ubf_dot_product.sv
 rtl/back/ubf_channel_sum.sv
 rtl/back/ubf_iq_demod.sv
 rtl/output/ubf_flop_fifo.sv

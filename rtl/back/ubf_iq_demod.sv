@@ -1,11 +1,11 @@
 // IQ demodulator and decimator, time-shared across the beams of a step.
 //
-// The beam sums of a step are buffered as they arrive, and the NCO phase of the
-// step's depth index is looked up once. The pipeline then takes two operations
-// per beam, I then Q: mix, 16-tap symmetric FIR over the step sequence, gain
-// shift, rounding and saturation. RF mode replaces the mixer and filter output
-// by the beam sum itself. The last output depth of a line is held back to the
-// line's last step when decimation leaves steps after it.
+// Each beam takes two operations, I then Q: mix with the step's NCO value, one
+// output of the 16-tap symmetric FIR, gain shift, rounding and saturation, or
+// the beam sum itself in RF mode. Every operation keeps its filter history in
+// one register-file word, read a cycle ahead of the mixer output and written
+// back shifted by one sample. The last output depth of a line is held back to
+// the line's last step when decimation leaves steps after it.
 module ubf_iq_demod
   import ubf_pkg::*;
 #(
@@ -26,16 +26,17 @@ module ubf_iq_demod
   localparam int unsigned BeamSumW = beam_sum_w(Cfg);
   localparam int unsigned CosW = 16;
   localparam int unsigned MixFrac = 15;
-  localparam int unsigned MixW = BeamSumW + 1;
+  localparam int unsigned MixW = BeamSumW;
   localparam int unsigned PreW = MixW + 1;
-  localparam int unsigned ProdW = PreW + FILTER_COEF_W;
-  localparam int unsigned AccW = ProdW + 3;
+  localparam int unsigned AccW = PreW + FILTER_COEF_W + $clog2(FILTER_COEFS);
   localparam int unsigned DepthW = 16;
   localparam int unsigned History = FILTER_TAPS - 1;
+  localparam int unsigned HistoryW = History * MixW;
+  localparam int unsigned HistoryDepth = 128;
+  localparam int unsigned HistoryAddrW = $clog2(HistoryDepth);
 
   typedef logic signed [MixW-1:0] mix_t;
   typedef logic signed [PreW-1:0] pre_t;
-  typedef logic signed [ProdW-1:0] prod_t;
 
   typedef struct packed {
     logic                       valid;
@@ -101,12 +102,9 @@ module ubf_iq_demod
   logic [9:0] phase_index_q;
   logic [8:0] sin_address;
   logic [8:0] cos_address;
-  logic [14:0] sin_magnitude;
-  logic [14:0] cos_magnitude;
-  logic [14:0] sin_magnitude_q;
-  logic [14:0] cos_magnitude_q;
-  logic sin_negative_q;
-  logic cos_negative_q;
+  logic [8:0] table_address;
+  logic [14:0] table_magnitude;
+  logic signed [CosW-1:0] table_value;
   logic signed [CosW-1:0] cos_q;
   logic signed [CosW-1:0] minus_sin_q;
   logic signed [CosW-1:0] step_cos_q;
@@ -132,8 +130,10 @@ module ubf_iq_demod
 
   // Depth index and increment
   always_ff @(posedge clk) begin
-    depth_q <= DepthW'(line_ctx_i[beam_tag_i.ctx].start_depth) + DepthW'(beam_tag_i.index);
-    increment_q <= line_ctx_i[beam_tag_i.ctx].settings.nco_step;
+    if (beam_tag_i.valid && arrival_beam == '0) begin
+      depth_q <= DepthW'(line_ctx_i[beam_tag_i.ctx].start_depth) + DepthW'(beam_tag_i.index);
+      increment_q <= line_ctx_i[beam_tag_i.ctx].settings.nco_step;
+    end
   end
 
   // Phase product, modulo 2^32, split by depth byte
@@ -151,30 +151,29 @@ module ubf_iq_demod
     phase_index_q <= 10'((phase_q + 11'd1) >> 1);
   end
 
-  // Quarter-wave lookup, cos(k) = sin(k + 256)
+  // Quarter-wave lookup, cos(k) = sin(k + 256). One table serves both, minus
+  // sine in the first cycle after the phase and cosine in the second.
   assign sin_address = phase_index_q[8] ? 9'd256 - 9'(phase_index_q[7:0]) : 9'(phase_index_q[7:0]);
   assign cos_address = phase_index_q[8] ? 9'(phase_index_q[7:0]) : 9'd256 - 9'(phase_index_q[7:0]);
+  assign table_address = nco_step_q[5].valid ? cos_address : sin_address;
 
-  ubf_sine_table u_sin_table (
-      .address_i(sin_address),
-      .value_o  (sin_magnitude)
+  ubf_sine_table u_sine_table (
+      .address_i(table_address),
+      .value_o  (table_magnitude)
   );
 
-  ubf_sine_table u_cos_table (
-      .address_i(cos_address),
-      .value_o  (cos_magnitude)
-  );
-
-  always_ff @(posedge clk) begin
-    sin_magnitude_q <= sin_magnitude;
-    cos_magnitude_q <= cos_magnitude;
-    sin_negative_q  <= phase_index_q[9];
-    cos_negative_q  <= phase_index_q[9] ^ phase_index_q[8];
+  always_comb begin
+    if (nco_step_q[5].valid) begin
+      table_value = (phase_index_q[9] ^ phase_index_q[8]) ? -CosW'(table_magnitude) :
+          CosW'(table_magnitude);
+    end else begin
+      table_value = phase_index_q[9] ? CosW'(table_magnitude) : -CosW'(table_magnitude);
+    end
   end
 
   always_ff @(posedge clk) begin
-    cos_q <= cos_negative_q ? -CosW'(cos_magnitude_q) : CosW'(cos_magnitude_q);
-    minus_sin_q <= sin_negative_q ? CosW'(sin_magnitude_q) : -CosW'(sin_magnitude_q);
+    if (nco_step_q[4].valid) minus_sin_q <= table_value;
+    if (nco_step_q[5].valid) cos_q <= table_value;
   end
 
   // Held with the step record, because the next step's lookup lands one cycle
@@ -252,7 +251,9 @@ module ubf_iq_demod
   localparam int unsigned Stages = 12;
 
   op_t [Stages:0] op_q;
-  logic signed [BeamSumW-1:0] rf_q[8];
+  localparam int unsigned RfDelay = 6;
+
+  logic signed [BeamSumW-1:0] rf_q[RfDelay];
   logic signed [BeamSumW-1:0] mixer_x_q;
   logic signed [CosW-1:0] mixer_c_q;
   logic signed [BeamSumW+CosW-1:0] mixer_product;
@@ -275,7 +276,7 @@ module ubf_iq_demod
 
   always_ff @(posedge clk) begin
     rf_q[0] <= mixer_x_q;
-    for (int stage = 1; stage < 8; stage++) rf_q[stage] <= rf_q[stage-1];
+    for (int stage = 1; stage < RfDelay; stage++) rf_q[stage] <= rf_q[stage-1];
   end
 
   ubf_mult #(
@@ -288,35 +289,56 @@ module ubf_iq_demod
       .product_o(mixer_product)
   );
 
+  logic signed [BeamSumW+CosW-1:0] mixer_rounded;
+
+  assign mixer_rounded = (mixer_product + (BeamSumW + CosW)'(1 << (MixFrac - 1))) >>> MixFrac;
+
   always_ff @(posedge clk) begin
-    mix_q <= MixW'((mixer_product + (BeamSumW + CosW)'(1 << (MixFrac - 1))) >>> MixFrac);
+    mix_q <= MixW'(mixer_rounded);
   end
 
   // ---------------------------------------------------------------------------
-  // Filter history, one ring entry per operation
+  // Filter history, one register-file word per operation
   // ---------------------------------------------------------------------------
 
-  // The ring turns once per operation, so operation o of every step finds the
-  // history that operation o of the previous step left. It is a packed array so
-  // that synthesis keeps it in flip-flops; every entry moves every operation,
-  // which no RAM could do.
-  mix_t [Ops-1:0][History-1:0] history_q;
+  // Word o holds the last History mixer outputs of operation o, newest first.
+  // The wrapper only maps full-depth macros, so the file is declared at the
+  // macro depth and the words past 2 * beams stay unused.
   mix_t window[FILTER_TAPS];
+  logic [HistoryAddrW-1:0] read_address;
+  logic [HistoryAddrW-1:0] write_address;
+  logic [HistoryW-1:0] history_read;
+  logic [HistoryW-1:0] history_write;
   pre_t [FILTER_COEFS-1:0] pre_sum_q;
   logic signed [FILTER_COEFS-1:0][FILTER_COEF_W-1:0] coef_q;
 
+  assign read_address = HistoryAddrW'({op_q[3].beam, op_q[3].q_op});
+  assign write_address = HistoryAddrW'({op_q[4].beam, op_q[4].q_op});
+
+  ubf_ram_1r1w #(
+      .Depth(HistoryDepth),
+      .Width(HistoryW)
+  ) u_history (
+      .clk    (clk),
+      .we_i   (op_q[4].valid),
+      .waddr_i(write_address),
+      .wdata_i(history_write),
+      .wmask_i('1),
+      .re_i   (op_q[3].valid),
+      .raddr_i(read_address),
+      .rdata_o(history_read)
+  );
+
+  // A line's first step starts from an empty history
   always_comb begin
     window[0] = mix_q;
     for (int tap = 1; tap < FILTER_TAPS; tap++) begin
-      window[tap] = op_q[4].first ? '0 : history_q[0][tap-1];
+      window[tap] = op_q[4].first ? '0 : history_read[(tap-1)*MixW+:MixW];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (op_q[4].valid) begin
-      for (int entry = 0; entry < Ops - 1; entry++) history_q[entry] <= history_q[entry+1];
-      for (int tap = 0; tap < History; tap++) history_q[Ops-1][tap] <= window[tap];
-    end
+  always_comb begin
+    for (int tap = 0; tap < History; tap++) history_write[tap*MixW+:MixW] = window[tap];
   end
 
   // Symmetric pairs share one coefficient
@@ -331,38 +353,24 @@ module ubf_iq_demod
   // Coefficient multiplies and sum
   // ---------------------------------------------------------------------------
 
-  prod_t [FILTER_COEFS-1:0] product;
-  logic signed [3:0][ProdW:0] sum_a_q;
-  logic signed [1:0][ProdW+1:0] sum_b_q;
+  logic signed [AccW-1:0] filter_sum;
   logic signed [AccW-1:0] acc_q;
 
-  for (genvar pair = 0; pair < FILTER_COEFS; pair++) begin : g_tap
-    ubf_mult #(
-        .AW(PreW),
-        .BW(FILTER_COEF_W)
-    ) u_mult (
-        .clk      (clk),
-        .a_i      (pre_sum_q[pair]),
-        .b_i      (coef_q[pair]),
-        .product_o(product[pair])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < 4; index++) begin
-      sum_a_q[index] <= (ProdW + 1)'($signed(product[2*index])) +
-          (ProdW + 1)'($signed(product[2*index+1]));
-    end
-    for (int index = 0; index < 2; index++) begin
-      sum_b_q[index] <= (ProdW + 2)'($signed(sum_a_q[2*index])) +
-          (ProdW + 2)'($signed(sum_a_q[2*index+1]));
-    end
-  end
+  ubf_dot_product #(
+      .Terms(FILTER_COEFS),
+      .AW   (PreW),
+      .BW   (FILTER_COEF_W)
+  ) u_filter (
+      .clk  (clk),
+      .a_i  (pre_sum_q),
+      .b_i  (coef_q),
+      .sum_o(filter_sum)
+  );
 
   // RF mode takes the beam sum at the filter's scale
   always_ff @(posedge clk) begin
-    if (op_q[9].rf) acc_q <= AccW'(rf_q[7]) <<< MixFrac;
-    else acc_q <= AccW'($signed(sum_b_q[0])) + AccW'($signed(sum_b_q[1]));
+    if (op_q[7].rf) acc_q <= AccW'(rf_q[RfDelay-1]) <<< MixFrac;
+    else acc_q <= filter_sum;
   end
 
   // ---------------------------------------------------------------------------
@@ -376,11 +384,12 @@ module ubf_iq_demod
   logic signed [AccW:0] shifted;
   logic signed [OUT_SAMPLE_W-1:0] result;
   logic signed [OUT_SAMPLE_W-1:0] result_q;
+  logic signed [1:0][OUT_SAMPLE_W-1:0] result_delay_q;
 
   // The rounding bit is decoded a stage early to keep the wide add alone
   always_ff @(posedge clk) begin
-    acc_gain_q <= line_ctx_i[op_q[9].ctx].settings.gain_shift;
-    round_bit_q <= (AccW + 1)'(1) << (MixFrac - 1 + 32'(line_ctx_i[op_q[9].ctx].settings.gain_shift));
+    acc_gain_q <= line_ctx_i[op_q[7].ctx].settings.gain_shift;
+    round_bit_q <= (AccW + 1)'(1) << (MixFrac - 1 + 32'(line_ctx_i[op_q[7].ctx].settings.gain_shift));
   end
 
   always_ff @(posedge clk) begin
@@ -399,8 +408,11 @@ module ubf_iq_demod
     else result = OUT_SAMPLE_W'(shifted);
   end
 
+  // Two spare stages keep the output timing of the multiplier-per-tap pipeline
   always_ff @(posedge clk) begin
-    result_q <= result;
+    result_delay_q[0] <= result;
+    result_delay_q[1] <= result_delay_q[0];
+    result_q <= result_delay_q[1];
   end
 
   // ---------------------------------------------------------------------------
@@ -469,6 +481,11 @@ module ubf_iq_demod
   beams_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       beam_tag_i.valid && arrival_beam != BeamW'(Beams - 1) |=> beam_tag_i.valid);
+
+  // The table values stay below 2^15, so the mixer output fits the beam sum width
+  mixer_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_q[3].valid |-> mixer_rounded == (BeamSumW + CosW)'(mix_t'(mixer_rounded)));
 
   step_held_while_issuing :
   assert property (@(posedge clk) disable iff (!rst_n) issuing_q |-> step_q.valid);

@@ -46,6 +46,21 @@ class Line:
         self.coefs = coefs
 
 
+class Extremes:
+    """Smallest and largest mixer output, symmetric pair sum and filter sum seen by the model."""
+
+    def __init__(self):
+        self.low = {"mixer": 0, "pair": 0, "filter": 0}
+        self.high = dict(self.low)
+
+    def see(self, name, value):
+        self.low[name] = min(self.low[name], value)
+        self.high[name] = max(self.high[name], value)
+
+
+EXTREMES = Extremes()
+
+
 def model_line(line, beams, sums, errors):
     """Expected outputs of one line and the step of each: sums[j][b] beam sums, errors[j][b] flags."""
     factor = 1 << line.decimation
@@ -71,6 +86,10 @@ def model_line(line, beams, sums, errors):
                     mixed = round_shift(x * factor_c, 15)
                     history[b][q] = [mixed] + history[b][q][:-1]
                     acc = sum(h * m for h, m in zip(taps, history[b][q]))
+                    EXTREMES.see("mixer", mixed)
+                    for t in range(TAPS // 2):
+                        EXTREMES.see("pair", history[b][q][t] + history[b][q][TAPS - 1 - t])
+                    EXTREMES.see("filter", acc)
                     parts.append(saturate16(round_shift(acc, 15 + line.gain)) & 0xFFFF)
                 data = (parts[1] << 16) | parts[0]
             if line.rf:
@@ -177,6 +196,16 @@ def make_case(build, seed):
                     [rng.randint(-4096, 4096) for _ in range(8)])
         add_line(line, sums, errors, [0] * count, reset_after=rng.randint(1, count - 2))
 
+    # Full-scale sums held for a whole filter length take the mixer output, the
+    # pair sums and the filter sum to the ends of their ranges. Depths 16383 to
+    # 16398 at an NCO step of 2^17 all sit at k = 512, where the cosine is -32767.
+    for start, nco in ((0, 0), (16383, 1 << 17)):
+        for coef in (-32768, 32767):
+            count = 16
+            sums = [[-limit] * beams for _ in range(count)]
+            errors = [[False] * beams for _ in range(count)]
+            add_line(Line(ctx, start, count, 0, 0, 15, nco, [coef] * 8), sums, errors, [0] * count)
+
     # Extreme sums with no gain shift saturate in both modes
     for rf in (0, 1):
         count = 24
@@ -188,11 +217,31 @@ def make_case(build, seed):
     return stimulus, expected, tone_checks
 
 
+def check_extremes(build):
+    """The stimulus must take every datapath width of the design to both ends of its range."""
+    limit = (1 << (LANE_OUT_W - 1)) * BUILDS[build]["channels"]
+    mixer_high = round_shift(limit * 32767, 15)
+    mixer_low = round_shift(-limit * 32767, 15)
+    bounds = {
+        "mixer": (mixer_low, mixer_high),
+        "pair": (2 * mixer_low, 2 * mixer_high),
+        "filter": (16 * mixer_high * -32768, 16 * mixer_low * -32768),
+    }
+    for name, (low, high) in bounds.items():
+        print(f"{build}: {name} range {EXTREMES.low[name]} to {EXTREMES.high[name]}, "
+              f"bounds {low} to {high}")
+        if EXTREMES.low[name] != low or EXTREMES.high[name] != high:
+            sys.exit(f"{build}: the {name} range does not reach its bounds")
+
+
 def main():
     build_dir = Path(sys.argv[1])
     build_dir.mkdir(parents=True, exist_ok=True)
     for build, seed in (("large", 101), ("small", 303), ("proof", 202)):
+        global EXTREMES
+        EXTREMES = Extremes()
         stimulus, expected, tone_checks = make_case(build, seed)
+        check_extremes(build)
         # The model itself must demodulate a tone to its analytic amplitude and phase.
         for magnitude, expect, angle, phase in tone_checks:
             if abs(magnitude - expect) > 0.02 * expect:
