@@ -19,7 +19,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 # A simulation passes only when it exits 0, prints TEST PASSED and reports no error
 run_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "%Error|%Fatal|TEST FAILED" $(1)
 
-.PHONY: all check lint elab test unit top top-build formal formal-sim mutants synth clean
+.PHONY: all check lint elab test unit top top-build formal formal-sim mutants synth timing clean
 
 all: check
 
@@ -151,16 +151,29 @@ mutants-draw:
 # ---------------------------------------------------------------------------
 
 SYNTH_BUILD ?= large
+SYNTH_JOBS ?= 2
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_WORK := $(abspath $(BUILD))/synth_$(SYNTH_BUILD)
+SYNTH_FLOW := nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYNTH_BUILD=$(SYNTH_BUILD) \
+	WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_JOBS)
 
 synth:
 	@mkdir -p $(SYNTH_WORK)
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYNTH_BUILD=$(SYNTH_BUILD) \
-		WORK_HOME=$(SYNTH_WORK) synth > $(SYNTH_WORK)/flow.log 2>&1 || { tail -30 $(SYNTH_WORK)/flow.log; exit 1; }
+	TMPDIR=/tmp $(SYNTH_FLOW) synth > $(SYNTH_WORK)/flow.log 2>&1 || { tail -30 $(SYNTH_WORK)/flow.log; exit 1; }
 	@report=$(SYNTH_WORK)/reports/asap7/ubf_$(SYNTH_BUILD)/base/synth_stat.txt; \
 	test -f $$report || { echo "synth: no statistics report"; exit 1; }; \
 	$(PYTHON) scripts/synth_cells.py $$report
+
+# Setup at WC on the netlist of make synth, data pins only: make timing SYNTH_BUILD=large
+timing:
+	@netlist=$(SYNTH_WORK)/results/asap7/ubf_$(SYNTH_BUILD)/base/1_2_yosys.v; \
+	test -f $$netlist || { echo "timing: no netlist in $(SYNTH_WORK), run make synth first"; exit 1; }; \
+	libs=$$($(SYNTH_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://'); \
+	LIB_FILES="$$libs" NETLIST=$$netlist DESIGN_NAME=ubf_top_$(SYNTH_BUILD) SDC_FILE=$(abspath syn/constraint.sdc) \
+		nice sta -no_splash -exit syn/timing.tcl > $(SYNTH_WORK)/timing.log 2>&1; \
+	sed -n '/^Startpoint.*Slack/,/^$$/p' $(SYNTH_WORK)/timing.log; \
+	grep -E "^(tns|worst slack|Error)" $(SYNTH_WORK)/timing.log; \
+	grep -q "^worst slack" $(SYNTH_WORK)/timing.log && ! grep -q "^Error" $(SYNTH_WORK)/timing.log
 
 # One unit of the large build, synthesized and timed on its own before placement:
 # make synth-unit UNIT=ubf_lane (results in $(BUILD)/synth_units)

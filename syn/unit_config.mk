@@ -1,28 +1,16 @@
 # OpenROAD flow configuration that synthesizes one unit of the large build on its own. UNIT selects the module.
 UNIT ?= ubf_lane
-export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
 UBF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+include $(UBF_ROOT)/syn/recipe.mk
+
 export VERILOG_FILES = $(addprefix $(UBF_ROOT)/,$(shell grep -v '^\s*$$' $(UBF_ROOT)/rtl/ubf.f))
-export VERILOG_DEFINES = -D UBF_ASAP7_MACROS
 export SDC_FILE = $(UBF_ROOT)/syn/unit_constraint.sdc
 
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
-export ADDER_MAP_FILE :=
-
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
-
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.5
+# RAM macros, one per line
+UBF_MACROS = fakeregfile_128x64
+UBF_MACROS += fakeram7_256x256
+export ADDITIONAL_LEFS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
