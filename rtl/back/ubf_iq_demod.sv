@@ -249,10 +249,9 @@ module ubf_iq_demod
   // ---------------------------------------------------------------------------
 
   localparam int unsigned Stages = 12;
-
-  op_t [Stages:0] op_q;
   localparam int unsigned RfDelay = 6;
 
+  op_t [Stages:0] op_q;
   logic signed [BeamSumW-1:0] rf_q[RfDelay];
   logic signed [BeamSumW-1:0] mixer_x_q;
   logic signed [CosW-1:0] mixer_c_q;
@@ -408,7 +407,7 @@ module ubf_iq_demod
     else result = OUT_SAMPLE_W'(shifted);
   end
 
-  // Two spare stages keep the output timing of the multiplier-per-tap pipeline
+  // Two spare stages hold the output at 21 + 2b cycles after the step
   always_ff @(posedge clk) begin
     result_delay_q[0] <= result;
     result_delay_q[1] <= result_delay_q[0];
