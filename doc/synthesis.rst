@@ -85,11 +85,11 @@ the least setup slack, and a point ending in ``_i`` or ``_o`` is a port.
      - ``lane_ctx_i`` to ``u_sin_depth/partial_q``
    * - ``ubf_ingress``
      - 1
-     - 59,440
-     - 59,440
-     - 0
-     - 473
-     - ``time_i`` to ``difference_q``
+     - 54,251
+     - 54,251
+     - 5
+     - 277
+     - ``time_i`` to ``u_pattern/impulse_q``
    * - ``ubf_channel_sum``
      - 1
      - 7,390

@@ -97,10 +97,11 @@ DC-offset removal
 -----------------
 
 Every channel has a running mean m, a signed 27-bit number with 15 fraction
-bits (Q12.15), which is 0 after reset. The shift s is ``dc_shift_i`` as it
-stands in slot 13 of period k, and it applies to the whole of frame k. With x
-the channel's sample of frame k (0 for a missing strobe), the corrected
-sample y and the next mean are
+bits (Q12.15), which is 0 after reset. The shift s of frame k is
+``dc_shift_i`` as it stands in slot 13 of period k - 1 (for frame 0, in slot 13
+of period 0), and it applies to the whole of frame k. With x the channel's
+sample of frame k (0 for a missing strobe), the corrected sample y and the
+next mean are
 
 .. code-block:: text
 
@@ -112,21 +113,49 @@ The mean follows the input with a time constant of about 2^s frames and never
 leaves the range of the samples it has seen, so it cannot overflow. Turning
 the removal off clears every mean, and turning it back on starts from zero.
 
+The shift is taken a period early so that the hardware knows during the
+update of frame k - 1 that frame k has s = 0. It then writes zero means at
+once, and the correction of frame k needs no special case.
+
+Implementation
+~~~~~~~~~~~~~~
+
+Each strobe is written straight into the channel's capture register at the
+edge that takes it, and in slot 13 the capture registers of channels without a
+strobe are cleared, so the register holds x. In slot 14 all channels subtract
+their rounded mean in parallel, and the 13-bit difference is held for the
+period. ``frame_sample_o`` is that difference clipped to 12 bits.
+
 Because the corrected sample only needs the rounded mean, the hardware keeps
-each mean biased by one half and reads the rounded mean off its top 12 bits.
-The subtractions of all channels run in parallel in slot 14. The mean updates are
-time-shared: the means rotate through a ring of 16 groups (8 channels per
-group in the large build, 4 in the small build, 1 in each of the 4 groups of
-the proof build), and one shared two-stage datapath updates one group per
-cycle during the period after the frame was loaded.
+each mean biased by one half and reads the rounded mean off its top 12 bits. A
+copy of the rounded means of every channel sits in a flip-flop ring of 16
+groups that rotates once per period and is in order in slot 14. The full means
+and the pattern generator states are written once per period, so they live in a
+register file (``ubf_ram_1r1w``), one word per group of channels (16 groups
+of 8 channels in the large build, 16 of 4 in the small build, 4 of 1 in the
+proof build). One shared two-stage datapath updates one group per cycle.
+Group g enters stage 1 in slot 13 + g (modulo 16). With r and f the top and
+bottom bits of the biased mean, stage 1 forms
+
+.. code-block:: text
+
+   x * 2^15 + 2^14 - m  =  (x - r - b) * 2^15 + (2^14 - f) mod 2^15,    b = (f > 2^14)
+
+which needs only a 13-bit adder. Groups 0 and 1 pass stage 1 before the frame
+difference is held, so they take x from the capture registers and subtract r
+themselves, and later groups take x - r from the held difference. Stage 2
+shifts, adds, writes the group's word back and puts its new rounded means at
+the top of the ring. It also computes the group's pattern samples of the next
+frame (Test pattern) and writes them into the capture registers.
 
 Saturation counters
 -------------------
 
 ``sat_count_o`` holds one 16-bit counter per channel. It counts accepted
 samples that equal -2048 or +2047 before DC removal, and it stops at 65,535.
-Dropped strobes and the zero of a missing strobe are not counted. The count of
-a strobe in cycle t is visible in cycle t + 2. ``sat_clear_i`` clears a
+Dropped strobes and the zero of a missing strobe are not counted. The samples
+of frame k are counted at the end of slot 14 of period k, so the count is
+visible from slot 15, together with the frame. ``sat_clear_i`` clears a
 channel's counter at the end of the cycle in which it is high, and wins over a
 count in the same cycle.
 
@@ -220,22 +249,68 @@ A reset of ``clk`` clears the timebase, the window state, the means and the
 counters. The first strobe after reset starts the timebase afresh, so the
 period count starts again at 0 and the frame phase may differ from before.
 ``frame_sample_o`` is not reset and keeps its last frame until a new one is
-presented.
+presented. The register file of means and generator states is not reset
+either. The first pass after reset reads every mean as zero and every
+generator state as its seed instead. The ring of rounded means has no reset,
+and zeros are shifted into it from reset until the first pass. That is at
+least 22 rotations (8 cycles of the timebase lead-in and 14 of period 0)
+before frame 0 is corrected, more than the 16 entries of the ring.
 
 Verification
 ------------
 
 ``make unit UNIT=ingress`` runs the timebase and the ingress of the large and
-proof builds against a cycle model written from this document. It checks
-every cycle of ``align_error_o``, ``frame_valid_o``, ``frame_index_o``,
-``frame_sample_o`` (which must not change between frames) and
-``sat_count_o``, and the start of the timebase. The runs cover:
+proof builds against a cycle model written from this document. The model
+keeps its own means, pattern generators and setting pipeline and shares no
+code with the RTL. It checks every cycle of ``align_error_o``,
+``frame_valid_o``, ``frame_index_o``, ``frame_sample_o`` (which must not
+change between frames) and ``sat_count_o``, and the start of the timebase.
+The runs cover:
 
 * skews up to 2 cycles at six reset phases, and up to 4 cycles at three;
 * dropped, doubled and stray strobes at random, with DC removal at shifts 4,
   2, 0 and 15 changed while running;
+* 300 changes of the test pattern at random cycles, so that writes land on
+  every slot of the period, through every mode including the reserved ones,
+  with full-scale values, impulse intervals of 0, 1, 2 to 9 and 10 to 70, DC
+  removal switched on and off, and the strobe anomalies still on;
 * random counter clears, some on the cycle of a count;
-* full-scale input until every counter saturates.
+* full-scale input until every counter saturates, then the pseudo-random
+  pattern after the frame index has wrapped past 65,535.
 
-About 66,000 frames per build are checked, with no mismatch. The small build
-has the same ring shape as the large one and was not simulated on its own.
+About 68,000 frames per build are checked, about 1,000 of them carrying a
+pattern, with no mismatch. The small build has the same group shape as the
+large one and was not simulated on its own. The register fields are checked
+by ``make unit UNIT=regs``.
+
+Area
+----
+
+``make synth-unit UNIT=ubf_ingress`` measures the large build, with the
+synthesis recipe that maps adders onto the platform's adder cells. The share
+of the ingress in the budget of the block is 25,000 cells, and the design
+misses it.
+
+==================================================  ======  ==========  ======  ==========
+Design                                              Cells   Flip-flops  Macros  Slack (ps)
+==================================================  ======  ==========  ======  ==========
+Means ring, parallel update of the counters         63,171  12,298      0       475
+Register file, capture at the pins                  57,740  7,826       5       10
+Ring without reset, counters inverted (shipped)     54,251  7,832       5       277
+==================================================  ======  ==========  ======  ==========
+
+The third row also registers the stage-1 controls a cycle early, which
+repaired a path of -22 ps from ``time_i`` into stage 1. With the earlier
+recipe, which mapped no adder cells, the first two rows measured 59,440 and
+52,667 cells.
+
+The register file takes five ``fakeregfile_128x64`` macros, of which 16 rows
+are used. Most of the remaining flip-flops hold per-channel state that the
+timing needs in parallel: the capture registers (1,536), the held differences
+(1,664), the rounded means (1,536) and the saturation counters (2,048, read
+all at once by the register file). The split of the logic between these parts
+was not measured. The counters are held inverted so that the inverted output
+of the library's reset flip-flop drives each port bit, where the first design
+had an inverter per bit. Reaching the share would take a larger change, for
+example the counters behind a read port of the ingress, which changes the
+interface of the register file.

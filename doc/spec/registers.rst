@@ -311,7 +311,9 @@ registers, STATE, ENABLE, SHADOW_COMMIT (no copy without a commit, the copy at
 the acceptance, a commit written in the acceptance cycle), STATUS set and
 clear including an event in the cycle of its clear, the interrupt, the
 per-channel alignment bits, the counters and their clear, the error capture,
-SATURATION_COUNT reads and clear pulses, full and partial descriptor writes,
+SATURATION_COUNT reads and clear pulses, the TEST_PATTERN and
+TEST_PATTERN_INTERVAL fields on ``test_pattern_o`` after whole and byte
+writes, full and partial descriptor writes,
 and PSLVERR on every word address below 0x8000 and on samples of the
 descriptor space at the edge of each build, against a map written
 independently in the testbench.

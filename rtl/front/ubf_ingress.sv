@@ -224,17 +224,31 @@ module ubf_ingress
   logic [DC_SHIFT_W-1:0] shift_q;
   logic [DC_SHIFT_W-1:0] shift_next_q;
   logic [SAMPLE_INDEX_W-1:0] pass_frame_q;
-  logic [SLOT_W-1:0] s1_offset;
   logic [SLOT_W-1:0] read_offset;
+  logic [1:0] passes_next;
+  logic close_next;
   logic s1_valid;
   logic s1_first;
   logic [GroupW-1:0] s1_group;
 
-  assign s1_offset = SLOT_W'(time_i.slot - CloseSlot);
-  assign read_offset = SLOT_W'(s1_offset + SLOT_W'(1));
-  assign s1_valid = time_i.running && 32'(s1_offset) < Groups && (passes_q != '0 || close);
-  assign s1_group = GroupW'(s1_offset);
-  assign s1_first = (passes_q == 2'd0) || (passes_q == 2'd1 && !close);
+  // Stage 1 of the next cycle is decoded here and registered, so that the wide select of
+  // stage 1 starts at a flip-flop rather than at the timebase port.
+  assign read_offset = SLOT_W'(time_i.slot - CloseSlot + SLOT_W'(1));
+  assign passes_next = (close && passes_q != 2'd2) ? passes_q + 2'd1 : passes_q;
+  assign close_next = time_i.running && time_i.slot == CloseSlot - SLOT_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_first <= 1'b1;
+      s1_group <= '0;
+    end else begin
+      s1_valid <= time_i.running && 32'(read_offset) < Groups &&
+          (passes_next != '0 || close_next);
+      s1_first <= (passes_next == 2'd0) || (passes_next == 2'd1 && !close_next);
+      s1_group <= GroupW'(read_offset);
+    end
+  end
 
   // A shift of 0 for the next frame clears the means now, so that frame needs no mask.
   always_ff @(posedge clk or negedge rst_n) begin
