@@ -91,7 +91,7 @@
 #define UBF_SATURATION_COUNT(ch)    (0x200u + 4u * (uint32_t)(ch))
 #define UBF_SATURATION_COUNT_MASK   0xFFFFu
 
-/* Test pattern, live, applies from the second period boundary after the write */
+/* Test pattern, live: a write that lands before slot 13 of period j applies from frame j + 2 */
 #define UBF_TEST_PATTERN            0x0E0u
 #define UBF_TEST_PATTERN_MODE_SHIFT 0
 #define UBF_TEST_PATTERN_MODE_MASK  0x7u
