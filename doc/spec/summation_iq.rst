@@ -135,9 +135,10 @@ The mixer multiply takes two pipeline stages, partial products over 12-bit
 slices of the table value and then their sum (``ubf_mult``, which the delay
 generator uses too). The filter's eight multiplies and their sum also take two
 stages (``ubf_dot_product``). The first splits every coefficient into its low
-byte (unsigned) and high byte (signed) and reduces, for each half of the pairs
-and each byte, the 32 partial-product rows in one carry-save tree ending in a
-single add. The second adds the four results, shifted by their byte position.
+byte (unsigned) and high byte (signed) and reduces, for every two pairs and
+each byte, the 16 partial-product rows in one carry-save tree ending in a
+single add. The second adds the eight results, shifted by their byte
+position.
 
 A tone at the NCO frequency, ``x = A * cos(2 pi f0 n dr / fs + phi)``, comes
 out as ``I + jQ = (A / 2) * e^(j phi) * (sum of h_t / 2^15) / 2^g``, apart from

@@ -356,9 +356,10 @@ module ubf_iq_demod
   logic signed [AccW-1:0] acc_q;
 
   ubf_dot_product #(
-      .Terms(FILTER_COEFS),
-      .AW   (PreW),
-      .BW   (FILTER_COEF_W)
+      .Terms     (FILTER_COEFS),
+      .AW        (PreW),
+      .BW        (FILTER_COEF_W),
+      .GroupTerms(2)
   ) u_filter (
       .clk  (clk),
       .a_i  (pre_sum_q),
