@@ -171,9 +171,9 @@ timing:
 	libs=$$($(SYNTH_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://'); \
 	LIB_FILES="$$libs" NETLIST=$$netlist DESIGN_NAME=ubf_top_$(SYNTH_BUILD) SDC_FILE=$(abspath syn/constraint.sdc) \
 		nice sta -no_splash -exit syn/timing.tcl > $(SYNTH_WORK)/timing.log 2>&1; \
-	sed -n '/^Startpoint.*Slack/,/^$$/p' $(SYNTH_WORK)/timing.log; \
 	grep -E "^(tns|worst slack|Error)" $(SYNTH_WORK)/timing.log; \
-	grep -q "^worst slack" $(SYNTH_WORK)/timing.log && ! grep -q "^Error" $(SYNTH_WORK)/timing.log
+	grep -q "^worst slack" $(SYNTH_WORK)/timing.log && ! grep -q "^Error" $(SYNTH_WORK)/timing.log && \
+	$(PYTHON) scripts/timing_units.py $(SYNTH_WORK)/timing.log
 
 # One unit of the large build, synthesized and timed on its own before placement:
 # make synth-unit UNIT=ubf_lane (results in $(BUILD)/synth_units)

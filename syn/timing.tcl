@@ -11,7 +11,7 @@ read_sdc $::env(SDC_FILE)
 set_false_path -from [get_ports -quiet {rst_n presetn}]
 set sta_recovery_removal_checks_enabled 0
 
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary
+report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 -format summary
 report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew}
 report_tns -max
 report_worst_slack -max
