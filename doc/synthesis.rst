@@ -1,30 +1,171 @@
-Unit synthesis results
-======================
+Synthesis
+=========
 
-We synthesize every unit of the large build on its own, with the unit as the
-top module and ``Cfg = UBF_LARGE``, and time the netlist with OpenSTA at the
-slow ASAP7 corner (WC). The figures tell us where the cells go and which
-pipeline stages are short of the 1,667 ps period. They are per unit and
-before placement, so no wire delay, wire load or clock tree is included, and
-they are not the result of ``make synth`` on the whole design.
+The block is synthesized with the stock OpenROAD flow scripts for ASAP7 and
+timed with OpenSTA at the slow corner (WC) before placement. Three targets do
+the work:
 
-How the figures are made
-------------------------
+==================================  ==============================================================
+Target                              Result
+==================================  ==============================================================
+``make synth SYNTH_BUILD=large``    Netlist of the whole design, standard cells without macros
+``make timing SYNTH_BUILD=large``   Worst setup slack and worst paths of that netlist
+``make synth-unit UNIT=<module>``   One unit of the large build on its own, with its worst slack
+==================================  ==============================================================
 
-One unit is measured with::
+``SYNTH_BUILD=small`` does the same for the small build. Results go to
+``$(BUILD)/synth_large``, ``$(BUILD)/synth_small`` and ``$(BUILD)/synth_units``.
+The whole design and the units use one recipe (``syn/recipe.mk``), so a unit
+costs the same in both. Every figure here is before placement, without wire
+delay, wire load or clock tree.
+
+Recipe
+------
+
+The block's cost is area, so the recipe takes the mapping that gives the
+fewest cells and picks the carry structure of the adders by timing. Each
+setting was measured on ``ubf_iq_demod``, which has every kind of datapath
+the block uses (a register file, a multiplier, a carry-save dot product, wide
+adders and tables).
+
+=====================================  =====================================================================
+Setting                                Reason
+=====================================  =====================================================================
+``SYNTH_HDL_FRONTEND = slang``         The RTL uses packages, packed structs and parameters of struct type,
+                                       which only the slang front end reads.
+``SYNTH_HIERARCHICAL = 1``             Every module above the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000
+                                       NAND2 equivalents) stays a module. The report then gives each unit's
+                                       cells, and the lane can be mapped once for all 64 instances.
+``SYNTH_ARGS = -noabc``                The flow maps onto the library with its own ABC run after the
+                                       flip-flops are mapped, so the generic ABC pass of ``synth`` would
+                                       only cost time.
+``SYNTH_OPERATIONS_ARGS = -noabc``     Setting this variable drops the flow's default
+                                       ``-extra-map lcu_kogge_stone.v``, so every carry chain gets the
+                                       Yosys default Brent-Kung structure. The flag itself repeats
+                                       ``SYNTH_ARGS`` and changes nothing else.
+``ADDER_MAP_FILE``                     The platform's ``cells_adders_R.v``. Full and half adders found in
+                                       the carry-save trees map onto ``FAx1`` and ``HAxp5`` cells instead of
+                                       three to five gates each.
+``ABC_AREA`` left at 0                 The flow's area script maps with the older ABC mapper, and on
+                                       ``ubf_iq_demod`` it gave 30 % more cells and 19 % more area than the
+                                       default script.
+``UBF_ASAP7_MACROS``                   The RAM wrappers map arrays over 4,096 bits onto the platform's
+                                       macros, which ``UBF_MACROS`` lists, one per line.
+``UBF_SHARED_MODULES = ubf_lane``      Whole design only. The lanes are synthesized once (see below).
+``SYNTH_KEEP_MODULES = ubf_lane``      Whole design only. The lane stays a module even if it shrinks below
+                                       the keep size.
+``CORNER = WC``                        Synthesis and timing use the slow corner libraries.
+=====================================  =====================================================================
+
+The flow cannot choose a carry structure per adder before placement. Its
+operator swap (``SWAP_ARITH_OPERATORS``) runs at floorplan in OpenROAD's
+hierarchical mode. We therefore give every adder Brent-Kung carries, which
+take about half the prefix cells of Kogge-Stone, and split in the RTL any add
+that then misses timing.
+
+The measurements behind these choices, all with ``make synth-unit
+UNIT=ubf_iq_demod``:
+
+===============================================  ==========  ===========================  ===========
+RTL and recipe                                   Cells       Standard-cell area (um^2)    Slack (ps)
+===============================================  ==========  ===========================  ===========
+History in flip-flops, Kogge-Stone (before)      59,047      8,631                        427
+Same, area script, Brent-Kung                    76,946      10,308                       704
+History in register file, Kogge-Stone            37,591      4,997                        398
+Same, Brent-Kung                                 37,185      4,941                        371
+Same, Brent-Kung, adder cells                    32,313      3,911                        274
+Dot product, Brent-Kung, adder cells             29,925      3,355                        145
+Dot product in trees of two pairs (final)        30,126      3,419                        209
+===============================================  ==========  ===========================  ===========
+
+Booth encoding (``-booth``) gave 1 % more cells with the area script, and with
+the default script its ABC run had not finished after 15 minutes, against
+about 4 minutes without it, so it is not used.
+
+Whole design
+------------
+
+The slang front end makes one module per instance, even when the parameters
+are equal, so a plain run maps 64 identical lanes one by one, and such a run
+did not finish. The flow's canonicalize hook runs
+``syn/share_modules.tcl``, which renames the 64 lane modules, checks that
+every copy has as many cells and wires as the first, points every lane
+instance at the first copy and drops the others together with their
+submodules. The lane is then synthesized once and instantiated 64 times in
+the netlist.
+
+The design total in ``synth_stat.txt`` counts every module once per instance,
+so the lane's cells are counted 64 times, and ``scripts/synth_cells.py``
+prints that total without the RAM macros. The figures below are a baseline:
+the lane and the delay units are being redesigned.
+
+=======  ===============  ======  ================  =============================
+Build    Standard cells   Macros  Worst slack (ps)  Synthesis time
+=======  ===============  ======  ================  =============================
+Large    1,556,001        159     -2,722            37 min, 4.0 GB peak
+Small    545,847          93      -372              19 min, 1.6 GB peak
+=======  ===============  ======  ================  =============================
+
+In the large build the lane has 20,936 standard cells, so the 64 lanes make
+1,339,904 of the total and the rest of the block 216,097. The times were
+taken on a shared machine at about half a core, and ``make timing`` on the
+large netlist takes another 10 minutes and 3.9 GB.
+
+The large build must stay under 900,000 cells, so the lane must come down to
+about 10,700 cells if the rest stays as it is.
+
+Timing
+~~~~~~
+
+``make timing`` reads the netlist with the WC libraries of the flow and the
+macro libraries and applies ``syn/constraint.sdc``. Before placement the
+reset trees are not buffered, so the reset ports are false paths and the
+recovery and removal checks are off, and only data pins are timed. Clocks are
+ideal. Nets that fan out to every lane are not buffered either, which makes
+the broadcast paths look slower than they will be after placement.
+
+``make timing`` also prints the worst path into every unit, taken over the
+register data pins inside it (lane 0 stands for all lanes). On the large
+build, before the last dot-product change of ``ubf_iq_demod``:
+
+=====================  ===========  ==============================================================
+Unit                   Slack (ps)   Worst path
+=====================  ===========  ==============================================================
+``ubf_lane``           -2,722       ``u_beam_geometry/slot_tag_o`` to ``u_apodization.diff_q``
+``ubf_output_writer``  -308         ``u_line_queue.read_pointer_q`` to ``pending_beats_q``
+``ubf_ingress``        -45          ``u_timebase.time_o`` to ``s2_delta_q``
+``ubf_compound``       70           ``issuer_first_q`` to ``reserved_q``
+``ubf_iq_demod``       145          ``coef_q`` to ``u_filter/part_q``
+``ubf_beam_geometry``  200          ``u_sequencer/lane_ctx_o`` to ``u_slope_depth/partial_q``
+``ubf_delay_init``     245          ``u_range/product_o`` to ``u_range_square/partial_q``
+``ubf_axi_master``     485          ``axi_resp_i`` to ``u_read_outstanding_queue/count_q``
+``ubf_regs``           593          ``u_apb_bridge.reg_req_o`` to ``lane_live_q``
+``ubf_channel_sum``    643          ``partial_tag_q`` to ``acc_q``
+``ubf_sequencer``      713          ``u_timebase.time_o`` to ``countdown_q``
+``ubf_timebase``       1,059        ``time_o`` to ``time_o``
+``ubf_apb_bridge``     1,313        ``u_regs/reg_rsp_o`` to ``rsp_rdata_q``
+=====================  ===========  ==============================================================
+
+The total negative slack is -13.3 million ps, almost all of it in the lanes.
+Their worst path starts at a slot-tag bit of ``ubf_beam_geometry`` whose
+inverter drives 577 pins and a buffer behind it 384 more, which takes 3.1 ns
+before the lane logic starts. A broadcast to 64 lanes needs a buffer tree at
+least, and with wires in, a register stage on the way. The other two failing
+paths lie within one cycle of their own units, and both fail in the small
+build too (-372 ps and +15 ps there). ``ubf_iq_demod`` now has 209 ps on its
+own (see below).
+
+Units
+-----
+
+We also synthesize every unit of the large build on its own, with the unit as
+the top module and ``Cfg = UBF_LARGE``::
 
     make synth-unit UNIT=ubf_lane
 
-The target runs the synthesis step of the stock OpenROAD flow with
-``syn/unit_config.mk``, which has the settings of the full-design
-configuration (slang front end, ``SYNTH_ARGS = -noabc``, hierarchical
-synthesis, ``UBF_ASAP7_MACROS``, the ``fakeregfile_128x64`` and
-``fakeram7_256x256`` macros, corner WC). It then prints the standard cells of
-the flow's ``synth_stat.txt`` without the macros, and the worst setup slack
-that OpenSTA finds on the synthesized netlist with the WC liberty files of the
-flow and the macro libraries. Results go to ``build/synth_units``.
-
-The constraints are in ``syn/unit_constraint.sdc``.
+The target runs the synthesis step with ``syn/unit_config.mk``, prints the
+standard cells of ``synth_stat.txt`` without the macros and the worst setup
+slack that OpenSTA finds with ``syn/unit_constraint.sdc``:
 
 ==========================  ==========================================
 Constraint                  Value
@@ -36,20 +177,16 @@ Input and output delay      20 % of the period (max), 5 % (min)
 ==========================  ==========================================
 
 Every input port is treated as a path from a register of the neighbouring
-unit, which has 80 % of the period left inside this unit. Resets are left
-out because their trees are not buffered before placement. Hold and the BC
+unit, which has 80 % of the period left inside this unit. Hold and the BC
 corner were not checked.
-
-The filter history of ``ubf_iq_demod`` (``history_q``, 16 x 15 entries of 26
-bits) is a packed array, so that Yosys keeps it in flip-flops. As an unpacked
-array it was inferred as a 6,240-bit memory, which the flow refuses.
-
-Results
--------
 
 Cells are standard cells without macros. The large-build column multiplies
 them by the number of instances in ``ubf_top``. The worst path is the one with
-the least setup slack, and a point ending in ``_i`` or ``_o`` is a port.
+the least setup slack, and a point ending in ``_i`` or ``_o`` is a port. The
+rows of ``ubf_iq_demod`` and ``ubf_channel_sum`` were measured with the recipe
+above. The other rows were measured with the previous recipe (Kogge-Stone
+carries, no adder cells), which gave the IQ demodulator about 15 % more
+cells, and are remeasured as their units change.
 
 .. list-table::
    :header-rows: 1
@@ -92,18 +229,18 @@ the least setup slack, and a point ending in ``_i`` or ``_o`` is a port.
      - ``time_i`` to ``u_pattern/impulse_q``
    * - ``ubf_channel_sum``
      - 1
-     - 7,390
-     - 7,390
+     - 7,025
+     - 7,025
      - 0
-     - 831
-     - ``partial_tag_q`` to ``beam_sum_o``
+     - 619
+     - ``partial_tag_q`` to ``acc_q``
    * - ``ubf_iq_demod``
      - 1
-     - 59,047
-     - 59,047
-     - 0
-     - 427
-     - ``coef_q`` to ``g_tap[0].u_mult/partial_q``
+     - 30,126
+     - 30,126
+     - 6
+     - 209
+     - ``coef_q`` to ``u_filter/part_q``
    * - ``ubf_output_writer``
      - 1
      - 12,699
@@ -149,22 +286,24 @@ the least setup slack, and a point ending in ``_i`` or ``_o`` is a port.
    * - Sum
      -
      -
-     - 2,099,907
-     - 144
+     - 2,070,621
+     - 150
      -
      -
 
-No unit has a failing setup path at this stage. The tightest are
-``ubf_delay_init`` (277 ps), ``ubf_beam_geometry`` (301 ps) and ``ubf_lane``
-(337 ps), all in the first stage of a multiply or an adder chain fed from a
-port. Their worst paths between registers of the unit itself have more room
-(341 ps, 514 ps and 471 ps). These three are the ones to recheck once wires
-are in.
+No unit has a failing setup path at this stage. The tightest is
+``ubf_iq_demod`` (209 ps), in the first stage of the filter's dot product,
+where every coefficient bit drives a row of partial products into the
+carry-save tree. Next come ``ubf_delay_init`` (277 ps), ``ubf_beam_geometry``
+(301 ps) and ``ubf_lane`` (337 ps), all in the first stage of a multiply or an
+adder chain fed from a port. Their worst paths between registers of the unit
+itself have more room (341 ps, 514 ps and 471 ps). These are the ones to
+recheck once wires are in.
 
-The sum of the units is about 2.1 million cells, more than twice the 900,000
-cells allowed for the large build, and the lanes are 88 % of it. The sum
-leaves out the glue of ``ubf_top`` and any logic that constants from the top
-level would remove.
+The sum of the units is about 2.07 million cells, and the lanes are 90 % of
+it. It leaves out the glue of ``ubf_top`` and any logic that constants from
+the top level would remove, so the whole-design figure above is the one that
+counts against the 900,000-cell limit.
 
 Inside the lane
 ---------------
