@@ -151,9 +151,9 @@ Their worst path starts at a slot-tag bit of ``ubf_beam_geometry`` whose
 inverter drives 577 pins and a buffer behind it 384 more, which takes 3.1 ns
 before the lane logic starts. A broadcast to 64 lanes needs a buffer tree at
 least, and with wires in, a register stage on the way. The other two failing
-paths lie within one cycle of their own units, and both fail in the small
-build too (-372 ps and +15 ps there). ``ubf_iq_demod`` now has 209 ps on its
-own (see below).
+paths lie within their own units. The output writer's fails in the small
+build too (-372 ps), while the ingress path passes there (+15 ps).
+``ubf_iq_demod`` now has 209 ps on its own (see below).
 
 Units
 -----
