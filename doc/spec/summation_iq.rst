@@ -175,8 +175,8 @@ History word           15 x ``beam_sum_w``    375 bits, one per operation
 =====================  =====================  ===========================================
 
 Here w is ``beam_sum_w``. The filter sum needs ``beam_sum_w + 19`` bits, and
-the unit keeps one more so that the slices of the dot product need no
-special case. In the large build the history file has 16 words of 375 bits
+the unit keeps one more, the general width of a sum of eight products of
+``beam_sum_w + 1`` by 16 bits. In the large build the history file has 16 words of 375 bits
 and maps onto six ``fakeregfile_128x64`` macros, of which 16 rows are used.
 The RAM wrapper maps only full-depth macros, so the file is declared 128
 deep.
