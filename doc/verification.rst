@@ -14,23 +14,27 @@ Reference model
 
 The model lives in ``dv/model`` and needs only Python 3.11 and NumPy.
 
-==================  =============================================================
-File                Contents
-==================  =============================================================
-``formats.py``      Builds, field formats, register map, descriptor packing, the
-                    shadowed settings
-``echo.py``         Pulse-echo simulation of the linear array and the AFE
-                    quantization
-``beamformer.py``   DC removal, delay, ring window, interpolation, apodization,
-                    channel sum, IQ demodulation and output scaling
-``fixed_point.py``  Bit-exact twin of the datapath
-``sequencer.py``    Live and shadow register sets, trigger acceptance, descriptor
-                    checks, frame numbering
-``line_block.py``   Expected header words, header masks and output samples
-``cases.py``        The named cases
-``make_case.py``    Command line that writes a case directory
-``selftest.py``     Self-check of the model
-==================  =============================================================
+=====================  =============================================================
+File                   Contents
+=====================  =============================================================
+``formats.py``         Builds, field formats, register map, descriptor packing, the
+                       shadowed settings
+``echo.py``            Pulse-echo simulation of the linear array and the AFE
+                       quantization
+``beamformer.py``      DC removal, delay, ring window, interpolation, apodization,
+                       channel sum, IQ demodulation and output scaling
+``fixed_point.py``     Bit-exact twin of the datapath
+``sequencer.py``       Live and shadow register sets, trigger acceptance, descriptor
+                       checks, frame numbering
+``line_block.py``      Expected header words, header masks and output samples
+``compound.py``        Compounding of the angles in the line blocks, and the extra
+                       files of compounded cases
+``test_pattern.py``    Ingress test pattern
+``cases.py``           The named cases
+``compound_cases.py``  The compounding cases
+``make_case.py``       Command line that writes a case directory
+``selftest.py``        Self-check of the model
+=====================  =============================================================
 
 Echo simulation
 ~~~~~~~~~~~~~~~
@@ -284,42 +288,131 @@ Every case runs on the large build unless it says otherwise.
      - The model against independent calculations, listed below.
      - Model check
 
-Planned tests
--------------
+Compounding and test pattern
+----------------------------
 
-The compounding engine is not built yet. These cases are planned for it and
-follow the rules of the Interface specification, section Compounding.
+The compounding tests run plane-wave frames through the whole chain and compare
+every line block, each time its header lands, with the model's coherent sum of
+the angles so far. The model takes each angle's line from the reference
+beamformer and applies the rules of the Interface specification, section
+Compounding, to the sequence of accepted firings: continuation on the same
+frame and the previous angle, ANGLE_SEQUENCE otherwise, the smallest valid
+length, partial sums beyond it and behind a read error taken as zero, the
+header flags ORed along the frame, and 16-bit saturation. A sample that the
+rules leave undefined, such as the beats of a burst with a write error, is not
+compared. The bit-exact twin is compounded the same way, and a case whose twin
+stays below 63 dB on any block is refused, so every block has 3 dB to spare
+against the 60 dB target.
+
+A frame of 16 angles puts 16 coherent lines into a 16-bit sum. Each angle is
+rounded to the output LSB on its own before it is added, so the single-angle
+blocks at the start of a frame limit the gain. The cases set the AFE peak and
+GAIN_SHIFT so that the finished frame reaches about 92 % of full scale.
+
+``dv/model/compound.py`` holds the rules and the extra case files,
+``dv/model/compound_cases.py`` the cases and ``dv/model/test_pattern.py`` the
+test pattern of the Ingress specification with its case. The testbench runs
+them with ``+test=compound`` (``dv/top/tb_top_compound_tests.svh``).
+
+Angles use descriptors 16 and up, steered evenly over +-7.5 degrees unless
+the table says otherwise, with dr = 0.5 and S = 1. Each angle is triggered in
+the first period after the previous angle's last step, onto line slot 0.
 
 .. list-table::
    :header-rows: 1
    :widths: 18 52 30
 
    * - Test
-     - What it will show
+     - What it shows
      - Requirement or review row
-   * - ``compound_dropped_first``
-     - The first angle of a line is lost to a trigger overrun, and in a second
-       run to a skipped descriptor. The next angle flags ANGLE_SEQUENCE and
-       holds no data of the previous frame.
-     - R4
-   * - ``compound_truncated_first``
-     - The first angle overflows the FIFO after 100 beats. The second angle
-       treats the beats beyond 100 as zero, and its header keeps 100 as the
-       valid length.
-     - S2
-   * - ``compound_disabled_between``
-     - Two-angle compounding with ENABLE cleared between the angles, so that
-       one angle of each kind is ignored. The next accepted angle flags
-       ANGLE_SEQUENCE.
+   * - ``compound_points``
+     - A 16-angle frame of twelve point targets, IQ at decimation 4, 256
+       steps, with random AW, W, AR, R and B readiness, a 1,500-cycle AW and
+       W stall in angle 5 and a 600-cycle stall of the whole port in angle 9.
+     - Compounding, output accuracy
+   * - ``compound_speckle``
+     - The same frame over speckle, with more backpressure.
+     - Compounding, output accuracy
+   * - ``compound_rf``
+     - Two angles at +-5 degrees in RF mode over speckle with two points.
+     - Compounding in RF mode
+   * - ``compound_sizing``
+     - Four angles at decimation 1 and the smallest W + L (71 periods) with
+       2 us of write and read latency and a 2,048-cycle stall of the whole
+       port while the third angle waits for its partial sums. No sample may
+       be lost. This is the sizing case of the Output path specification.
+     - Output FIFO sizing, R6
+   * - ``compound_overrun``
+     - A full two-angle frame, then the next frame's first angle triggered in
+       the last step period of the previous line, so it is ignored. The
+       second angle finds the old frame's header, flags ANGLE_SEQUENCE and
+       holds its own samples only, and the third angle adds onto it.
+     - R4, trigger before the previous line has drained
+   * - ``compound_disabled``
+     - Two-angle frames with ENABLE cleared after the first angle, so the
+       frame end of frame 0 and the first angle of frame 1 are ignored. The
+       second angle of frame 1 finds frame 0 at the previous angle index and
+       still flags ANGLE_SEQUENCE, because the ignored frame end advanced the
+       frame number. Frame 2 compounds normally.
      - S4
-   * - ``compound_axi_error``
-     - An error response on a read and on a write in the middle of a
-       compounded frame. The frame carries on, the beat reads as zero, and
-       the header, STATUS and the address capture report it.
+   * - ``compound_truncated``
+     - The first of two angles (decimation 1, 1,024 beats) overflows the FIFO
+       under a 9,000-cycle stall of the whole port. The run decides the valid
+       length V, so the testbench takes it from the first header, checks that
+       no beat beyond it was written, and expects V, OVERFLOW and the sum
+       below V in the second header, with the second angle alone from beat V
+       on.
+     - S2, overflow never silent
+   * - ``compound_write_error``
+     - SLVERR on the data burst that holds beat 40, in the third of four
+       angles. The header of the third and fourth angles has WRITE_ERROR, the
+       burst's beats are left out of the comparison, and STATUS,
+       WRITE_ERROR_ADDR (the burst) and WRITE_ERROR_FIRING are checked.
      - AXI error in a compounded frame
-   * - ``compound_read_order`` (proof)
-     - A read of a line slot never passes an outstanding write to it.
-     - Compounding order
+   * - ``compound_read_error``
+     - SLVERR on the partial-sum beat 37 read by the third of four angles.
+       That beat holds the third angle alone and then the sum of the third
+       and fourth, READ_ERROR is carried on, and READ_ERROR_ADDR (the beat)
+       and READ_ERROR_FIRING are checked.
+     - AXI error in a compounded frame
+   * - ``compound_drain``
+     - Three 64-step angles onto one slot with 2 us of write and read latency,
+       so every trigger is accepted before the previous line's header has its
+       response. The testbench checks that it was.
+     - Trigger before the previous line has drained, compounding order
+   * - ``compound_throughput``
+     - Two line slots of four angles each, interleaved, IQ at decimation 4 (8
+       beams at 300 MB/s written and as much read) with 2 us of write and read
+       latency. Prints the rates.
+     - Throughput
+   * - ``compound_reset``
+     - ``rst_n`` alone, with the memory model reset with it, once the third of
+       three angles has read eight partial-sum beats and written four, then
+       an APB access in the first cycle after the reset and the whole case
+       again from its setup.
+     - R3
+   * - ``pattern_impulse``
+     - The impulse pattern (value -1,500 every 48 frames) through a focused IQ
+       line with a dead element, while the AFE carries speckle. The line must
+       match the model's line of the pattern.
+     - Ingress test pattern
+
+Compounded cases extend the case format. ``bus.txt`` lists the memory model's
+actions: ``STALL_WRITES <period> <cycles>`` holds AW and W ready low,
+``STALL <period> <cycles>`` holds the whole port, and ``WRITE_ERROR`` or
+``READ_ERROR <low> <high> <resp> <skip>`` answers the first burst that touches
+the address range after ``skip`` such bursts, with the response on the
+matching R beats only. In ``expected.txt`` a block marked ``TRUNCATED`` is
+compared only up to its header's valid count, and an ``A`` line after an
+``S`` line gives the value of that sample at or beyond the block's valid
+count. ``status.txt`` gets ``CAPTURE WRITE|READ <address> <firing>`` lines.
+
+In every compounding test the memory model fails the run if a read reaches
+bytes that a write without its B response still covers, or if a write reaches
+bytes of a read whose data are still owed, and an R beat must be taken in the
+cycle it is offered. Every header field is compared, with the valid count
+where the case fixes it, and STATUS, the four counters and the error capture
+registers are read at the end.
 
 Model self-check
 ----------------

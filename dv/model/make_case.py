@@ -11,10 +11,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from beamformer import dc_removal, load_interp_table  # noqa: E402
 from cases import CASES  # noqa: E402
+from compound_cases import COMPOUND_CASES  # noqa: E402
 from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
 from line_block import line_block  # noqa: E402
 from sequencer import run_sequencer  # noqa: E402
+from test_pattern import PATTERN_CASES  # noqa: E402
 
 
 # A timed write must start this many periods before a trigger to be sure it lands first
@@ -32,17 +34,25 @@ def check_timeline(case):
             raise ValueError(f"write at period {event[0]} is too close to a trigger")
 
 
+ALL_CASES = {**CASES, **COMPOUND_CASES, **PATTERN_CASES}
+
+
 def generate(name, build_name):
     build = BUILDS[build_name]
-    case = CASES[name](build)
+    case = ALL_CASES[name](build)
     check_timeline(case)
     outcome = run_sequencer(build, case.setup, case.timeline)
     samples = case.samples()
-    ring = dc_removal(samples, case.dc_shift)
+    # A test pattern replaces the AFE samples in front of the DC removal
+    ring = dc_removal(case.ingress(samples) if hasattr(case, "ingress") else samples,
+                      case.dc_shift)
     table = load_interp_table()
     blocks = [line_block(build, firing, ring, table) for firing in outcome.firings]
     if any(block.clipped for block in blocks):
         raise ValueError("an output of the case saturates, lower its gain")
+    # Compounded cases turn the firings' lines into what memory holds after each one
+    if hasattr(case, "finish"):
+        blocks = case.finish(build, outcome, blocks, ring)
     return case, outcome, samples, blocks
 
 
@@ -60,7 +70,7 @@ def write_blocks(path, blocks, outputs):
             file.write("END\n")
 
 
-def write_case(out, case, outcome, samples, blocks):
+def write_case(out, case, outcome, samples, blocks, exact=False):
     out.mkdir(parents=True, exist_ok=True)
 
     with open(out / "setup.txt", "w") as file:
@@ -93,11 +103,13 @@ def write_case(out, case, outcome, samples, blocks):
         file.write(f"STATUS {status:08x} {0x7FF:08x}\n")
         for name in ("TRIGGER_OVERRUN", "TRIGGER_DISABLED", "DESCRIPTOR_ERROR", "OVERFLOW"):
             file.write(f"COUNT {name} {outcome.counts.get(name, 0)}\n")
+    if hasattr(case, "write_extra"):
+        case.write_extra(out, blocks, exact)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--case", required=True, choices=sorted(ALL_CASES))
     parser.add_argument("--build", required=True, choices=sorted(BUILDS))
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--exact", action="store_true",
@@ -105,8 +117,8 @@ def main():
     args = parser.parse_args()
 
     case, outcome, samples, blocks = generate(args.case, args.build)
-    write_case(args.out, case, outcome, samples, blocks)
-    if args.exact:
+    write_case(args.out, case, outcome, samples, blocks, args.exact)
+    if args.exact and not hasattr(case, "write_extra"):
         ring = dc_removal(samples, case.dc_shift)
         build = BUILDS[args.build]
         write_blocks(args.out / "exact.txt", blocks,

@@ -19,6 +19,8 @@ from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, Descriptor, Settings, element_positions  # noqa: E402
 from make_case import generate  # noqa: E402
 from sequencer import run_sequencer  # noqa: E402
+import compound  # noqa: E402
+import test_pattern  # noqa: E402
 
 # The testbench target is 60 dB, and the twin keeps 3 dB of it for the design's own slips.
 TWIN_SER_DB = 63.0
@@ -280,6 +282,8 @@ def main():
     check_point_target(build, table)
     check_cases(build)
     check_fixed_point_twin()
+    test_pattern.self_check(check)
+    compound.self_check(check, generate)
     print(f"{len(failures)} failures")
     return 1 if failures else 0
 

@@ -8,18 +8,27 @@ module tb_axi_memory
     input  axi_req_t        axi_req_i,
     output axi_resp_t       axi_resp_o
 );
+  import tb_top_pkg::fail;
+
+  localparam int unsigned MaxBurstBeats = 16;
 
   typedef struct {
-    logic [AXI_ADDR_W-1:0] addr;
-    int unsigned           beats;
-    logic [1:0]            resp;
-    longint unsigned       due;
+    logic [AXI_ADDR_W-1:0]    addr;
+    int unsigned              beats;
+    logic [1:0]               resp;
+    logic [MaxBurstBeats-1:0] error_beats;
+    longint unsigned          due;
   } burst_t;
 
+  // An error range lets `skip` bursts that touch it pass, then answers the next
+  // `remaining` ones, or every one when `remaining` is 0
   typedef struct {
     logic [AXI_ADDR_W-1:0] low;
     logic [AXI_ADDR_W-1:0] high;
     logic [1:0]            resp;
+    bit                    read;
+    int unsigned           skip;
+    int unsigned           remaining;
   } error_range_t;
 
   typedef struct {
@@ -35,12 +44,14 @@ module tb_axi_memory
   int unsigned aw_ready_percent = 100;
   int unsigned w_ready_percent = 100;
   int unsigned b_valid_percent = 100;
+  int unsigned ar_ready_percent = 100;
   int unsigned r_valid_percent = 100;
   error_range_t error_ranges[$];
 
   // Observed traffic
   logic [7:0] bytes[logic [AXI_ADDR_W-1:0]];
   done_t writes_done[$];
+  done_t reads_done[$];
   int unsigned write_bursts_accepted = 0;
   int unsigned write_beats_accepted = 0;
   longint unsigned first_write_beat_cycle = 0;
@@ -48,9 +59,16 @@ module tb_axi_memory
   int unsigned writes_outstanding = 0;
   int unsigned reads_outstanding = 0;
   int unsigned max_writes_outstanding = 0;
+  int unsigned max_reads_outstanding = 0;
   int unsigned read_bursts_accepted = 0;
+  int unsigned read_beats_delivered = 0;
+  int unsigned read_error_beats = 0;
+  longint unsigned first_read_beat_cycle = 0;
+  longint unsigned last_read_beat_cycle = 0;
 
+  // Stalls: every channel, or only the write address and data channels
   longint unsigned stall_until = 0;
+  longint unsigned write_stall_until = 0;
 
   axi_ax_t aw_queue[$];
   axi_w_t w_queue[$];
@@ -58,20 +76,56 @@ module tb_axi_memory
   burst_t r_queue[$];
   int unsigned r_beat = 0;
 
+  // Writes accepted on AW and not yet answered on B, for the ordering checks
+  axi_ax_t writes_open[$];
+
   function automatic bit stalled();
     return cycle_i < stall_until;
+  endfunction
+
+  function automatic bit write_stalled();
+    return stalled() || cycle_i < write_stall_until;
   endfunction
 
   function automatic bit chance(input int unsigned percent);
     return $urandom_range(99) < percent;
   endfunction
 
+  function automatic logic [AXI_ADDR_W-1:0] last_byte(input logic [AXI_ADDR_W-1:0] addr,
+                                                      input int unsigned beats);
+    return addr + AXI_ADDR_W'(beats * AXI_BEAT_BYTES - 1);
+  endfunction
+
+  function automatic bit overlaps(input logic [AXI_ADDR_W-1:0] low_a, input int unsigned beats_a,
+                                  input logic [AXI_ADDR_W-1:0] low_b, input int unsigned beats_b);
+    return low_a <= last_byte(low_b, beats_b) && low_b <= last_byte(low_a, beats_a);
+  endfunction
+
+  // Error answer of one burst; a matching range with a count is used up by it
   function automatic logic [1:0] response_for(input logic [AXI_ADDR_W-1:0] addr,
-                                              input int unsigned beats);
-    logic [AXI_ADDR_W-1:0] last;
-    last = addr + AXI_ADDR_W'(beats * AXI_BEAT_BYTES - 1);
+                                              input int unsigned beats, input bit read,
+                                              output logic [MaxBurstBeats-1:0] error_beats);
+    error_beats = '0;
     foreach (error_ranges[i]) begin
-      if (addr <= error_ranges[i].high && last >= error_ranges[i].low) return error_ranges[i].resp;
+      if (error_ranges[i].read == read && addr <= error_ranges[i].high &&
+          last_byte(addr, beats) >= error_ranges[i].low) begin
+        logic [1:0] resp;
+        if (error_ranges[i].skip > 0) begin
+          error_ranges[i].skip--;
+          continue;
+        end
+        resp = error_ranges[i].resp;
+        for (int beat = 0; beat < int'(beats); beat++) begin
+          logic [AXI_ADDR_W-1:0] beat_addr;
+          beat_addr = addr + AXI_ADDR_W'(beat * AXI_BEAT_BYTES);
+          if (beat_addr <= error_ranges[i].high &&
+              last_byte(beat_addr, 1) >= error_ranges[i].low)
+            error_beats[beat] = 1'b1;
+        end
+        if (error_ranges[i].remaining == 1) error_ranges.delete(i);
+        else if (error_ranges[i].remaining > 1) error_ranges[i].remaining--;
+        return resp;
+      end
     end
     return AXI_RESP_OKAY;
   endfunction
@@ -81,12 +135,34 @@ module tb_axi_memory
     stall_until = cycle_i + cycles;
   endfunction
 
+  function automatic void stall_writes(input int unsigned cycles);
+    write_stall_until = cycle_i + cycles;
+  endfunction
+
   function automatic void add_error(input logic [AXI_ADDR_W-1:0] low,
-                                    input logic [AXI_ADDR_W-1:0] high, input logic [1:0] resp);
+                                    input logic [AXI_ADDR_W-1:0] high, input logic [1:0] resp,
+                                    input int unsigned count = 0, input int unsigned skip = 0);
     error_range_t range;
-    range.low  = low;
+    range.low = low;
     range.high = high;
     range.resp = resp;
+    range.read = 1'b0;
+    range.skip = skip;
+    range.remaining = count;
+    error_ranges.push_back(range);
+  endfunction
+
+  function automatic void add_read_error(input logic [AXI_ADDR_W-1:0] low,
+                                         input logic [AXI_ADDR_W-1:0] high,
+                                         input logic [1:0] resp, input int unsigned count = 0,
+                                         input int unsigned skip = 0);
+    error_range_t range;
+    range.low = low;
+    range.high = high;
+    range.resp = resp;
+    range.read = 1'b1;
+    range.skip = skip;
+    range.remaining = count;
     error_ranges.push_back(range);
   endfunction
 
@@ -99,6 +175,10 @@ module tb_axi_memory
     logic [31:0] word;
     for (int i = 0; i < 4; i++) word[8*i+:8] = read_byte(addr + AXI_ADDR_W'(i));
     return word;
+  endfunction
+
+  function automatic void write_word(input logic [AXI_ADDR_W-1:0] addr, input logic [31:0] word);
+    for (int i = 0; i < 4; i++) bytes[addr+AXI_ADDR_W'(i)] = word[8*i+:8];
   endfunction
 
   function automatic bit written(input logic [AXI_ADDR_W-1:0] addr);
@@ -114,12 +194,18 @@ module tb_axi_memory
 
   function automatic void clear_statistics();
     writes_done.delete();
+    reads_done.delete();
     write_bursts_accepted  = 0;
     write_beats_accepted   = 0;
     first_write_beat_cycle = 0;
     last_write_beat_cycle  = 0;
     max_writes_outstanding = 0;
+    max_reads_outstanding  = 0;
     read_bursts_accepted   = 0;
+    read_beats_delivered   = 0;
+    read_error_beats       = 0;
+    first_read_beat_cycle  = 0;
+    last_read_beat_cycle   = 0;
   endfunction
 
   // Complete every write burst whose address and data have both arrived
@@ -139,9 +225,38 @@ module tb_axi_memory
       end
       burst.addr  = aw.addr;
       burst.beats = int'(aw.len) + 1;
-      burst.resp  = response_for(aw.addr, burst.beats);
+      burst.resp  = response_for(aw.addr, burst.beats, 1'b0, burst.error_beats);
       burst.due   = cycle_i + write_latency;
       b_queue.push_back(burst);
+    end
+  endfunction
+
+  // A read must not pass a write to the same bytes that has no B response yet,
+  // and a write must not pass a read of the same bytes whose data is still owed
+  function automatic void check_read_order(input axi_ax_t ar);
+    foreach (writes_open[i]) begin
+      if (overlaps(ar.addr, int'(ar.len) + 1, writes_open[i].addr, int'(writes_open[i].len) + 1))
+        fail($sformatf(
+             "read burst at %h of %0d beats passes the write at %h that has no response",
+             ar.addr,
+             ar.len + 1,
+             writes_open[i].addr
+             ));
+    end
+  endfunction
+
+  function automatic void check_write_order(input axi_ax_t aw);
+    foreach (r_queue[i]) begin
+      logic [AXI_ADDR_W-1:0] owed;
+      int unsigned owed_beats;
+      owed = r_queue[i].addr + AXI_ADDR_W'((i == 0 ? r_beat : 0) * AXI_BEAT_BYTES);
+      owed_beats = r_queue[i].beats - (i == 0 ? r_beat : 0);
+      if (owed_beats > 0 && overlaps(aw.addr, int'(aw.len) + 1, owed, owed_beats))
+        fail($sformatf(
+             "write burst at %h passes the read at %h whose data is still owed",
+             aw.addr,
+             r_queue[i].addr
+             ));
     end
   endfunction
 
@@ -155,15 +270,19 @@ module tb_axi_memory
       w_queue.delete();
       b_queue.delete();
       r_queue.delete();
+      writes_open.delete();
       r_beat = 0;
       writes_outstanding = 0;
       reads_outstanding = 0;
       stall_until = 0;
+      write_stall_until = 0;
     end else begin
 
       // Address and data handshakes
       if (axi_req_i.aw_valid && axi_resp_o.aw_ready) begin
+        check_write_order(axi_req_i.aw);
         aw_queue.push_back(axi_req_i.aw);
+        writes_open.push_back(axi_req_i.aw);
         write_bursts_accepted++;
         writes_outstanding++;
         if (writes_outstanding > max_writes_outstanding)
@@ -177,13 +296,15 @@ module tb_axi_memory
       end
       if (axi_req_i.ar_valid && axi_resp_o.ar_ready) begin
         burst_t burst;
+        check_read_order(axi_req_i.ar);
         burst.addr  = axi_req_i.ar.addr;
         burst.beats = int'(axi_req_i.ar.len) + 1;
-        burst.resp  = response_for(burst.addr, burst.beats);
+        burst.resp  = response_for(burst.addr, burst.beats, 1'b1, burst.error_beats);
         burst.due   = cycle_i + read_latency;
         r_queue.push_back(burst);
         read_bursts_accepted++;
         reads_outstanding++;
+        if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
       end
       retire_writes();
 
@@ -196,6 +317,7 @@ module tb_axi_memory
         done.cycle = cycle_i;
         writes_done.push_back(done);
         void'(b_queue.pop_front());
+        void'(writes_open.pop_front());
         writes_outstanding--;
         axi_resp_o.b_valid <= 1'b0;
       end
@@ -211,10 +333,20 @@ module tb_axi_memory
         end
       end
 
-      // Read data, one beat per cycle
+      // Read data, one beat per cycle, with the response of each beat's own address
       if (axi_resp_o.r_valid && axi_req_i.r_ready) begin
+        if (read_beats_delivered == 0) first_read_beat_cycle = cycle_i;
+        last_read_beat_cycle = cycle_i;
+        read_beats_delivered++;
+        if (axi_resp_o.r.resp != AXI_RESP_OKAY) read_error_beats++;
         r_beat++;
         if (r_beat == r_queue[0].beats) begin
+          done_t done;
+          done.addr  = r_queue[0].addr;
+          done.beats = r_queue[0].beats;
+          done.resp  = r_queue[0].resp;
+          done.cycle = cycle_i;
+          reads_done.push_back(done);
           void'(r_queue.pop_front());
           r_beat = 0;
           reads_outstanding--;
@@ -232,7 +364,7 @@ module tb_axi_memory
           axi_resp_o.r_valid <= 1'b1;
           axi_resp_o.r.id <= '0;
           axi_resp_o.r.data <= data;
-          axi_resp_o.r.resp <= r_queue[0].resp;
+          axi_resp_o.r.resp <= r_queue[0].error_beats[r_beat] ? r_queue[0].resp : AXI_RESP_OKAY;
           axi_resp_o.r.last <= (r_beat + 1 == r_queue[0].beats);
         end else begin
           axi_resp_o.r_valid <= 1'b0;
@@ -240,9 +372,9 @@ module tb_axi_memory
       end
 
       // Ready for the next cycle
-      axi_resp_o.aw_ready <= !stalled() && chance(aw_ready_percent);
-      axi_resp_o.w_ready  <= !stalled() && chance(w_ready_percent);
-      axi_resp_o.ar_ready <= !stalled();
+      axi_resp_o.aw_ready <= !write_stalled() && chance(aw_ready_percent);
+      axi_resp_o.w_ready  <= !write_stalled() && chance(w_ready_percent);
+      axi_resp_o.ar_ready <= !stalled() && chance(ar_ready_percent);
     end
   end
 

@@ -559,6 +559,7 @@ module tb_top;
 
   `include "tb_top_tests.svh"
   `include "tb_top_reset_tests.svh"
+  `include "tb_top_compound_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -578,6 +579,8 @@ module tb_top;
     void'($value$plusargs("aw_ready=%d", u_memory.aw_ready_percent));
     void'($value$plusargs("w_ready=%d", u_memory.w_ready_percent));
     void'($value$plusargs("b_valid=%d", u_memory.b_valid_percent));
+    void'($value$plusargs("ar_ready=%d", u_memory.ar_ready_percent));
+    void'($value$plusargs("r_valid=%d", u_memory.r_valid_percent));
     void'($value$plusargs("ser_target=%f", ser_target_db));
     void'($value$plusargs("afe_shift=%d", u_afe.frame_shift));
 
@@ -588,6 +591,10 @@ module tb_top;
       "case": begin
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
         run_case(case_dir);
+      end
+      "compound": begin
+        if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
+        run_compound(case_dir);
       end
       "register_map": test_register_map();
       "reset_core_mid_burst": test_reset_core_mid_burst();

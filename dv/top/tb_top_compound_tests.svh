@@ -1,0 +1,528 @@
+// Compounding tests of tb_top, included inside the module after the reset tests.
+
+// Per-block and per-sample extensions of a compounded expected.txt
+bit block_truncated[$];
+bit sample_has_alone[$];
+real sample_alone_i[$];
+real sample_alone_q[$];
+
+// Trigger period of every firing index in the timeline, for the drain check
+longint unsigned firing_period[int unsigned];
+
+// Valid count of the last truncated line, which the next angle must report
+int unsigned truncated_valid = 0;
+bit truncated_seen = 1'b0;
+
+a_r_data_taken :
+assert property (@(posedge clk) disable iff (!rst_n) axi_resp.r_valid |-> axi_req.r_ready)
+else fail("R beat not taken, the read buffer must reserve space before AR");
+
+// -----------------------------------------------------------------------------
+// Case files
+// -----------------------------------------------------------------------------
+
+function automatic void load_compound_expected(input string path);
+  int fd;
+  string token;
+  fd = open_file(path);
+  blocks.delete();
+  sample_depth.delete();
+  sample_beam.delete();
+  sample_i.delete();
+  sample_q.delete();
+  block_truncated.delete();
+  sample_has_alone.delete();
+  sample_alone_i.delete();
+  sample_alone_q.delete();
+  while ($fscanf(
+      fd, "%s", token
+  ) == 1) begin
+    block_t block;
+    bit truncated;
+    if (token != "BLOCK") fail($sformatf("%s: unexpected token %s", path, token));
+    if ($fscanf(fd, "%d %h %d", block.firing, block.addr, block.beats) != 3)
+      fail($sformatf("%s: bad BLOCK line", path));
+    if ($fscanf(fd, "%s", token) != 1 || token != "HEADER")
+      fail($sformatf("%s: HEADER missing for firing %0d", path, block.firing));
+    for (int w = 0; w < 4; w++) void'($fscanf(fd, "%h", block.header[w]));
+    for (int w = 0; w < 4; w++) begin
+      if ($fscanf(fd, "%h", block.mask[w]) != 1) fail($sformatf("%s: short HEADER line", path));
+    end
+    block.first = sample_depth.size();
+    block.count = 0;
+    truncated = 1'b0;
+    forever begin
+      int unsigned depth;
+      int unsigned beam;
+      real i_value;
+      real q_value;
+      if ($fscanf(fd, "%s", token) != 1) fail($sformatf("%s: END missing", path));
+      if (token == "END") break;
+      if (token == "TRUNCATED") begin
+        truncated = 1'b1;
+        continue;
+      end
+      if (token != "S" && token != "A") fail($sformatf("%s: unexpected token %s", path, token));
+      if ($fscanf(fd, "%d %d %f %f", depth, beam, i_value, q_value) != 4)
+        fail($sformatf("%s: bad sample line in firing %0d", path, block.firing));
+      if (token == "A") begin
+        if (block.count == 0 || sample_depth[$] != depth || sample_beam[$] != beam)
+          fail($sformatf("%s: A line without its S line in firing %0d", path, block.firing));
+        sample_has_alone[$] = 1'b1;
+        sample_alone_i[$] = i_value;
+        sample_alone_q[$] = q_value;
+        continue;
+      end
+      sample_depth.push_back(depth);
+      sample_beam.push_back(beam);
+      sample_i.push_back(i_value);
+      sample_q.push_back(q_value);
+      sample_has_alone.push_back(1'b0);
+      sample_alone_i.push_back(0.0);
+      sample_alone_q.push_back(0.0);
+      block.count++;
+    end
+    blocks.push_back(block);
+    block_truncated.push_back(truncated);
+  end
+  $fclose(fd);
+endfunction
+
+// bus.txt: "STALL_WRITES|STALL <period> <cycles>" and
+// "WRITE_ERROR|READ_ERROR <low> <high> <resp> <skip>"
+typedef struct {
+  longint unsigned period;
+  bit all_channels;
+  int unsigned cycles;
+} bus_stall_t;
+
+bus_stall_t bus_stalls[$];
+
+// Step schedule of a line (one step per period), from "LINE <first step period>
+// <steps> <steps per depth> <bytes per depth> <beats>"
+typedef struct {
+  longint unsigned first_step;
+  int unsigned steps;
+  int unsigned depth_steps;
+  int unsigned depth_bytes;
+  int unsigned beats;
+} line_plan_t;
+
+line_plan_t line_plans[$];
+
+// Data beats that the steps so far have produced and AXI has not yet taken.
+// A step's beats count as produced in its own period, so the pipeline in
+// front of the FIFO is included.
+int unsigned data_beats_taken = 0;
+int unsigned backlog_peak = 0;
+longint unsigned backlog_peak_cycle = 0;
+int unsigned aw_beats_left[$];
+bit aw_is_header[$];
+
+function automatic bit is_block_address(input logic [AXI_ADDR_W-1:0] addr);
+  foreach (blocks[b]) if (blocks[b].addr == addr) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic int unsigned beats_produced(input longint unsigned period);
+  int unsigned total;
+  total = 0;
+  foreach (line_plans[k]) begin
+    longint unsigned steps;
+    longint unsigned depths;
+    longint unsigned beats;
+    if (period < line_plans[k].first_step) continue;
+    steps = period - line_plans[k].first_step + 1;
+    if (steps > line_plans[k].steps) steps = line_plans[k].steps;
+    depths = (steps + line_plans[k].depth_steps - 1) / line_plans[k].depth_steps;
+    beats = (depths * line_plans[k].depth_bytes + AXI_BEAT_BYTES - 1) / AXI_BEAT_BYTES;
+    total += int'(beats > line_plans[k].beats ? line_plans[k].beats : beats);
+  end
+  return total;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    aw_beats_left.delete();
+    aw_is_header.delete();
+  end else if (line_plans.size() > 0) begin
+    int unsigned produced;
+    if (axi_req.aw_valid && axi_resp.aw_ready) begin
+      aw_beats_left.push_back(int'(axi_req.aw.len) + 1);
+      aw_is_header.push_back(axi_req.aw.len == 0 && is_block_address(axi_req.aw.addr));
+    end
+    if (axi_req.w_valid && axi_resp.w_ready && aw_beats_left.size() > 0) begin
+      if (!aw_is_header[0]) data_beats_taken++;
+      aw_beats_left[0]--;
+      if (aw_beats_left[0] == 0) begin
+        void'(aw_beats_left.pop_front());
+        void'(aw_is_header.pop_front());
+      end
+    end
+    produced = beats_produced(current_period());
+    if (produced > data_beats_taken && produced - data_beats_taken > backlog_peak) begin
+      backlog_peak = produced - data_beats_taken;
+      backlog_peak_cycle = cycle;
+    end
+  end
+end
+
+function automatic void load_bus(input string path);
+  int fd;
+  string kind;
+  fd = $fopen(path, "r");
+  bus_stalls.delete();
+  line_plans.delete();
+  if (fd == 0) return;
+  while ($fscanf(
+      fd, "%s", kind
+  ) == 1) begin
+    if (kind == "STALL_WRITES" || kind == "STALL") begin
+      bus_stall_t stall;
+      if ($fscanf(fd, "%d %d", stall.period, stall.cycles) != 2)
+        fail($sformatf("%s: bad %s line", path, kind));
+      stall.all_channels = kind == "STALL";
+      bus_stalls.push_back(stall);
+    end else if (kind == "LINE") begin
+      line_plan_t plan;
+      if ($fscanf(fd, "%d %d %d %d %d", plan.first_step, plan.steps, plan.depth_steps,
+                  plan.depth_bytes, plan.beats) != 5)
+        fail($sformatf("%s: bad LINE line", path));
+      if ($test$plusargs("rates")) line_plans.push_back(plan);
+    end else if (kind == "WRITE_ERROR" || kind == "READ_ERROR") begin
+      logic [AXI_ADDR_W-1:0] low;
+      logic [AXI_ADDR_W-1:0] high;
+      int unsigned resp;
+      int unsigned skip;
+      if ($fscanf(fd, "%h %h %d %d", low, high, resp, skip) != 4)
+        fail($sformatf("%s: bad %s line", path, kind));
+      if (kind == "WRITE_ERROR") u_memory.add_error(low, high, 2'(resp), 1, skip);
+      else u_memory.add_read_error(low, high, 2'(resp), 1, skip);
+      $display("bus: %s response %0d on %h..%h after %0d clean bursts", kind, resp, low, high,
+               skip);
+    end else begin
+      fail($sformatf("%s: unexpected token %s", path, kind));
+    end
+  end
+  $fclose(fd);
+endfunction
+
+task automatic run_bus_stalls();
+  foreach (bus_stalls[i]) begin
+    wait_until_cycle(period_cycle(bus_stalls[i].period));
+    if (bus_stalls[i].all_channels) u_memory.stall(bus_stalls[i].cycles);
+    else u_memory.stall_writes(bus_stalls[i].cycles);
+    $display("bus: %s stalled for %0d cycles from cycle %0d (period %0d)",
+             bus_stalls[i].all_channels ? "every channel" : "AW and W", bus_stalls[i].cycles,
+             cycle, bus_stalls[i].period);
+  end
+endtask
+
+// status.txt with CAPTURE lines for the error capture registers
+task automatic check_compound_status(input string path);
+  int fd;
+  string token;
+  string name;
+  logic [31:0] value;
+  logic [31:0] mask;
+  logic [15:0] counters[string];
+  counters["TRIGGER_OVERRUN"] = REG_TRIGGER_OVERRUN_COUNT;
+  counters["TRIGGER_DISABLED"] = REG_TRIGGER_DISABLED_COUNT;
+  counters["DESCRIPTOR_ERROR"] = REG_DESCRIPTOR_ERROR_COUNT;
+  counters["OVERFLOW"] = REG_OVERFLOW_COUNT;
+  fd = open_file(path);
+  while ($fscanf(
+      fd, "%s", token
+  ) == 1) begin
+    if (token == "STATUS") begin
+      void'($fscanf(fd, "%h %h", value, mask));
+      u_apb.expect_read(REG_STATUS, value, mask);
+      $display("STATUS matches %h under mask %h", value, mask);
+    end else if (token == "COUNT") begin
+      void'($fscanf(fd, "%s %d", name, value));
+      if (!counters.exists(name)) fail($sformatf("%s: unknown counter %s", path, name));
+      u_apb.expect_read(counters[name], value);
+      $display("%s count is %0d", name, value);
+    end else if (token == "CAPTURE") begin
+      logic [31:0] firing;
+      if ($fscanf(fd, "%s %h %d", name, value, firing) != 3)
+        fail($sformatf("%s: bad CAPTURE line", path));
+      if (name == "WRITE") begin
+        u_apb.expect_read(REG_WRITE_ERROR_ADDR, value);
+        u_apb.expect_read(REG_WRITE_ERROR_FIRING, firing, 32'h3FF);
+      end else begin
+        u_apb.expect_read(REG_READ_ERROR_ADDR, value);
+        u_apb.expect_read(REG_READ_ERROR_FIRING, firing, 32'h3FF);
+      end
+      $display("%s_ERROR_ADDR %h and firing %0d match", name, value, firing);
+    end else begin
+      fail($sformatf("%s: unexpected token %s", path, token));
+    end
+  end
+  $fclose(fd);
+endtask
+
+// -----------------------------------------------------------------------------
+// Block check
+// -----------------------------------------------------------------------------
+
+// Compare one block as memory holds it now. A truncated line is compared up
+// to its own valid count, and a sample with an alone value takes it at or
+// beyond the block's valid count.
+function automatic void check_compound_block(input int unsigned index);
+  block_t block;
+  logic [31:0] word0;
+  logic [31:0] word2;
+  bit rf_mode;
+  int unsigned valid;
+  int unsigned compared;
+  int unsigned alone_used;
+  real signal;
+  real error;
+  real worst;
+  real ser;
+  block = blocks[index];
+  check_header(block);
+  word0 = header_word(block.addr, 0);
+  word2 = header_word(block.addr, 2);
+  valid = word0[15:0];
+  rf_mode = word2[8];
+
+  if (block_truncated[index]) begin
+    if (valid == 0 || valid >= block.beats)
+      fail($sformatf("firing %0d: truncated line reports %0d valid beats of %0d", block.firing,
+                     valid, block.beats));
+    for (int unsigned beat = valid + 1; beat <= block.beats; beat++) begin
+      if (u_memory.written(block.addr + AXI_ADDR_W'(beat * AXI_BEAT_BYTES)))
+        fail($sformatf("firing %0d: data beat %0d written beyond the valid count %0d",
+                       block.firing, beat - 1, valid));
+    end
+    truncated_valid = valid;
+    truncated_seen  = 1'b1;
+    $display("firing %0d: line cut by the FIFO after %0d of %0d beats", block.firing, valid,
+             block.beats);
+  end else if (block.mask[0][15:0] == 16'h0 && truncated_seen) begin
+    if (valid != truncated_valid)
+      fail($sformatf("firing %0d: header gives %0d valid beats, the stored line had %0d",
+                     block.firing, valid, truncated_valid));
+    $display("firing %0d: header keeps the stored valid count %0d", block.firing, valid);
+  end
+
+  signal = 0.0;
+  error = 0.0;
+  worst = 0.0;
+  compared = 0;
+  alone_used = 0;
+  for (int unsigned s = block.first; s < block.first + block.count; s++) begin
+    int unsigned position;
+    int unsigned beat;
+    real i_value;
+    real q_value;
+    real i_expected;
+    real q_expected;
+    real magnitude;
+    position = sample_depth[s] * Beams + sample_beam[s];
+    beat = position * (rf_mode ? 2 : 4) / AXI_BEAT_BYTES;
+    if (block_truncated[index] && beat >= valid) continue;
+    i_expected = sample_i[s];
+    q_expected = sample_q[s];
+    if (sample_has_alone[s] && beat >= valid) begin
+      i_expected = sample_alone_i[s];
+      q_expected = sample_alone_q[s];
+      alone_used++;
+    end
+    read_output(block.addr, rf_mode, position, i_value, q_value);
+    signal += i_expected * i_expected + q_expected * q_expected;
+    magnitude = (i_value - i_expected) * (i_value - i_expected) +
+        (q_value - q_expected) * (q_value - q_expected);
+    error += magnitude;
+    if (magnitude > worst * worst) worst = $sqrt(magnitude);
+    compared++;
+  end
+  if (compared == 0) fail($sformatf("firing %0d: no sample compared", block.firing));
+  ser = (error == 0.0) ? 999.0 : 10.0 * $log10(signal / error);
+  $display("firing %0d block %h: header matches, %0d valid beats, SER %0.1f dB over %0d samples%s, worst error %0.2f",
+           block.firing, block.addr, valid, ser, compared,
+           alone_used > 0 ? $sformatf(" (%0d past the stored valid count)", alone_used) : "",
+           worst);
+  if (ser < ser_target_db)
+    fail($sformatf("firing %0d block %h: SER %0.1f dB below %0.1f dB", block.firing, block.addr,
+                   ser, ser_target_db));
+endfunction
+
+// -----------------------------------------------------------------------------
+// Runner
+// -----------------------------------------------------------------------------
+
+// Wait for the next header of each block in turn and check it
+task automatic check_blocks_in_turn(input int unsigned stop_after, ref int unsigned headers_seen[
+                                    logic [AXI_ADDR_W-1:0]]);
+  for (int unsigned b = 0; b < blocks.size() && b < stop_after; b++) begin
+    int unsigned needed;
+    needed = headers_seen.exists(blocks[b].addr) ? headers_seen[blocks[b].addr] + 1 : 1;
+    while (u_memory.bursts_done_at(blocks[b].addr) < needed) @(posedge clk);
+    headers_seen[blocks[b].addr] = needed;
+    check_compound_block(b);
+  end
+endtask
+
+// The setup goes in before the timebase starts, so period 0 carries sample 0
+task automatic start_case_traffic(input string dir);
+  apply_setup({dir, "/setup.txt"});
+  u_afe.start();
+  fork
+    run_triggers();
+    run_timed_writes();
+    run_bus_stalls();
+  join_none
+endtask
+
+// Reset the core and the memory model in the read-add-write of the next line.
+// The strobes stop with the reset, so the replayed setup lands before the
+// timebase starts again.
+task automatic reset_in_read_add_write();
+  int unsigned reads_before;
+  int unsigned writes_before;
+  reads_before = u_memory.read_beats_delivered;
+  while (u_memory.read_beats_delivered < reads_before + 8) @(posedge clk);
+  writes_before = u_memory.write_beats_accepted;
+  while (u_memory.write_beats_accepted < writes_before + 4) @(posedge clk);
+  $display("core reset at cycle %0d: %0d partial-sum beats read and %0d written by the line, %0d reads and %0d writes outstanding",
+           cycle, u_memory.read_beats_delivered - reads_before,
+           u_memory.write_beats_accepted - writes_before, u_memory.reads_outstanding,
+           u_memory.writes_outstanding);
+  if (u_memory.reads_outstanding == 0 && u_memory.writes_outstanding == 0)
+    fail("no read or write outstanding at the reset");
+  #(ClkHalfPs / 3) rst_n = 1'b0;
+  disable fork;
+  trigger <= 1'b0;
+  u_afe.running = 1'b0;
+  repeat (3) @(posedge pclk);
+  u_apb.expect_error(1'b0, REG_ID);
+  wait_cycles(12);
+  fork
+    release_core_reset();
+    begin
+      @(posedge rst_n);
+      first_access_after_reset("rst_n");
+    end
+  join
+  u_apb.expect_read(REG_STATUS, 32'h0);
+  u_apb.expect_read(REG_CTRL, 32'h0);
+  wait_idle(50);
+  u_memory.clear_statistics();
+endtask
+
+// Trigger of every later angle before the header of the previous angle of
+// its slot has its response
+function automatic void check_triggers_before_drain();
+  for (int unsigned b = 1; b < blocks.size(); b++) begin
+    longint unsigned trigger_cycle;
+    longint unsigned header_done;
+    int unsigned seen;
+    trigger_cycle = period_cycle(firing_period[blocks[b].firing]);
+    header_done = 0;
+    seen = 0;
+    foreach (u_memory.writes_done[i]) begin
+      if (u_memory.writes_done[i].addr == blocks[b-1].addr) begin
+        seen++;
+        if (seen == b) header_done = u_memory.writes_done[i].cycle;
+      end
+    end
+    if (header_done <= trigger_cycle)
+      fail($sformatf("firing %0d: trigger at cycle %0d after the previous header at %0d",
+                     blocks[b].firing, trigger_cycle, header_done));
+    $display("firing %0d: triggered %0d cycles before the previous line's header response",
+             blocks[b].firing, header_done - trigger_cycle);
+  end
+endfunction
+
+function automatic void print_rates();
+  longint unsigned write_span;
+  longint unsigned read_span;
+  longint unsigned steps;
+  real write_rate;
+  real read_rate;
+  real step_rate;
+  real header_bytes;
+  write_span = u_memory.last_write_beat_cycle - u_memory.first_write_beat_cycle + 1;
+  read_span = u_memory.last_read_beat_cycle - u_memory.first_read_beat_cycle + 1;
+  header_bytes = real'(blocks.size() * AXI_BEAT_BYTES);
+  write_rate = (real'(u_memory.write_beats_accepted) * AXI_BEAT_BYTES - header_bytes) /
+      (real'(write_span) / CLK_HZ);
+  read_rate = real'(u_memory.read_beats_delivered) * AXI_BEAT_BYTES /
+      (real'(read_span) / CLK_HZ);
+  steps = 0;
+  foreach (blocks[b]) steps += 64'(header_word(blocks[b].addr, 3) >> 16);
+  step_rate = (real'(u_memory.write_beats_accepted) * AXI_BEAT_BYTES - header_bytes) /
+      (real'(steps * CYCLES_PER_PERIOD) / CLK_HZ);
+  $display("rates: %0d data bytes written over %0d cycles, %0.1f MB/s", (u_memory.
+           write_beats_accepted - blocks.size()) * AXI_BEAT_BYTES, write_span, write_rate / 1.0e6);
+  $display("rates: %0d bytes read over %0d cycles, %0.1f MB/s", u_memory.read_beats_delivered *
+           AXI_BEAT_BYTES, read_span, read_rate / 1.0e6);
+  $display("rates: %0.1f MB/s written per stepping period (%0d steps), %0d writes and %0d reads outstanding at most",
+           step_rate / 1.0e6, steps, u_memory.max_writes_outstanding,
+           u_memory.max_reads_outstanding);
+  $display("rates: at most %0d data beats produced and not yet taken by AXI, at cycle %0d (period %0d)",
+           backlog_peak, backlog_peak_cycle, (backlog_peak_cycle - u_afe.period_zero_cycle()) /
+           CYCLES_PER_PERIOD);
+endfunction
+
+// A compounded model case. +reset_line=N resets the core in the read-add-write
+// of line N and then runs the whole case again from its setup.
+task automatic run_compound(input string dir);
+  longint unsigned last_period;
+  int unsigned drain_periods;
+  int unsigned reset_line;
+  int unsigned headers_seen[logic [AXI_ADDR_W-1:0]];
+  drain_periods = 400;
+  reset_line = 0;
+  void'($value$plusargs("drain_periods=%d", drain_periods));
+  void'($value$plusargs("reset_line=%d", reset_line));
+
+  u_afe.load({dir, "/afe.txt"});
+  load_timeline({dir, "/timeline.txt"});
+  load_compound_expected({dir, "/expected.txt"});
+  load_bus({dir, "/bus.txt"});
+  foreach (timeline[i]) begin
+    if (timeline[i].is_trigger && !firing_period.exists(timeline[i].value))
+      firing_period[timeline[i].value] = timeline[i].period;
+  end
+  $display("case %s: %0d timed actions, %0d blocks expected", dir, timeline.size(),
+           blocks.size());
+
+  u_memory.clear_statistics();
+  if (reset_line > 0) begin
+    fork
+      begin
+        start_case_traffic(dir);
+        check_blocks_in_turn(reset_line, headers_seen);
+        reset_in_read_add_write();
+      end
+    join
+    headers_seen.delete();
+    truncated_seen = 1'b0;
+    $display("case %s: run again after the reset", dir);
+  end
+  start_case_traffic(dir);
+  check_blocks_in_turn(blocks.size(), headers_seen);
+
+  last_period = 0;
+  foreach (timeline[i]) if (timeline[i].period > last_period) last_period = timeline[i].period;
+  wait_until_cycle(period_cycle(last_period + drain_periods));
+  foreach (headers_seen[addr]) begin
+    if (u_memory.bursts_done_at(addr) != headers_seen[addr])
+      fail($sformatf("block %h written %0d times, expected %0d", addr, u_memory.bursts_done_at(
+                     addr), headers_seen[addr]));
+  end
+  if (u_memory.reads_outstanding != 0 || u_memory.writes_outstanding != 0)
+    fail("AXI transactions outstanding after the drain");
+  check_no_stray_writes();
+  check_compound_status({dir, "/status.txt"});
+  wait_idle(50);
+  if ($test$plusargs("before_drain")) check_triggers_before_drain();
+  if ($test$plusargs("rates")) print_rates();
+  $display("compound: %0d read bursts (%0d beats, %0d with an error response), %0d write bursts",
+           u_memory.read_bursts_accepted, u_memory.read_beats_delivered,
+           u_memory.read_error_beats, u_memory.write_bursts_accepted);
+endtask
