@@ -337,7 +337,8 @@ the first period after the previous angle's last step, onto line slot 0.
      - Two angles at +-5 degrees in RF mode over speckle with two points.
      - Compounding in RF mode
    * - ``compound_sizing``
-     - Four angles at decimation 1 and the smallest W + L (71 periods) with
+     - Four angles (+-4 degrees) at decimation 1 and the smallest W + L (71
+       periods) with
        2 us of write and read latency and a 2,048-cycle stall of the whole
        port while the third angle waits for its partial sums. No sample may
        be lost. This is the sizing case of the Output path specification.
@@ -412,7 +413,57 @@ bytes that a write without its B response still covers, or if a write reaches
 bytes of a read whose data are still owed, and an R beat must be taken in the
 cycle it is offered. Every header field is compared, with the valid count
 where the case fixes it, and STATUS, the four counters and the error capture
-registers are read at the end.
+registers are read at the end. A proof of the same read order on the proof
+build is planned and not yet written.
+
+Compounding results
+~~~~~~~~~~~~~~~~~~~
+
+Every test above passed on the large build, run with the test list's
+plusargs on the simulation binary of ``make top-build CONFIG=large``. Every
+block matched its header, STATUS, the counters and the error capture
+registers matched, and the lowest SER of every test equals the bit-exact twin's
+prediction to 0.1 dB (``compound_truncated`` compares only the written part of
+its first line). With the compounded twin's ``exact.txt`` in place of
+``expected.txt`` (``make_case.py --exact``) every block of every test matched
+bit for bit. The 13 tests take about 5 minutes of CPU together, model
+generation included, the longest being ``compound_speckle`` at about a minute.
+
+=========================  ======  ===============  ==========================================
+Test                       Blocks  Lowest SER (dB)  Figures
+=========================  ======  ===============  ==========================================
+``compound_points``        16      65.1
+``compound_speckle``       16      63.2
+``compound_rf``            2       66.6
+``compound_sizing``        4       63.6             at most 512 data beats produced and not
+                                                    yet taken by AXI, 16 writes and 16 reads
+                                                    outstanding at most, no overflow
+``compound_overrun``       4       69.8
+``compound_disabled``      4       64.2
+``compound_truncated``     2       66.3             first line cut after 778 of 1,024 beats
+``compound_write_error``   4       66.4
+``compound_read_error``    4       67.1
+``compound_drain``         3       71.7             triggers 2,500 and 2,911 cycles before the
+                                                    previous header's response
+``compound_throughput``    8       68.1             see below
+``compound_reset``         5       66.3             reset with 8 reads and 1 write
+                                                    outstanding
+``pattern_impulse``        1       72.2
+=========================  ======  ===============  ==========================================
+
+The backlog figure of ``compound_sizing`` is measured at the ports: each
+step's beats count as produced in the step's own period, and a beat counts as
+taken when its W handshake completes, so it includes the beats still in the
+pipeline in front of the FIFO. It stays below the bound of 641 beats in the
+Output path specification.
+
+``compound_throughput`` (``+rates``) wrote 16,384 data bytes in 49,834 cycles
+(197 MB/s) and read 12,384 bytes in 32,257 cycles (230 MB/s), from the first
+beat to the last, with at most 4 writes and 9 reads outstanding. Both averages
+include the W + L gap between firings. Over the 2,048 stepping periods the
+data written come to 300 MB/s, the full rate of eight IQ beams at decimation
+4, and no sample was lost. ``compound_sizing`` wrote 1,200 MB/s per stepping
+period at decimation 1.
 
 Model self-check
 ----------------
