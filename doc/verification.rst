@@ -338,10 +338,10 @@ the first period after the previous angle's last step, onto line slot 0.
      - Compounding in RF mode
    * - ``compound_sizing``
      - Four angles (+-4 degrees) at decimation 1 and the smallest W + L (71
-       periods) with
-       2 us of write and read latency and a 2,048-cycle stall of the whole
-       port while the third angle waits for its partial sums. No sample may
-       be lost. This is the sizing case of the Output path specification.
+       periods) with 2 us of write and read latency and a 2,048-cycle stall
+       of the whole port while the third angle waits for its partial sums. No
+       sample may be lost. This is the sizing case of the Output path
+       specification.
      - Output FIFO sizing, R6
    * - ``compound_overrun``
      - A full two-angle frame, then the next frame's first angle triggered in
