@@ -349,6 +349,11 @@ the first period after the previous angle's last step, onto line slot 0.
        second angle finds the old frame's header, flags ANGLE_SEQUENCE and
        holds its own samples only, and the third angle adds onto it.
      - R4, trigger before the previous line has drained
+   * - ``compound_skipped``
+     - As ``compound_overrun``, with the first angle of the next frame
+       skipped at acceptance because its descriptor has N = 0
+       (DESCRIPTOR_ERROR).
+     - R4
    * - ``compound_disabled``
      - Two-angle frames with ENABLE cleared after the first angle, so the
        frame end of frame 0 and the first angle of frame 1 are ignored. The
@@ -426,7 +431,7 @@ registers matched, and the lowest SER of every test equals the bit-exact twin's
 prediction to 0.1 dB (``compound_truncated`` compares only the written part of
 its first line). With the compounded twin's ``exact.txt`` in place of
 ``expected.txt`` (``make_case.py --exact``) every block of every test matched
-bit for bit. The 13 tests take about 5 minutes of CPU together, model
+bit for bit. The 14 tests take about 5.5 minutes of CPU together, model
 generation included, the longest being ``compound_speckle`` at about a minute.
 
 =========================  ======  ===============  ==========================================
@@ -439,6 +444,7 @@ Test                       Blocks  Lowest SER (dB)  Figures
                                                     yet taken by AXI, 16 writes and 16 reads
                                                     outstanding at most, no overflow
 ``compound_overrun``       4       69.8
+``compound_skipped``       4       69.7
 ``compound_disabled``      4       64.2
 ``compound_truncated``     2       66.3             first line cut after 778 of 1,024 beats
 ``compound_write_error``   4       66.4

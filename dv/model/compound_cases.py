@@ -157,6 +157,25 @@ def compound_overrun(build):
     return _finish(case, period)
 
 
+def compound_skipped(build):
+    """As compound_overrun, but the next frame's first angle is skipped at acceptance
+    because its descriptor has N = 0 (DESCRIPTOR_ERROR)."""
+    settings = base_settings(decimation=2, gain_shift=1)
+    case = _new(build, settings, 38)
+    first = Frame(case, settings, steering(2, 5.0), 120, 128, first_index=16)
+    second = Frame(case, settings, steering(3), 120, 128, first_index=32)
+    broken = Descriptor(**second.descriptors[0].__dict__)
+    broken.sample_count = 0
+    case.write_descriptor(second.indices[0], broken)
+    enable(case)
+    period = _run_frame(case, first, FIRST_TRIGGER)
+    case.trigger(period, second.indices[0], second.transmits[0])
+    period = second.fire(case, 1, period + 10)
+    period = second.fire(case, 2, period)
+    case.scatterers = _speckle(39) + _points(build, settings)
+    return _finish(case, period)
+
+
 def compound_disabled(build):
     """Two-angle frames with ENABLE cleared after the first angle.
 
@@ -278,6 +297,7 @@ COMPOUND_CASES = {
     "compound_rf": compound_rf,
     "compound_sizing": compound_sizing,
     "compound_overrun": compound_overrun,
+    "compound_skipped": compound_skipped,
     "compound_disabled": compound_disabled,
     "compound_truncated": compound_truncated,
     "compound_write_error": compound_write_error,
