@@ -381,6 +381,11 @@ the first period after the previous angle's last step, onto line slot 0.
        and fourth, READ_ERROR is carried on, and READ_ERROR_ADDR (the beat)
        and READ_ERROR_FIRING are checked.
      - AXI error in a compounded frame
+   * - ``compound_header_read_error``
+     - SLVERR on the header beat read by the third of four angles. All its
+       partial sums count as zero, its header has READ_ERROR without the
+       stored flags, and the fourth angle continues from it.
+     - AXI error in a compounded frame
    * - ``compound_drain``
      - Three 64-step angles onto one slot with 2 us of write and read latency,
        so every trigger is accepted before the previous line's header has its
@@ -431,31 +436,32 @@ registers matched, and the lowest SER of every test equals the bit-exact twin's
 prediction to 0.1 dB (``compound_truncated`` compares only the written part of
 its first line). With the compounded twin's ``exact.txt`` in place of
 ``expected.txt`` (``make_case.py --exact``) every block of every test matched
-bit for bit. The 14 tests take about 5.5 minutes of CPU together, model
+bit for bit. The 15 tests take about 6 minutes of CPU together, model
 generation included, the longest being ``compound_speckle`` at about a minute.
 
-=========================  ======  ===============  ==========================================
-Test                       Blocks  Lowest SER (dB)  Figures
-=========================  ======  ===============  ==========================================
-``compound_points``        16      65.1
-``compound_speckle``       16      63.2
-``compound_rf``            2       66.6
-``compound_sizing``        4       63.6             at most 512 data beats produced and not
-                                                    yet taken by AXI, 16 writes and 16 reads
-                                                    outstanding at most, no overflow
-``compound_overrun``       4       69.8
-``compound_skipped``       4       69.7
-``compound_disabled``      4       64.2
-``compound_truncated``     2       66.3             first line cut after 778 of 1,024 beats
-``compound_write_error``   4       66.4
-``compound_read_error``    4       67.1
-``compound_drain``         3       71.7             triggers 2,500 and 2,911 cycles before the
-                                                    previous header's response
-``compound_throughput``    8       68.1             see below
-``compound_reset``         5       66.3             reset with 8 reads and 1 write
-                                                    outstanding
-``pattern_impulse``        1       72.2
-=========================  ======  ===============  ==========================================
+================================  ========  =================  ==========================================
+Test                              Blocks    Lowest SER (dB)    Figures
+================================  ========  =================  ==========================================
+``compound_points``               16        65.1
+``compound_speckle``              16        63.2
+``compound_rf``                   2         66.6
+``compound_sizing``               4         63.6               at most 512 data beats produced and not
+                                                               yet taken by AXI, 16 writes and 16 reads
+                                                               outstanding at most, no overflow
+``compound_overrun``              4         69.8
+``compound_skipped``              4         69.7
+``compound_disabled``             4         64.2
+``compound_truncated``            2         66.3               first line cut after 778 of 1,024 beats
+``compound_write_error``          4         66.4
+``compound_read_error``           4         67.1
+``compound_header_read_error``    4         67.3
+``compound_drain``                3         71.7               triggers 2,500 and 2,911 cycles before the
+                                                               previous header's response
+``compound_throughput``           8         68.1               see below
+``compound_reset``                5         66.3               reset with 8 reads and 1 write
+                                                               outstanding
+``pattern_impulse``               1         72.2
+================================  ========  =================  ==========================================
 
 The backlog figure of ``compound_sizing`` is measured at the ports: each
 step's beats count as produced in the step's own period, and a beat counts as

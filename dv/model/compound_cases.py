@@ -252,6 +252,17 @@ def compound_read_error(build):
     return _finish(case, end)
 
 
+def compound_header_read_error(build):
+    """SLVERR on the header beat read by the third of four angles. Its partial sums
+    all count as zero, and the fourth angle continues from the third."""
+    case, frame, settings, end = _error_frame(build, 54)
+    address = _block_address(settings, 0)
+    case.bus.append(("READ_ERROR", address, address + BEAT_BYTES - 1, "SLVERR", 1))
+    case.faults[2] = LineFaults(header_read_error=True)
+    case.captures.append(("READ", address, frame.indices[2]))
+    return _finish(case, end)
+
+
 def compound_drain(build):
     """Short lines back to back onto one slot, run with 2 us of latency, so every trigger
     is accepted while the previous line of its slot is still on its way to memory."""
@@ -302,6 +313,7 @@ COMPOUND_CASES = {
     "compound_truncated": compound_truncated,
     "compound_write_error": compound_write_error,
     "compound_read_error": compound_read_error,
+    "compound_header_read_error": compound_header_read_error,
     "compound_drain": compound_drain,
     "compound_throughput": compound_throughput,
     "compound_reset": compound_reset,
