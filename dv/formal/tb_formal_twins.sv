@@ -93,6 +93,66 @@ module tb_formal_twins;
   );
 
   // ---------------------------------------------------------------------------
+  // Compounding order
+  // ---------------------------------------------------------------------------
+
+  logic open_line;
+  logic open_slot;
+  logic open_accumulate;
+  logic [FRAME_W-1:0] open_frame;
+  logic [ANGLE_W-1:0] open_angle;
+  logic [AXI_ADDR_W-1:0] open_address;
+  logic [5:0] open_beats;
+  logic end_line;
+  logic [CONTEXT_INDEX_W-1:0] end_ctx;
+  logic command;
+  logic [CONTEXT_INDEX_W-1:0] command_ctx;
+  logic command_header;
+  logic [3:0] command_len;
+  logic beat;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic compound_cmd_ready;
+  logic compound_data_ready;
+  logic response;
+  logic [CONTEXT_INDEX_W-1:0] response_ctx;
+  logic response_header;
+  logic response_error;
+  logic compound_rd_ready;
+  logic rd_beat;
+  logic rd_error;
+  logic [AXI_DATA_W-1:0] rd_data;
+
+  ubf_formal_compound u_compound (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .open_i           (open_line),
+      .open_slot_i      (open_slot),
+      .open_accumulate_i(open_accumulate),
+      .open_frame_i     (open_frame),
+      .open_angle_i     (open_angle),
+      .open_address_i   (open_address),
+      .open_beats_i     (open_beats),
+      .end_i            (end_line),
+      .end_ctx_i        (end_ctx),
+      .command_i        (command),
+      .command_ctx_i    (command_ctx),
+      .command_header_i (command_header),
+      .command_len_i    (command_len),
+      .beat_i           (beat),
+      .beat_data_i      (beat_data),
+      .wr_cmd_ready_i   (compound_cmd_ready),
+      .wr_data_ready_i  (compound_data_ready),
+      .response_i       (response),
+      .response_ctx_i   (response_ctx),
+      .response_header_i(response_header),
+      .response_error_i (response_error),
+      .rd_cmd_ready_i   (compound_rd_ready),
+      .rd_beat_i        (rd_beat),
+      .rd_error_i       (rd_error),
+      .rd_data_i        (rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
 
@@ -154,6 +214,33 @@ module tb_formal_twins;
     read_error_capture = ubf_error_capture_t'($bits(ubf_error_capture_t)'({$urandom, $urandom}));
     align_error = UBF_PROOF.channels'($urandom);
     sat_count = {$urandom, $urandom};
+
+    // Headers are answered often enough that lines keep turning over
+    open_line = ($urandom_range(7, 0) == 0);
+    open_slot = 1'($urandom_range(3, 0) == 0);
+    open_accumulate = ($urandom_range(3, 0) != 0);
+    open_frame = FRAME_W'($urandom_range(1, 0));
+    open_angle = ANGLE_W'($urandom_range(2, 0));
+    open_address = $urandom;
+    open_beats = 6'($urandom);
+    end_line = ($urandom_range(15, 0) == 0);
+    end_ctx = CONTEXT_INDEX_W'($urandom);
+    command = ($urandom_range(3, 0) == 0);
+    command_ctx = CONTEXT_INDEX_W'($urandom);
+    command_header = ($urandom_range(3, 0) == 0);
+    command_len = 4'($urandom);
+    beat = ($urandom_range(1, 0) == 0);
+    beat_data = {$urandom, $urandom, $urandom, $urandom};
+    compound_cmd_ready = ($urandom_range(3, 0) != 0);
+    compound_data_ready = ($urandom_range(3, 0) != 0);
+    response = ($urandom_range(1, 0) == 0);
+    response_ctx = CONTEXT_INDEX_W'($urandom);
+    response_header = ($urandom_range(2, 0) == 0);
+    response_error = ($urandom_range(15, 0) == 0);
+    compound_rd_ready = ($urandom_range(3, 0) != 0);
+    rd_beat = ($urandom_range(3, 0) != 0);
+    rd_error = ($urandom_range(31, 0) == 0);
+    rd_data = {$urandom, $urandom, $urandom, $urandom};
   endtask
 
   // Non-vacuity counts
@@ -162,6 +249,8 @@ module tb_formal_twins;
   int unsigned watched_taps = 0;
   int unsigned shadow_moves = 0;
   int unsigned commit_meets_accept = 0;
+  int unsigned compound_reads = 0;
+  int unsigned compound_held_reads = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -169,6 +258,10 @@ module tb_formal_twins;
         windows_checked++;
       end
       if (u_sample_buffer.taps_valid) taps_checked++;
+      if (u_compound.read_taken) compound_reads++;
+      if (u_compound.read_taken && u_compound.held_q[u_compound.read_tag.ctx]) begin
+        compound_held_reads++;
+      end
       if (u_sample_buffer.taps_valid && u_sample_buffer.read_q[1].watch_hit) watched_taps++;
       if (u_regs.out_of_reset_q && !u_regs.shadow_stable) shadow_moves++;
       if (accept && u_regs.u_dut.commit_pending_q && u_regs.u_dut.local_write &&
@@ -192,7 +285,10 @@ module tb_formal_twins;
              windows_checked, taps_checked, watched_taps, shadow_moves);
     $display("SHADOW_COMMIT writes taken in an acceptance with a commit pending: %0d",
              commit_meets_accept);
-    if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10) begin
+    $display("compounding reads: %0d, of them after a hold on their slot: %0d", compound_reads,
+             compound_held_reads);
+    if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10 ||
+        compound_reads < 100 || compound_held_reads < 20) begin
       $display("TEST FAILED: too few checked events");
       $fatal(1);
     end

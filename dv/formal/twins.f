@@ -6,7 +6,10 @@ rtl/common/ubf_mult.sv
 rtl/lane/ubf_beam_geometry.sv
 rtl/lane/ubf_sample_buffer.sv
 rtl/ctrl/ubf_regs.sv
+rtl/output/ubf_flop_fifo.sv
+rtl/output/ubf_compound.sv
 dv/formal/ubf_formal_beam_geometry.sv
 dv/formal/ubf_formal_sample_buffer.sv
 dv/formal/ubf_formal_regs.sv
+dv/formal/ubf_formal_compound.sv
 dv/formal/tb_formal_twins.sv

@@ -46,16 +46,20 @@ module ubf_axi_master
   localparam logic [3:0] WriteCache = 4'b0011;
   localparam logic [3:0] ReadCache = 4'b0011;
   localparam int unsigned BurstIndexW = 4;
+  // Bursts start on a beat, and the top tag bits are zero in the writer's
+  // layout, so the outstanding queues keep neither.
+  localparam int unsigned BeatAddrW = AXI_ADDR_W - 4;
+  localparam int unsigned TagKeepW = 13;
 
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0]  addr;
+    logic [BeatAddrW-1:0]   addr;
     logic [BurstIndexW-1:0] len;
-    logic [WR_TAG_W-1:0]    tag;
+    logic [TagKeepW-1:0]    tag;
   } read_outstanding_t;
 
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [WR_TAG_W-1:0]   tag;
+    logic [BeatAddrW-1:0] addr;
+    logic [TagKeepW-1:0]  tag;
   } outstanding_t;
 
   logic command_empty;
@@ -150,8 +154,8 @@ module ubf_axi_master
   // Write response
   // ---------------------------------------------------------------------------
 
-  assign outstanding_in.addr = command.addr;
-  assign outstanding_in.tag  = command.tag;
+  assign outstanding_in.addr = command.addr[AXI_ADDR_W-1:4];
+  assign outstanding_in.tag  = command.tag[TagKeepW-1:0];
 
   ubf_flop_fifo #(
       .Depth (MaxOutstanding),
@@ -188,10 +192,10 @@ module ubf_axi_master
       wr_resp_valid_o <= b_done;
       if (b_done) begin
         wr_resp_o.error <= response_error;
-        wr_resp_o.tag   <= outstanding_head.tag;
+        wr_resp_o.tag   <= WR_TAG_W'(outstanding_head.tag);
       end
       if (b_done && response_error) begin
-        write_error_capture_o.address <= outstanding_head.addr;
+        write_error_capture_o.address <= {outstanding_head.addr, 4'b0};
         write_error_capture_o.firing_index <= outstanding_head.tag[FIRING_INDEX_W-1:0];
       end
       events_o <= '0;
@@ -226,9 +230,9 @@ module ubf_axi_master
   // Read data
   // ---------------------------------------------------------------------------
 
-  assign read_outstanding_in.addr = read_command.addr;
+  assign read_outstanding_in.addr = read_command.addr[AXI_ADDR_W-1:4];
   assign read_outstanding_in.len = read_command.len;
-  assign read_outstanding_in.tag = read_command.tag;
+  assign read_outstanding_in.tag = read_command.tag[TagKeepW-1:0];
 
   ubf_flop_fifo #(
       .Depth (MaxOutstanding),
@@ -263,11 +267,10 @@ module ubf_axi_master
         rd_data_o.data  <= axi_resp_i.r.data;
         rd_data_o.error <= r_error;
         rd_data_o.last  <= r_burst_done;
-        rd_data_o.tag   <= read_outstanding_head.tag;
+        rd_data_o.tag   <= WR_TAG_W'(read_outstanding_head.tag);
       end
       if (r_done && r_error) begin
-        read_error_capture_o.address <= read_outstanding_head.addr +
-            AXI_ADDR_W'({r_beat_q, 4'b0});
+        read_error_capture_o.address <= {read_outstanding_head.addr + BeatAddrW'(r_beat_q), 4'b0};
         read_error_capture_o.firing_index <= read_outstanding_head.tag[FIRING_INDEX_W-1:0];
       end
     end

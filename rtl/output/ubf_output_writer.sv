@@ -145,8 +145,7 @@ module ubf_output_writer
   logic full_burst;
   logic [BurstBeatsW-1:0] burst_beats;
   logic [BeatCountW:0] sums_room;
-  logic [BeatCountW-1:0] sums_room_q;
-  logic sums_cover;
+  logic sums_cover_q;
   logic header_sums_done;
   logic head_load;
   logic data_issue;
@@ -410,23 +409,23 @@ module ubf_output_writer
   assign burst_beats = full_burst ? burst_cap_q : BurstBeatsW'(head_pending);
   assign settled = (settle_q == '0);
 
-  // Partial sums in the read buffer ahead of the bursts issued so far. The
-  // count only grows, so a value one cycle old is safe, and the two rest
-  // cycles after each burst and line load cover its refresh.
+  // Partial sums in the read buffer ahead of the bursts issued so far,
+  // compared with the largest burst the former can cut next. The sums only
+  // grow, so a value one cycle old is safe, and the two rest cycles after
+  // each burst and line load cover its refresh. The last burst of a line can
+  // wait for the line's last read, which sets every count to all ones.
   assign sums_room = {1'b0, sums_ready_i[head_ctx]} - {1'b0, sent_beats_q[head_ctx]};
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sums_room_q <= '0;
-    else sums_room_q <= sums_room[BeatCountW] ? '0 : sums_room[BeatCountW-1:0];
+    if (!rst_n) sums_cover_q <= 1'b0;
+    else sums_cover_q <= !line_ctx_i[head_ctx].accumulate ||
+        (!sums_room[BeatCountW] && sums_room[BeatCountW-1:0] >= BeatCountW'(burst_cap));
   end
-
-  assign sums_cover = !line_ctx_i[head_ctx].accumulate ||
-      (BeatCountW'(burst_beats) <= sums_room_q);
 
   assign command_space = !command_full && !order_full;
   assign head_load = settled && !line_queue_empty && !head_loaded_q && address_ready_q[head_ctx];
   assign data_issue = settled && !line_queue_empty && head_loaded_q && command_space &&
-      !header_issue && (full_burst || (ended_q[head_ctx] && head_pending != '0)) && sums_cover;
+      !header_issue && (full_burst || (ended_q[head_ctx] && head_pending != '0)) && sums_cover_q;
   assign head_finish = settled && !line_queue_empty && head_loaded_q && ended_q[head_ctx] &&
       head_pending == '0;
   assign line_queue_pop = head_finish;

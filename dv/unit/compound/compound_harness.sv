@@ -247,6 +247,7 @@ module compound_harness
   bit read_error_plan[bit [31:0]];
   bit read_error_served[bit [31:0]];
   logic [127:0] committed[bit [31:0]];
+  bit written_since_reset[bit [31:0]];
 
   int ready_percent = 100;
   int r_percent = 100;
@@ -660,7 +661,8 @@ module compound_harness
       accumulated_lines++;
       if (read_error_served.exists(line.address)) begin
         header_read_errors++;
-      end else if (stored_header[31:16] == line.context_value.frame &&
+      end else if (written_since_reset.exists(line.address) &&
+                   stored_header[31:16] == line.context_value.frame &&
                    line.context_value.angle != 0 &&
                    stored_header[45:42] == line.context_value.angle - 1'b1) begin
         continues = 1;
@@ -741,6 +743,7 @@ module compound_harness
 
     // The block as this line leaves it is what the next angle reads
     foreach (line.written[address]) committed[address] = line.written[address];
+    written_since_reset[line.address] = 1;
     for (int beat = 0; beat <= line.expected_beats; beat++) begin
       bit [31:0] address = line.address + 16 * beat;
       if (read_error_served.exists(address)) read_error_served.delete(address);
@@ -927,6 +930,7 @@ module compound_harness
     read_error_queue.delete();
     read_error_plan.delete();
     read_error_served.delete();
+    written_since_reset.delete();
     rst_n = 1'b1;
     in_reset = 0;
   endtask
@@ -1014,6 +1018,12 @@ module compound_harness
     line.expect_mismatch = 1;
     send_line(line, 0, 0);
     frame_number++;
+
+    // A block of zeros reads as frame 0, angle 0, but no line wrote it
+    for (int beat = 0; beat < 64; beat++) memory[Base+Stride*9+16*beat] = '0;
+    line = make_line(firing(9, 0, 1, 1, 0, 0, 30));
+    line.expect_mismatch = 1;
+    send_line(line, 0, 0);
 
     // Sixteen angles on one slot
     for (int angle = 0; angle < 16; angle++) begin
@@ -1112,10 +1122,13 @@ module compound_harness
     join
     apply_reset(3);
     abort_source = 0;
-    frame_number++;
+
+    // The block still holds angle 0 of this frame from before the reset, but
+    // the slot has not been written since, so the angle does not continue
     line = make_line(firing(7, frame_number, 1, 1, 1, 0, 90));
     line.expect_mismatch = 1;
     send_line(line, 0, 0, 1'b1);
+    frame_number++;
     line = make_line(firing(7, frame_number, 0, 0, 1, 0, 90));
     send_line(line, 0, 0);
     line = make_line(firing(7, frame_number, 1, 1, 1, 0, 90));
@@ -1203,7 +1216,7 @@ module compound_harness
       fail($sformatf("%0d read error events for %0d error beats", read_error_events,
                      read_errors_sent));
     end
-    if (continued_lines == 0 || mismatch_lines < 3 || saturated_lines == 0) fail("rules not covered");
+    if (continued_lines == 0 || mismatch_lines < 4 || saturated_lines == 0) fail("rules not covered");
     if (read_errors_sent == 0 || header_read_errors == 0) fail("no read error on data and header");
     if (write_errors_sent == 0) fail("no write error");
     if (hazard_holds == 0) fail("no read held by the hazard");
