@@ -56,9 +56,11 @@ because the unit is not built, the row says so.
        the partial sums. An accumulating firing that does not continue the
        same frame at the previous angle takes the partial sums as zero and
        flags ANGLE_SEQUENCE.
-     - Not built yet: the compounding engine is later work. The frame number
-       and angle index are in the header now, and the rule is in the
-       Interface specification, section Compounding.
+     - Unit test ``compound`` (a first angle that never reached memory, a
+       frame that moved on and an accumulating angle 0 each give
+       ANGLE_SEQUENCE and no old data, and the next angle carries the flag);
+       proof ``compound_order.sby`` and its twin in ``make formal-sim`` (no
+       read passes a write of an earlier line to its slot).
    * - R5
      - W + L of 40 periods against 64 for initialization. The last pairs load
        their start state at step 23 and stay wrong for the whole line.
@@ -124,9 +126,9 @@ because the unit is not built, the row says so.
      - Partial sums at or beyond the stored valid length are taken as zero,
        and each new header carries the smallest valid length of the angles so
        far. This is part of the compounding engine.
-     - Not built yet: the compounding engine is later work. The rule is in
-       the Interface specification, section Compounding, and the case is in
-       the Verification plan.
+     - Unit test ``compound`` (a first angle cut by overflow, then two
+       angles that count the beats past the stored length as zero and keep
+       the shorter length in their headers).
    * - S3
      - With a free-running slot counter, channel B's strobe two cycles after
        channel A's can fall into the next period and shift B by one sample
@@ -144,7 +146,9 @@ because the unit is not built, the row says so.
      - serious
      - The sequencer reads the descriptor of every trigger, accepted, ignored
        or skipped, and advances the frame number on its frame-end flag.
-     - Unit test ``sequencer`` (frame counting across ignored triggers).
+     - Unit test ``sequencer`` (frame counting across ignored triggers);
+       unit test ``compound`` (an accumulating angle whose frame number has
+       moved on takes zero partial sums and flags ANGLE_SEQUENCE).
    * - S5
      - Eight beams, IQ, D = 8, N = 256, and a 70 us AXI stall. Eight lines
        wait while the FIFO still has space, but only four contexts exist, so

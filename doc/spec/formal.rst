@@ -167,6 +167,29 @@ counterexample had a commit pending and a second CTRL write of 0x2 taken in
 cycle 5 together with ``accept_i``. The register file now gives the CTRL write
 priority over the clear, and the proof passes.
 
+Compounding order
+-----------------
+
+``ubf_formal_compound`` runs ``ubf_compound`` of the proof build against a
+free writer and a free AXI side. The writer side keeps the writer's own order
+(data bursts and headers in line order, a header of an accumulating line only
+with ``sums_done_o``, a data burst only within ``sums_ready_o``), and a header
+is answered only after every data burst of its line and every commanded beat.
+Contexts are reserved in order and their lines open a cycle later, with a line
+slot of one bit.
+
+============================  ==============================================================
+Assertion                     Meaning
+============================  ==============================================================
+``read_never_passes_write``   No read command leaves for a line while an earlier line of its
+                              slot is open (a write queued or outstanding, or its header not
+                              yet answered).
+``read_only_accumulating``    Reads leave only for open accumulating lines.
+============================  ==============================================================
+
+Data never steers a read, so the proof holds the data at zero, and the twin
+runs with random data.
+
 Results
 -------
 
@@ -224,16 +247,23 @@ folder, with wall-clock times on the shared build machine.
      - 24 cycles
      - no failure, 212 s
      - in its harness (Output path specification)
+   * - A compounding read never passes a write of an earlier line to its slot
+     - ``ubf_compound``
+     - smtbmc bitwuzla
+     - 16 cycles
+     - no failure, 144 s
+     - ``read_never_passes_write_sva``, ``read_only_accumulating_sva``
 
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
 every 5,000, and fails if fewer than its minimum number of tag windows, valid
-taps and shadow changes were checked.
+taps, shadow changes, compounding reads and reads after a hold were checked.
 
 Not covered
 -----------
 
-The proofs do not cover the compounding read ordering, because the
-compounding engine is not built. The slot coverage proof takes the step
+The compounding order proof is bounded at 16 cycles, which covers one held
+read (about 12 cycles) but not long histories, and the read data path is
+left to the unit test. The slot coverage proof takes the step
 sequence as given and does not include the sequencer. The sample buffer proofs
 run on the behavioural array of ``ubf_ram_1r1w``, not on the macro mapping
 used for synthesis. The units' own concurrent assertions run in simulation

@@ -279,8 +279,9 @@ accumulating line goes through four steps.
    the first one, which holds the header, because the rest of the line will
    not be written.
 3. Partial sums. R beats come back in order. The header beat is checked
-   against the line's frame and angle and its valid length and flags are
-   kept in the table. Each data beat is written into the read buffer, or zero
+   against the line's frame and angle, and against a table of 1,024 bits
+   that records which line slots have been written since reset, and its
+   valid length and flags are kept in the table. Each data beat is written into the read buffer, or zero
    in its place when the line does not continue, when the beat index is at
    or beyond the stored valid length, or when the beat had an error
    response. ``sums_ready_o[ctx]`` counts the data beats of the line that
@@ -430,6 +431,74 @@ Overflowed lines                                           3         3         3
 Sizing phase peak FIFO occupancy (beats)                   256       134       not run
 =========================================================  ========  ========  ========
 
+The unit test ``compound`` runs the writer, the compounding engine and the
+AXI master together in the large and small builds against a memory model
+with reads, random AW, W and AR ready, R beats with gaps, and B and R
+latencies of up to 1,200 cycles. Its scoreboard keeps every line block as the
+last finished line left it and applies the rules of the Interface
+specification, section Compounding, to get each accumulating line's expected
+sums and header. At every AR it checks that the reading line is the oldest
+open line of its block. The phases are: frames of one to four angles over one
+to three interleaved slots in every mode and decimation with error responses
+on R (data and header beats) and B; a lost first angle, an accumulating angle
+0, a block of zeros and sixteen angles on one slot; lines three times longer
+than the read buffer under 1,200-cycle read latency; a first angle cut by
+overflow followed by two angles; the sizing case (large build); and ``rst_n``
+in the middle of a read-add-write, followed by an angle onto the block from
+before the reset. It is run with ``make unit UNIT=compound BUILD=<folder>``.
+
+=========================================================  ========  ========
+Result                                                     Large     Small
+=========================================================  ========  ========
+Lines checked (accumulating)                               117 (69)  163 (105)
+Lines that continued their frame                           63        96
+Lines flagged ANGLE_SEQUENCE                               4         4
+Lines with a saturated sum                                 27        35
+Angles that kept a shorter stored valid length             2         2
+Reads checked against earlier writes                       903       759
+Lines whose read was held by the hazard                    55        67
+R error beats (on headers)                                 4 (2)     10 (5)
+Cycles with a read waiting for read-buffer room            57,960    80,746
+Most reads outstanding                                     16        16
+Sizing phase peak FIFO occupancy (beats), no overflow      483       not run
+=========================================================  ========  ========
+
+The sizing phase sends one first angle and three accumulating angles of 640
+IQ depths at decimation 1 onto one slot, 1,152 cycles apart, with 1,200
+cycles of latency on every B and R and one 2,048-cycle stall of all channels.
+The peak of 483 beats is below the bound of 641 in the section Sizing case.
+
+The SymbiYosys proof ``dv/formal/compound_order.sby`` runs ``ubf_compound``
+of the proof build against a free writer and a free AXI side that keep the
+writer's order (data and headers in line order, a header after its line's
+responses and, for an accumulating line, after ``sums_done_o``, a data burst
+within ``sums_ready_o``). Line slots are one bit wide, so two slots are shared
+by four contexts. The property is that no read command leaves for a line while
+an earlier line of its slot is open, that is, has a write queued or
+outstanding or its header unanswered, and that reads leave only for
+accumulating lines. Data never steers a read, so the proof holds the data at
+zero. It is a bounded proof of 16 cycles, and it passed in 144 s. The shortest
+trace in which a read waits for an earlier line of its slot and then leaves is
+about 12 cycles. The same properties run as concurrent assertions with random
+data in ``make formal-sim``, which counted 223 reads, 177 of them after a hold.
+
+Area, large build, measured with ``make synth-unit UNIT=<module>`` before
+placement (cells without the RAM macros):
+
+=======================  ===============  ===============  ================
+Unit                     Before           After            Worst slack (ps)
+=======================  ===============  ===============  ================
+``ubf_compound``         not built        10,493           +640
+``ubf_output_writer``    12,699           13,068           -21
+``ubf_axi_master``       6,147            11,043           +642
+=======================  ===============  ===============  ================
+
+The writer and AXI master together take 24,111 cells, against 25,000. The
+AXI master grew by its read channel, mostly the 16-entry queue of outstanding
+reads. The writer misses timing by 21 ps on the path from its line queue
+through the burst size to the per-line pending count, which the credit check
+lengthened.
+
 The concurrent assertions in the RTL cover the handshakes between the units
 and towards AXI, the FIFO (no write when full, no read when empty), the line
 table and the 4 KB rule. They are on in every simulation.
@@ -451,9 +520,8 @@ unit test ``output_formal``, which drives eight copies of the proof harness
 with random stimulus for 30,000 cycles each and requires every marker to be
 delivered.
 
-Not covered: the output path has not yet been run at the top level with the
-IQ demodulator in front of it, and it has not been synthesized or timed on
-its own.
+Not covered: the compounding rules at the top level with the IQ demodulator in
+front are left to the top-level compounding tests.
 
 Known limitations
 -----------------
