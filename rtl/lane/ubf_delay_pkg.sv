@@ -1,31 +1,41 @@
 // Formats and timing shared by the beam geometry, the delay initialization and the delay engines.
 package ubf_delay_pkg;
 
-  // Receive distance D = round(2^DIST_FRAC * d). Q = 2^28 * d^2 is an exact integer
-  // because sin_theta has 12 fraction bits and positions and range 8.
-  localparam int unsigned DIST_FRAC = 14;
-  localparam int unsigned DIST_W = 30;  // unsigned, d < 65536 samples
-  localparam int unsigned SQUARE_W = 60;  // Q, unsigned
+  // Tap position K in 1/16 sample, kept modulo 2^20 like the 16-bit sample index
+  localparam int unsigned TAP_POS_W = 20;
 
-  // Midpoint term g = Q - D^2 + D - 1 as stored between updates
-  localparam int unsigned TERM_W = 33;
-  // First difference of Q and its per-beam and per-channel parts
-  localparam int unsigned DIFF_W = 48;
-  localparam int unsigned CHANNEL_TERM_W = 44;
+  // Transmit term 16 T in 1/16 sample, exact: tx16 = 2^32 T, modulo 2^48
+  localparam int unsigned TX16_W = 48;
+  localparam int unsigned TX16_FRAC = 28;
 
-  // Search moves of 2^14 down to 1, so |delta D| <= 2^15 - 1
-  localparam int unsigned SEARCH_STEPS = 15;
-  localparam int unsigned DIST_LOW_W = 16;  // candidates reach zero only when D < 2^16
+  // Midpoint variable h in (1/16 sample)^2, taken modulo 2^27
+  localparam int unsigned TERM_W = 54;
+  localparam int unsigned TERM_FRAC = 27;
 
-  // Transmit term, signed Q20.16 samples
-  localparam int unsigned TX_W = 36;
+  // Pair term R = T1 K in 1/16 sample, exact, taken modulo 2^22
+  localparam int unsigned PRODUCT_W = 54;
+  localparam int unsigned PRODUCT_FRAC = 32;
+
+  // Step increments of h, rounded to 2^-24
+  localparam int unsigned CHANNEL_TERM_W = 45;
+  localparam int unsigned CHANNEL_TERM_FRAC = 24;
+  localparam int unsigned BEAM_TERM_W = 51;
+  localparam int unsigned BEAM_TERM_FRAC = 24;
+
+  // Search moves per step, +-2^(SEARCH_MOVES-1) down to +-1
+  localparam int unsigned SEARCH_MOVES = 6;
 
   // Broadcast slot s of the step issued in period p leaves the beam geometry in
   // the cycle where time slot (s + BCAST_SLOT_OFFSET) mod 16 of period p + 1 runs.
   localparam int unsigned BCAST_SLOT_OFFSET = 8;
 
   // Cycles from a slot's broadcast to the tap position of its pair
-  localparam int unsigned DELAY_LATENCY = 4;
+  localparam int unsigned DELAY_LATENCY = 9;
+
+  // A load for slot s is taken in the cycle LOAD_LAG cycles after a broadcast of
+  // slot s in a period without a step, which is the cycle that broadcasts slot
+  // (s + LOAD_LAG) mod 16.
+  localparam int unsigned LOAD_LAG = 11;
 
   // Cycles from the issue of a pair in the initialization unit to its load
   localparam int unsigned INIT_LATENCY = 37;
@@ -46,14 +56,29 @@ package ubf_delay_pkg;
     return (cycles + ubf_pkg::SLOTS - 1) / ubf_pkg::SLOTS;
   endfunction
 
+  // One step moves K by less than 16 (dr + |T1|) + 2 including the engine's own
+  // rounding, and the search reaches 2^SEARCH_MOVES - 1 either way, so the
+  // descriptor must keep 16 (dr + |T1|) <= 2^SEARCH_MOVES - 2. The sum is formed
+  // in units of 2^-32 sample.
+  function automatic bit search_bound_ok(input logic [ubf_pkg::RANGE_STEP_W-1:0] range_step,
+                                         input logic [ubf_pkg::TX_T1_W-1:0] tx_slope);
+    logic [ubf_pkg::TX_T1_W-1:0] slope_abs;
+    logic [ubf_pkg::TX_T1_W+1:0] total;
+    slope_abs = tx_slope[ubf_pkg::TX_T1_W-1] ? -tx_slope : tx_slope;
+    total = (ubf_pkg::TX_T1_W + 2)'(range_step) << (ubf_pkg::TX_T1_FRAC - ubf_pkg::RANGE_STEP_FRAC);
+    total = total + (ubf_pkg::TX_T1_W + 2)'(slope_abs);
+    return total <= ((ubf_pkg::TX_T1_W + 2)'((1 << SEARCH_MOVES) - 2) << (ubf_pkg::TX_T1_FRAC - 4));
+  endfunction
+
   // Per-slot terms broadcast to every delay engine
   typedef struct packed {
     logic                       valid;
     logic                       step;
+    logic                       first;
     logic                       active;
     logic [ubf_pkg::SLOT_W-1:0] slot;
-    logic [DIFF_W-1:0]          beam_term;
-    logic [TX_W-1:0]            tx_term;
+    logic [TX16_W-1:0]          tx16;
+    logic [BEAM_TERM_W-1:0]     beam_term;
   } delay_bcast_t;
 
   // State of one pair at the start depth, from the initialization unit
@@ -61,9 +86,11 @@ package ubf_delay_pkg;
     logic                       valid;
     logic [6:0]                 lane;
     logic [ubf_pkg::SLOT_W-1:0] slot;
-    logic [DIST_W-1:0]          distance;
+    logic [TAP_POS_W-1:0]       tap;
     logic [TERM_W-1:0]          term;
+    logic [PRODUCT_W-1:0]       product;
     logic [CHANNEL_TERM_W-1:0]  channel_term;
+    logic [ubf_pkg::POS_W-1:0]  element_pos;
   } delay_load_t;
 
 endpackage
