@@ -57,15 +57,19 @@ package ubf_pkg;
   // Geometry formats (distances in sample units c / fs)
   localparam int unsigned POS_W = 20;  // signed Q11.8
   localparam int unsigned POS_FRAC = 8;
-  localparam int unsigned PITCH_W = 12;  // unsigned Q4.8
+  localparam int unsigned PITCH_W = 30;  // unsigned Q4.26
+  localparam int unsigned PITCH_FRAC = 26;
   localparam int unsigned SIN_W = 14;  // signed Q1.12
   localparam int unsigned SIN_FRAC = 12;
   localparam int unsigned RANGE_STEP_W = 9;  // unsigned Q1.8
   localparam int unsigned RANGE_STEP_FRAC = 8;
-  localparam int unsigned TX_FRAC = 16;
-  localparam int unsigned TX_T0_W = 32;  // signed Q16.16
-  localparam int unsigned TX_DT0_W = 24;  // signed Q8.16
-  localparam int unsigned TX_T1_W = 20;  // signed Q4.16
+  // Transmit terms, sized from the error budget of the Delay generator specification
+  localparam int unsigned TX_T0_W = 33;  // signed Q13.19
+  localparam int unsigned TX_T0_FRAC = 19;
+  localparam int unsigned TX_DT0_W = 29;  // signed Q6.22
+  localparam int unsigned TX_DT0_FRAC = 22;
+  localparam int unsigned TX_T1_W = 34;  // signed Q1.32
+  localparam int unsigned TX_T1_FRAC = 32;
   localparam int unsigned DEPTH_W = 14;
   localparam int unsigned DEPTH_MAX = 1 << DEPTH_W;
   localparam int unsigned COUNT_W = 15;
@@ -265,37 +269,42 @@ package ubf_pkg;
 
   typedef struct packed {
     // word 7
-    logic [RATE_W-1:0]               step_rate;
-    logic [15-SIN_W:0]               reserved_7;
-    logic [SIN_W-1:0]                sin_theta;
+    logic [RATE_W-1:0]                    step_rate;
+    logic [15-COUNT_W:0]                  reserved_7;
+    logic [COUNT_W-1:0]                   sample_count;
     // word 6
-    logic [WAIT_W-1:0]               output_lag;
-    logic [WAIT_W-1:0]               capture_delay;
+    logic [WAIT_W-1:0]                    output_lag;
+    logic [WAIT_W-1:0]                    capture_delay;
     // word 5
-    logic [15-COUNT_W:0]             reserved_5a;
-    logic [COUNT_W-1:0]              sample_count;
-    logic [15-DEPTH_W:0]             reserved_5b;
-    logic [DEPTH_W-1:0]              start_depth;
+    logic [ANGLE_W-1:0]                   angle;
+    logic [SIN_W-1:0]                     sin_theta;
+    logic [DEPTH_W-1:0]                   start_depth;
     // word 4
-    logic [31-TX_T1_W-RANGE_STEP_W:0] reserved_4;
-    logic [RANGE_STEP_W-1:0]         range_step;
-    logic [TX_T1_W-1:0]              tx_slope;
+    logic [31-RANGE_STEP_W-POS_W:0]       reserved_4;
+    logic [RANGE_STEP_W-1:0]              range_step;
+    logic [POS_W-1:0]                     beam_spacing;
     // word 3
-    logic [31-TX_DT0_W:0]            reserved_3;
-    logic [TX_DT0_W-1:0]             tx_beam_offset;
+    logic                                 frame_end;
+    logic                                 accumulate;
+    logic [LINE_SLOT_W-1:0]               line_slot;
+    logic [POS_W-1:0]                     beam_origin;
     // word 2
-    logic [TX_T0_W-1:0]              tx_offset;
+    logic [TX_T1_W-33:0]                  tx_slope_high;
+    logic [TX_T0_W-33:0]                  tx_offset_high;
+    logic [TX_DT0_W-1:0]                  tx_beam_offset;
     // word 1
-    logic [31-POS_W-LINE_SLOT_W:0]   reserved_1;
-    logic [LINE_SLOT_W-1:0]          line_slot;
-    logic [POS_W-1:0]                beam_spacing;
+    logic [31:0]                          tx_slope_low;
     // word 0
-    logic [31-POS_W-ANGLE_W-2:0]     reserved_0;
-    logic                            frame_end;
-    logic                            accumulate;
-    logic [ANGLE_W-1:0]              angle;
-    logic [POS_W-1:0]                beam_origin;
+    logic [31:0]                          tx_offset_low;
   } ubf_desc_t;
+
+  function automatic logic [TX_T0_W-1:0] desc_tx_offset(input ubf_desc_t desc);
+    return {desc.tx_offset_high, desc.tx_offset_low};
+  endfunction
+
+  function automatic logic [TX_T1_W-1:0] desc_tx_slope(input ubf_desc_t desc);
+    return {desc.tx_slope_high, desc.tx_slope_low};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Shadowed settings, copied from the live set at trigger acceptance
