@@ -1,12 +1,13 @@
 """Double-precision delay-and-sum and IQ back end of Unau-BF."""
 
+import re
 from dataclasses import dataclass
 from pathlib import Path
 
 import numpy as np
 
-from formats import (FILTER_COEF_FRAC, OUT_MAX, OUT_MIN, RATE_ONE, SAMPLE_MAX, SAMPLE_MIN,
-                     WEIGHT_FRAC, WINDOW_ENTRIES, element_positions)
+from formats import (FILTER_COEF_FRAC, OUT_MAX, OUT_MIN, PITCH_FRAC, RATE_ONE, SAMPLE_MAX,
+                     SAMPLE_MIN, WEIGHT_FRAC, WINDOW_ENTRIES, element_pos, element_positions)
 
 REPO = Path(__file__).resolve().parents[2]
 INTERP_TABLE = REPO / "dv" / "common" / "interp_coef.txt"
@@ -16,11 +17,19 @@ READ_DELAY = 12
 # Frame of period 0 is the first one written after reset
 FIRST_FRAME = 0
 
-INTERP_FRAC = 14
 NCO_ENTRIES = 1024
 
 # Lane output and beam sum carry this many bits below the sample LSB
 LANE_FRACTION = 4
+
+
+def interp_fraction(path=INTERP_TABLE):
+    """Fraction bits of the coefficient table, from the Qm.n format in its title line."""
+    for line in Path(path).read_text().splitlines():
+        match = re.search(r"Q(\d+)\.(\d+)", line) if line.lstrip().startswith("#") else None
+        if match:
+            return int(match.group(2))
+    raise ValueError(f"{path}: no Qm.n format in the title line")
 
 
 def read_interp_codes(path=INTERP_TABLE):
@@ -33,8 +42,8 @@ def read_interp_codes(path=INTERP_TABLE):
 
 
 def load_interp_table(path=INTERP_TABLE):
-    """The interpolation table as real coefficients (signed Q2.14 in the file)."""
-    return read_interp_codes(path) / (1 << INTERP_FRAC)
+    """The interpolation table as real coefficients."""
+    return read_interp_codes(path) / (1 << interp_fraction(path))
 
 
 @dataclass
@@ -46,6 +55,13 @@ class Firing:
     settings: object
     trigger_period: int
     frame: int = 0
+    probe_pitch: float = None  # physical pitch in samples, else the programmed one
+
+    @property
+    def pitch(self):
+        if self.probe_pitch is not None:
+            return self.probe_pitch
+        return self.settings.element_pitch / (1 << PITCH_FRAC)
 
     @property
     def capture_index(self):
@@ -87,23 +103,28 @@ def dc_removal(samples, shift):
 
 
 def geometry(build, firing):
-    """Range, beam origin and element positions of a firing, as broadcastable arrays."""
+    """Range, beam origin and physical element positions of a firing, as broadcastable arrays."""
     desc = firing.descriptor
     steps = np.arange(desc.sample_count)
     r = ((desc.start_depth + steps) * desc.dr)[:, None, None]
     beams = np.arange(build.beams)
     x_beam = (desc.x0 + beams * desc.dx)[None, :, None]
-    x_element = element_positions(build, firing.settings.element_pitch)[None, None, :]
+    x_element = element_positions(build, firing.pitch)[None, None, :]
     return steps, beams, r, x_beam, x_element
 
 
 def delays(build, firing):
-    """Delay tau in samples from capture opening, shape (steps, beams, channels)."""
+    """Reference delay tau in samples from capture opening, shape (steps, beams, channels).
+
+    The image grid (x0, dx, sin theta, dr, n0) is taken as programmed, the probe pitch and the
+    transmit terms at their physical values.
+    """
     desc = firing.descriptor
+    t0, dt0, t1 = desc.transmit_terms()
     steps, beams, r, x_beam, x_element = geometry(build, firing)
     a = x_element - x_beam
     receive = np.sqrt(r * r - 2.0 * r * a * desc.sin + a * a)
-    transmit = (desc.t0 + beams * desc.dt0)[None, :, None] + (steps * desc.t1)[:, None, None]
+    transmit = (t0 + beams * dt0)[None, :, None] + (steps * t1)[:, None, None]
     return transmit + receive
 
 
@@ -145,8 +166,7 @@ def apodization(build, firing):
     """Window weight codes (UQ1.15) of every pair, zero outside the aperture or for dead elements."""
     settings = firing.settings
     centre, gain_mant, gain_shift = aperture_terms(build, firing)
-    element = (np.arange(build.channels, dtype=np.int64) - build.channels // 2)
-    element = (element * settings.element_pitch)[None, None, :]
+    element = element_pos(build, settings.element_pitch)[None, None, :]
     index = window_index(element, centre[:, :, None], gain_mant[:, :, None],
                          gain_shift[:, :, None])
 

@@ -1,22 +1,27 @@
 """Named top-level cases: geometry, settings, register traffic and echoes of every firing."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
 from beamformer import Firing, apodization, delays, newest_frame, quantize_delay
-from echo import (CENTRE_FREQUENCY, SAMPLE_RATE, FocusedTransmit, PlaneWaveTransmit, Pulse,
-                  Scatterers, echo_traces, quantize)
+from echo import (CENTRE_FREQUENCY, SAMPLE_RATE, FocusedTransmit, PlaneWaveTransmit, Probe,
+                  Pulse, Scatterers, echo_traces, quantize)
 from formats import (APERTURE_MIN_FRAC, APERTURE_SLOPE_FRAC, CTRL_ENABLE, CTRL_SHADOW_COMMIT,
-                     FILTER_COEFS, REG_CTRL, REG_DC_CONTROL, REG_FILTER_COEF, REG_IRQ_ENABLE,
-                     REG_WINDOW, WINDOW_ENTRIES,
-                     Descriptor, Settings, descriptor_address, element_positions, to_fixed)
-from sequencer import INIT_PERIODS
+                     FILTER_COEFS, PITCH_FRAC, PITCH_W, POS_FRAC, POS_W, RANGE_STEP_FRAC,
+                     RANGE_STEP_W, RATE_ONE, DEPTH_MAX, TX_T1_FRAC, TX_T1_W, REG_CTRL, REG_DC_CONTROL, REG_FILTER_COEF, REG_IRQ_ENABLE,
+                     REG_WINDOW, WINDOW_ENTRIES, Descriptor, Settings, descriptor_address,
+                     element_positions, to_fixed)
+from sequencer import INIT_PERIODS, SEARCH_BOUND_CODE
 
 FIRST_TRIGGER = 640
 DRAIN_PERIODS = 400
 TAP_MARGIN = 6
 APB_SPACING = 4
+LONG_STEPS = 6000
+
+# Every case images with one probe: 0.2 mm pitch at 1540 m/s, 4.87 samples
+PROBE = Probe(pitch_mm=0.2)
 
 
 @dataclass
@@ -41,9 +46,10 @@ class Case:
     noise: float = 0.5
     periods: int = 0
     seed: int = 1
-    pitch: int = 0
+    probe: Probe = PROBE
     dc_shift: int = 0
     dc_offset: object = None
+    descriptors: dict = field(default_factory=dict)
 
     def write(self, address, data, period=None):
         if period is None:
@@ -59,6 +65,7 @@ class Case:
         return None if period is None else period + APB_SPACING * len(writes)
 
     def write_descriptor(self, index, descriptor):
+        self.descriptors[index] = descriptor
         for word, data in enumerate(descriptor.words()):
             self.write(descriptor_address(index, word), data)
 
@@ -69,7 +76,7 @@ class Case:
     def samples(self):
         """AFE samples of every channel for every period, echoes of every shot summed."""
         rng = np.random.default_rng(self.seed)
-        positions = element_positions(self.build, self.pitch)
+        positions = element_positions(self.build, self.probe.pitch)
         # Shots with the same transmit differ only by a whole-period shift.
         traces = np.zeros((self.build.channels, self.periods))
         echoes = {}
@@ -115,7 +122,17 @@ def nco_code(cycles_per_step):
     return int(round(cycles_per_step * (1 << 32))) & 0xFFFF_FFFF
 
 
-def base_settings(pitch=0x4E0, f_number=1.5, aperture_min=8.0, decimation=1, rf_mode=0,
+def pitch_code(probe):
+    """ELEMENT_PITCH as software rounds it from the probe."""
+    return to_fixed(probe.pitch, PITCH_FRAC, PITCH_W, signed=False)
+
+
+def grid(value, frac, width, signed=True):
+    """A grid value as programmed, rounded to its field."""
+    return to_fixed(value, frac, width, signed) / (1 << frac)
+
+
+def base_settings(probe=PROBE, f_number=1.5, aperture_min=8.0, decimation=1, rf_mode=0,
                   gain_shift=0, cycles_per_step=CENTRE_FREQUENCY / SAMPLE_RATE, cutoff=0.07,
                   window="hann", base=0x1000_0000, stride=0x1_0000, dead_mask=0):
     return Settings(
@@ -125,7 +142,7 @@ def base_settings(pitch=0x4E0, f_number=1.5, aperture_min=8.0, decimation=1, rf_
         decimation=decimation,
         gain_shift=gain_shift,
         nco_step=nco_code(cycles_per_step),
-        element_pitch=pitch,
+        element_pitch=pitch_code(probe),
         aperture_slope=to_fixed(1.0 / (2 * f_number), APERTURE_SLOPE_FRAC, 16, signed=False),
         aperture_min=to_fixed(aperture_min, APERTURE_MIN_FRAC, 16, signed=False),
         dead_mask=dead_mask,
@@ -135,7 +152,8 @@ def base_settings(pitch=0x4E0, f_number=1.5, aperture_min=8.0, decimation=1, rf_
 
 
 def begin(case, settings, dc_shift=0):
-    case.pitch = settings.element_pitch
+    if settings.element_pitch != pitch_code(case.probe):
+        raise ValueError("ELEMENT_PITCH does not match the probe of the case")
     case.dc_shift = dc_shift
     case.write_settings(settings)
     case.write(REG_DC_CONTROL, dc_shift)
@@ -155,9 +173,13 @@ def focused_descriptor(build, settings, transmit, x0, dx, n0, count, dr=0.5, wai
                        lag=None, line_slot=0, trigger=FIRST_TRIGGER, late=False, **flags):
     """Descriptor whose linear transmit term follows the wave along the beam axis.
 
-    The lag is the smallest one (or the largest, with `late`) that keeps every tap of
-    every weighted pair inside the ring with TAP_MARGIN samples to spare.
+    The grid (x0, dx, dr) is rounded first, and the transmit terms follow the physical wave
+    on that grid. The lag is the smallest one (or the largest, with `late`) that keeps every
+    tap of every weighted pair inside the ring with TAP_MARGIN samples to spare.
     """
+    x0 = grid(x0, POS_FRAC, POS_W)
+    dx = grid(dx, POS_FRAC, POS_W)
+    dr = grid(dr, RANGE_STEP_FRAC, RANGE_STEP_W, signed=False)
     if isinstance(transmit, PlaneWaveTransmit):
         t0 = transmit.arrival(x0, n0 * dr) - wait
         t1 = dr * np.cos(transmit.angle)
@@ -183,7 +205,7 @@ def fit_lag(build, settings, descriptor, trigger, late=False):
     newest = newest_frame(build, firing.step_periods()[:, None, None]) - firing.capture_index
     ahead = np.where(weighted, read + 2 - newest, -10**9).max()
     behind = np.where(weighted, read - 1 - newest, 10**9).min()
-    earliest = max(ahead + TAP_MARGIN, INIT_PERIODS[build.name] - descriptor.capture_delay)
+    earliest = max(ahead + TAP_MARGIN, INIT_PERIODS[build.name] - descriptor.capture_delay, 0)
     latest = behind + build.ring_depth - 1 - TAP_MARGIN
     if earliest > latest:
         raise ValueError("no output lag keeps this line inside the ring")
@@ -202,11 +224,11 @@ def _finish(case, last_step):
 
 
 def _single(build, settings, transmit, scatterers, n0, count, dr=0.5, wait=100,
-            spacing=None, centre=0.0, late=False, seed=1, dc_shift=0):
+            spacing=None, centre=0.0, origin=None, late=False, seed=1, dc_shift=0):
     case = Case(build, seed=seed)
     begin(case, settings, dc_shift)
-    spacing = settings.element_pitch / 512 if spacing is None else spacing
-    x0 = beam_line(build, centre, spacing)
+    spacing = case.probe.pitch / 2 if spacing is None else spacing
+    x0 = beam_line(build, centre, spacing) if origin is None else origin
     descriptor = focused_descriptor(build, settings, transmit, x0, spacing, n0, count, dr=dr,
                                     wait=wait, late=late)
     case.write_descriptor(0, descriptor)
@@ -219,7 +241,7 @@ def _single(build, settings, transmit, scatterers, n0, count, dr=0.5, wait=100,
 
 def point_focused(build):
     settings = base_settings(decimation=1, gain_shift=4)
-    spacing = settings.element_pitch / 512
+    spacing = PROBE.pitch / 2
     x0 = beam_line(build, 0.0, spacing)
     beams = [1, 3, build.beams // 2, build.beams - 2, build.beams - 1]
     scatterers = _points_on_beams(build, x0, spacing, [260, 330, 400, 470, 540], beams)
@@ -267,7 +289,7 @@ def plane_wave_30(build):
     growth = dr * (1 + np.cos(angle))
     settings = base_settings(decimation=1, gain_shift=3,
                              cycles_per_step=growth * CENTRE_FREQUENCY / SAMPLE_RATE)
-    positions = element_positions(build, settings.element_pitch)
+    positions = element_positions(build, PROBE.pitch)
     transmit = PlaneWaveTransmit(angle, reference=positions[0], fire=8.0)
     rng = np.random.default_rng(13)
     scatterers = Scatterers.speckle(rng, 6000, (-100.0, 100.0), (150.0, 1050.0))
@@ -276,7 +298,7 @@ def plane_wave_30(build):
 
     case = Case(build, seed=3)
     begin(case, settings)
-    spacing = settings.element_pitch / 256
+    spacing = PROBE.pitch
     x0 = beam_line(build, 0.0, spacing)
     descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 300, 1500, dr=dr,
                                     wait=100, rate=1.0 / growth)
@@ -288,9 +310,39 @@ def plane_wave_30(build):
     return _finish(case, last)
 
 
+def plane_wave_30_long(build):
+    """The plane_wave_30 geometry over a long line, where T1 rounding would show."""
+    angle = np.radians(30.0)
+    dr = 144 / 256
+    growth = dr * (1 + np.cos(angle))
+    settings = base_settings(decimation=2, gain_shift=5,
+                             cycles_per_step=growth * CENTRE_FREQUENCY / SAMPLE_RATE)
+    positions = element_positions(build, PROBE.pitch)
+    transmit = PlaneWaveTransmit(angle, reference=positions[0], fire=8.0)
+    n0 = 300
+    depth = (n0 + LONG_STEPS) * dr
+    rng = np.random.default_rng(25)
+    scatterers = Scatterers.speckle(rng, 12000, (-100.0, 100.0), (150.0, depth + 50.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 300.0), (10.0, depth / 2), (-10.0, depth - 100.0)])
+
+    case = Case(build, seed=7)
+    begin(case, settings)
+    spacing = PROBE.pitch
+    x0 = beam_line(build, 0.0, spacing)
+    descriptor = focused_descriptor(build, settings, transmit, x0, spacing, n0, LONG_STEPS,
+                                    dr=dr, wait=100, rate=1.0 / growth)
+    case.write_descriptor(0, descriptor)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.scatterers = scatterers
+    last = Firing(0, descriptor, settings, FIRST_TRIGGER).last_step_period
+    return _finish(case, last)
+
+
 def start_depth_0(build):
     settings = base_settings(decimation=0, gain_shift=3, aperture_min=8.0)
-    pitch = settings.element_pitch / 256
+    pitch = PROBE.pitch
     scatterers = Scatterers.points([(0.0, 30.0), (pitch, 60.0), (2 * pitch, 90.0), (0.0, 120.0)])
     transmit = FocusedTransmit(0.0, 200.0, fire=24.0)
     case, descriptor = _single(build, settings, transmit, scatterers, 0, 400,
@@ -301,7 +353,7 @@ def start_depth_0(build):
 
 def shallow(build):
     settings = base_settings(rf_mode=1, gain_shift=2, aperture_min=1.0, f_number=2.0)
-    pitch = settings.element_pitch / 256
+    pitch = PROBE.pitch
     rng = np.random.default_rng(19)
     scatterers = Scatterers.speckle(rng, 3000, (-60.0, 80.0), (10.0, 260.0))
     scatterers.amplitude *= 0.3
@@ -310,6 +362,36 @@ def shallow(build):
     case, _ = _single(build, settings, transmit, scatterers, 0, 400, wait=24,
                       spacing=pitch, centre=pitch / 2 + pitch * (build.beams - 1) / 2)
     return case
+
+
+def _skin(build, offset, seed):
+    """Line from n0 = 0 and T0 = 0 with the middle beam `offset` samples beside the centre element.
+
+    The origin is a whole number of programmed spacings from the element, so with no offset
+    the middle beam sits on it exactly and d = 0 at step 0.
+    """
+    settings = base_settings(rf_mode=1, gain_shift=3, aperture_min=1.0, f_number=1.5)
+    spacing = grid(PROBE.pitch, POS_FRAC, POS_W)
+    middle = build.beams // 2
+    rng = np.random.default_rng(seed)
+    scatterers = Scatterers.speckle(rng, 2000, (-50.0, 50.0), (4.0, 220.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 12.0), (PROBE.pitch, 45.0), (0.0, 90.0),
+                                     (-PROBE.pitch, 150.0)])
+    transmit = FocusedTransmit(0.0, 150.0, fire=24.0)
+    case, descriptor = _single(build, settings, transmit, scatterers, 0, 320, wait=24,
+                               spacing=spacing, origin=offset - middle * spacing)
+    assert descriptor.tx_offset == 0 and descriptor.start_depth == 0
+    assert descriptor.beam_origin + middle * descriptor.beam_spacing == round(offset * 256)
+    return case
+
+
+def skin_on_element(build):
+    return _skin(build, 0.0, 23)
+
+
+def skin_off_element(build):
+    return _skin(build, 3 / 256, 24)
 
 
 def odd_length(build):
@@ -325,7 +407,7 @@ def odd_length(build):
 
 def sparse_rf(build):
     settings = base_settings(rf_mode=1, gain_shift=4, aperture_min=1.0, f_number=2.0)
-    pitch = settings.element_pitch / 256
+    pitch = PROBE.pitch
     scatterers = Scatterers.points([(pitch / 2, 40.0), (1.5 * pitch, 80.0), (0.0, 140.0)])
     transmit = FocusedTransmit(0.0, 200.0, fire=24.0)
     case, _ = _single(build, settings, transmit, scatterers, 0, 400, wait=24,
@@ -351,7 +433,7 @@ def dead_element(build):
 
 def ring_wrap(build):
     settings = base_settings(decimation=1, gain_shift=3)
-    spacing = settings.element_pitch / 512
+    spacing = PROBE.pitch / 2
     x0 = beam_line(build, 0.0, spacing)
     transmit = FocusedTransmit(0.0, 400.0, fire=16.0)
 
@@ -374,7 +456,7 @@ def _sequence(build, settings_list, transmit, scatterers, n0, count, seed=1):
     """
     case = Case(build, seed=seed)
     begin(case, settings_list[0])
-    spacing = settings_list[0].element_pitch / 512
+    spacing = case.probe.pitch / 2
     x0 = beam_line(build, 0.0, spacing)
     period = FIRST_TRIGGER
     for index, settings in enumerate(settings_list):
@@ -422,7 +504,7 @@ def shadow_commit(build):
 
     case = Case(build, seed=4)
     begin(case, old)
-    spacing = old.element_pitch / 512
+    spacing = case.probe.pitch / 2
     x0 = beam_line(build, 0.0, spacing)
     triggers = []
     period = FIRST_TRIGGER
@@ -453,7 +535,7 @@ def shadow_commit(build):
 
 def init_minimum(build):
     settings = base_settings(decimation=0, gain_shift=2, aperture_min=2.0, f_number=3.0)
-    pitch = settings.element_pitch / 256
+    pitch = PROBE.pitch
     scatterers = Scatterers.points([(0.0, 40.0), (pitch, 90.0), (0.0, 150.0)])
     wait = min(24, INIT_PERIODS[build.name] // 2)
     lag = INIT_PERIODS[build.name] - wait
@@ -474,6 +556,66 @@ def init_minimum(build):
     case.scatterers = scatterers
     last = Firing(1, legal, settings, FIRST_TRIGGER + 20).last_step_period
     return _finish(case, last)
+
+
+def descriptor_bounds(build):
+    """Each descriptor check just failed and then just met, with a short line after each.
+
+    The capture delay and output lag bound is the init_minimum case.
+    """
+    settings = base_settings(rf_mode=1, gain_shift=3)
+    rng = np.random.default_rng(26)
+    scatterers = Scatterers.speckle(rng, 4000, (-100.0, 100.0), (20.0, 500.0))
+    scatterers.amplitude *= 0.5
+    scatterers += Scatterers.points([(0.0, 20.0), (0.0, 160.0), (5.0, 240.0)])
+    transmit = FocusedTransmit(0.0, 250.0, fire=16.0)
+    case = Case(build, seed=6)
+    begin(case, settings)
+    spacing = PROBE.pitch / 2
+    x0 = beam_line(build, 0.0, spacing)
+
+    def legal(trigger, slot, n0=300, count=64, dr=0.5, slope=None, rate=1.0):
+        descriptor = focused_descriptor(build, settings, transmit, x0, spacing, n0, count, dr=dr,
+                                        line_slot=slot, trigger=trigger, rate=rate)
+        if slope is not None:
+            descriptor = replace(descriptor, tx_slope=slope, physical=(
+                descriptor.physical[0], descriptor.physical[1], slope / (1 << TX_T1_FRAC)))
+            descriptor.output_lag = fit_lag(build, settings, descriptor, trigger)
+        return descriptor
+
+    largest_slope = SEARCH_BOUND_CODE - (256 << (TX_T1_FRAC - RANGE_STEP_FRAC))
+    pairs = [
+        ("sample_count", dict(count=1), dict(sample_count=0)),
+        ("start_depth", dict(n0=DEPTH_MAX - 16, count=16, dr=1 / 256),
+         dict(sample_count=17)),
+        ("step_rate high", dict(), dict(step_rate=RATE_ONE + 1)),
+        ("step_rate zero", dict(count=2, rate=1 / 64), dict(step_rate=0)),
+        ("range_step zero", dict(n0=5000, dr=1 / 256), dict(range_step=0)),
+        ("range_step high", dict(dr=1.0, rate=0.5, slope=1 << (TX_T1_FRAC - 1)),
+         dict(range_step=257)),
+    ]
+    if largest_slope < (1 << (TX_T1_W - 1)):
+        pairs += [
+            ("search bound", dict(dr=1.0, rate=0.5, slope=largest_slope),
+             dict(tx_slope=largest_slope + 1)),
+            ("search bound negative", dict(dr=1.0, rate=0.5, slope=-largest_slope),
+             dict(tx_slope=-largest_slope - 1)),
+        ]
+
+    period = FIRST_TRIGGER
+    index = 0
+    for _, inside, outside in pairs:
+        descriptor = legal(period + 4, index + 1, **inside)
+        rejected = replace(descriptor, line_slot=index, **outside)
+        case.write_descriptor(index, rejected)
+        case.write_descriptor(index + 1, descriptor)
+        case.trigger(period, index, transmit)
+        case.trigger(period + 4, index + 1, transmit)
+        period = Firing(index + 1, descriptor, settings, period + 4).last_step_period + 3
+        index += 2
+    enable(case)
+    case.scatterers = scatterers
+    return _finish(case, period)
 
 
 def _throughput(build, rf):
@@ -512,7 +654,10 @@ CASES = {
     "rf_mode": rf_mode,
     "dc_removal": dc_removal,
     "plane_wave_30": plane_wave_30,
+    "plane_wave_30_long": plane_wave_30_long,
     "start_depth_0": start_depth_0,
+    "skin_on_element": skin_on_element,
+    "skin_off_element": skin_off_element,
     "shallow": shallow,
     "sparse_rf": sparse_rf,
     "odd_length": odd_length,
@@ -521,6 +666,7 @@ CASES = {
     "back_to_back": back_to_back,
     "shadow_commit": shadow_commit,
     "init_minimum": init_minimum,
+    "descriptor_bounds": descriptor_bounds,
     "throughput_rf": throughput_rf,
     "throughput_iq": throughput_iq,
     "small_build": small_build,

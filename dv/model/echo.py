@@ -8,6 +8,20 @@ from formats import SAMPLE_MAX, SAMPLE_MIN
 
 SAMPLE_RATE = 37.5e6
 CENTRE_FREQUENCY = 5.0e6
+SPEED_OF_SOUND = 1540.0  # m/s
+
+
+@dataclass(frozen=True)
+class Probe:
+    """Linear array with its element pitch in millimetres."""
+
+    pitch_mm: float = 0.2
+    speed: float = SPEED_OF_SOUND
+
+    @property
+    def pitch(self):
+        """Pitch in sample units (c / fs)."""
+        return self.pitch_mm * 1e-3 * SAMPLE_RATE / self.speed
 
 
 @dataclass

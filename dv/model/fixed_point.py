@@ -2,41 +2,87 @@
 
 import numpy as np
 
-from beamformer import (NCO_ENTRIES, apodization, output_count, read_interp_codes, sine_table,
-                        tap_valid)
-from formats import OUT_MAX, OUT_MIN
+from beamformer import (LANE_FRACTION, NCO_ENTRIES, apodization, interp_fraction, output_count,
+                        read_interp_codes, sine_table, tap_valid)
+from formats import (OUT_MAX, OUT_MIN, PITCH_FRAC, POS_FRAC, RANGE_STEP_FRAC, SIN_FRAC,
+                     TX_DT0_FRAC, TX_T0_FRAC, TX_T1_FRAC, WEIGHT_FRAC, element_offsets)
+
+# Units of the exact tap position: transmit in 2^-32 sample, Q = 2^52 d^2
+TX_UNIT = 32
+DISTANCE_FRAC = PITCH_FRAC
+TIE_WINDOW = 1e-6
 
 
-def exact_distance(build, firing):
-    """D = round(2^14 d) from the exact integer square Q, shape (steps, beams, channels)."""
-    desc = firing.descriptor
-    depth = (desc.start_depth + np.arange(desc.sample_count, dtype=np.int64))[:, None, None]
-    big_r = depth * desc.range_step
-    element = (np.arange(build.channels, dtype=np.int64) - build.channels // 2)
-    element = (element * firing.settings.element_pitch)[None, None, :]
-    beam = (desc.beam_origin + np.arange(build.beams, dtype=np.int64) * desc.beam_spacing)
-    a = element - beam[None, :, None]
-    square = (big_r * big_r << 12) - 2 * big_r * a * desc.sin_theta + (a * a << 12)
-
-    root = np.floor(np.sqrt(square.astype(float))).astype(np.int64)
-    root -= (root * root > square)
-    root += ((root + 1) * (root + 1) <= square)
-    return root + (square - root * root > root)
-
-
-def exact_taps(build, firing):
+def exact_transmit(build, firing):
+    """16 T_b(j) + 1/2 in units of 2^-32 sample, exact, shape (steps, beams, 1)."""
     desc = firing.descriptor
     steps = np.arange(desc.sample_count, dtype=np.int64)[:, None, None]
     beams = np.arange(build.beams, dtype=np.int64)[None, :, None]
-    transmit = desc.tx_offset + beams * desc.tx_beam_offset + steps * desc.tx_slope
-    t16 = (4 * exact_distance(build, firing) + transmit + (1 << 11)) >> 12
-    return firing.capture_index + (t16 >> 4), t16 & 15
+    transmit = (desc.tx_offset * (1 << (TX_UNIT - TX_T0_FRAC))
+                + beams * desc.tx_beam_offset * (1 << (TX_UNIT - TX_DT0_FRAC))
+                + steps * desc.tx_slope * (1 << (TX_UNIT - TX_T1_FRAC)))
+    return 16 * transmit + (1 << (TX_UNIT - 1))
 
 
-def exact_beam_sum(build, firing, samples):
+def programmed_distance(build, firing):
+    """Receive distance of the programmed fields in double precision."""
+    desc = firing.descriptor
+    depth = desc.start_depth + np.arange(desc.sample_count)
+    r = (depth * desc.dr)[:, None, None]
+    x_beam = (desc.x0 + np.arange(build.beams) * desc.dx)[None, :, None]
+    pitch = firing.settings.element_pitch / (1 << PITCH_FRAC)
+    a = (element_offsets(build) * pitch)[None, None, :] - x_beam
+    return np.sqrt(r * r - 2.0 * r * a * desc.sin + a * a)
+
+
+def exact_square(build, firing, step, beam, channel):
+    """Q = 2^52 d^2 of one pair from the programmed fields, as an integer."""
+    desc = firing.descriptor
+    big_r = (desc.start_depth + step) * desc.range_step
+    big_a = ((channel - build.channels // 2) * firing.settings.element_pitch
+             - ((desc.beam_origin + beam * desc.beam_spacing) << (PITCH_FRAC - POS_FRAC)))
+    range_shift = 2 * (DISTANCE_FRAC - RANGE_STEP_FRAC)
+    cross_shift = 2 * DISTANCE_FRAC - RANGE_STEP_FRAC - PITCH_FRAC - SIN_FRAC + 1
+    return ((big_r * big_r << range_shift) - (big_r * big_a * desc.sin_theta << cross_shift)
+            + big_a * big_a)
+
+
+def exact_position(build, firing):
+    """Tap position K = floor(16 tau + 1/2) of the programmed fields, exact, in 1/16 sample.
+
+    The double-precision value is exact except within a hair of a tie, so only those pairs
+    are decided in integers: K is the largest integer with Y <= 0 or Y^2 <= 2^20 Q, where
+    Y = 2^32 K - (16 T + 1/2) 2^32.
+    """
+    transmit = exact_transmit(build, firing)
+    value = transmit / float(1 << TX_UNIT) + 16.0 * programmed_distance(build, firing)
+    position = np.floor(value).astype(np.int64)
+    scale = 1 << (2 * (TX_UNIT + 4 - DISTANCE_FRAC))
+    for step, beam, channel in zip(*np.nonzero(np.abs(value - np.round(value)) < TIE_WINDOW)):
+        square = exact_square(build, firing, int(step), int(beam), int(channel))
+        offset = int(transmit[step, beam, 0])
+        k = int(round(value[step, beam, channel])) + 1
+        while not _holds(k, offset, square, scale):
+            k -= 1
+        position[step, beam, channel] = k
+    return position
+
+
+def _holds(k, offset, square, scale):
+    y = (k << TX_UNIT) - offset
+    return y <= 0 or y * y <= square * scale
+
+
+def exact_taps(build, firing, position=None):
+    if position is None:
+        position = exact_position(build, firing)
+    return firing.capture_index + (position >> 4), position & 15
+
+
+def exact_beam_sum(build, firing, samples, position=None):
     """Beam sums in 1/16 sample LSB, with the lane's two roundings."""
     codes = read_interp_codes()
-    read, phase = exact_taps(build, firing)
+    read, phase = exact_taps(build, firing, position)
     first_tap = read - 1
     valid = tap_valid(build, first_tap, firing.step_periods()[:, None, None])
     taps = np.where(valid, first_tap, 0)
@@ -45,8 +91,10 @@ def exact_beam_sum(build, firing, samples):
     total = np.zeros(read.shape, dtype=np.int64)
     for k in range(4):
         total += codes[phase, k] * samples[channel, taps + k]
-    interpolated = np.where(valid, (total + (1 << 9)) >> 10, 0)
-    lane_out = (interpolated * apodization(build, firing) + (1 << 14)) >> 15
+    shift = interp_fraction() - LANE_FRACTION
+    interpolated = np.where(valid, (total + (1 << (shift - 1))) >> shift, 0)
+    weighted = interpolated * apodization(build, firing)
+    lane_out = (weighted + (1 << (WEIGHT_FRAC - 1))) >> WEIGHT_FRAC
     return lane_out.sum(axis=2)
 
 
@@ -77,6 +125,6 @@ def exact_demodulate(firing, beam_sum):
             low_pass((-beam_sum * sine + (1 << 14)) >> 15))
 
 
-def exact_line(build, firing, samples):
+def exact_line(build, firing, samples, position=None):
     """I and Q integers of one line, shape (outputs, beams)."""
-    return exact_demodulate(firing, exact_beam_sum(build, firing, samples))
+    return exact_demodulate(firing, exact_beam_sum(build, firing, samples, position))

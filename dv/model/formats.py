@@ -30,10 +30,20 @@ WINDOW_ENTRIES = 64
 FILTER_COEFS = 8
 BEAT_BYTES = 16
 
-# Fraction bits of the fixed-point fields
+# Widths and fraction bits of the fixed-point fields
+POS_W = 20
 POS_FRAC = 8
+PITCH_W = 30
+PITCH_FRAC = 26
+SIN_W = 14
 SIN_FRAC = 12
-TX_FRAC = 16
+TX_T0_W = 33
+TX_T0_FRAC = 19
+TX_DT0_W = 29
+TX_DT0_FRAC = 22
+TX_T1_W = 34
+TX_T1_FRAC = 32
+RANGE_STEP_W = 9
 RANGE_STEP_FRAC = 8
 RATE_FRAC = 15
 WEIGHT_FRAC = 15
@@ -98,15 +108,28 @@ def to_signed(code, width):
     return code - (1 << width) if code >> (width - 1) else code
 
 
-def element_positions(build, pitch_code):
-    """Element positions in sample units, exact in Q11.8."""
-    pitch = pitch_code / (1 << POS_FRAC)
-    return (np.arange(build.channels) - build.channels // 2) * pitch
+def element_offsets(build):
+    return np.arange(build.channels, dtype=np.int64) - build.channels // 2
+
+
+def element_positions(build, pitch):
+    """Element positions in sample units for a pitch given in samples."""
+    return element_offsets(build) * pitch
+
+
+def element_pos(build, pitch_code):
+    """Element positions for the apodization, signed Q11.8 from the Q4.26 pitch, half up."""
+    shift = PITCH_FRAC - POS_FRAC
+    return (element_offsets(build) * pitch_code + (1 << (shift - 1))) >> shift
 
 
 @dataclass
 class Descriptor:
-    """One firing descriptor as integer field codes (layout ubf_desc_t)."""
+    """One firing descriptor as integer field codes (layout ubf_desc_t).
+
+    `physical` holds the unrounded transmit terms (T0, dT0, T1) that the fields were rounded
+    from, when the descriptor was derived from a physical transmit. It is not programmed.
+    """
 
     beam_origin: int = 0
     angle: int = 0
@@ -124,18 +147,19 @@ class Descriptor:
     output_lag: int = 0
     sin_theta: int = 0
     step_rate: int = RATE_ONE
+    physical: tuple = field(default=None, compare=False)
 
     @classmethod
     def from_geometry(cls, x0, dx, sin_theta, t0, dt0, t1, dr, n0, count, wait, lag,
                       rate=1.0, line_slot=0, angle=0, accumulate=0, frame_end=0):
         return cls(
-            beam_origin=to_fixed(x0, POS_FRAC, 20),
-            beam_spacing=to_fixed(dx, POS_FRAC, 20),
-            sin_theta=to_fixed(sin_theta, SIN_FRAC, 14),
-            tx_offset=to_fixed(t0, TX_FRAC, 32),
-            tx_beam_offset=to_fixed(dt0, TX_FRAC, 24),
-            tx_slope=to_fixed(t1, TX_FRAC, 20),
-            range_step=to_fixed(dr, RANGE_STEP_FRAC, 9, signed=False),
+            beam_origin=to_fixed(x0, POS_FRAC, POS_W),
+            beam_spacing=to_fixed(dx, POS_FRAC, POS_W),
+            sin_theta=to_fixed(sin_theta, SIN_FRAC, SIN_W),
+            tx_offset=to_fixed(t0, TX_T0_FRAC, TX_T0_W),
+            tx_beam_offset=to_fixed(dt0, TX_DT0_FRAC, TX_DT0_W),
+            tx_slope=to_fixed(t1, TX_T1_FRAC, TX_T1_W),
+            range_step=to_fixed(dr, RANGE_STEP_FRAC, RANGE_STEP_W, signed=False),
             start_depth=n0,
             sample_count=count,
             capture_delay=wait,
@@ -145,6 +169,7 @@ class Descriptor:
             angle=angle,
             accumulate=accumulate,
             frame_end=frame_end,
+            physical=(float(t0), float(dt0), float(t1)),
         )
 
     # Real values of the programmed fields
@@ -162,15 +187,15 @@ class Descriptor:
 
     @property
     def t0(self):
-        return self.tx_offset / (1 << TX_FRAC)
+        return self.tx_offset / (1 << TX_T0_FRAC)
 
     @property
     def dt0(self):
-        return self.tx_beam_offset / (1 << TX_FRAC)
+        return self.tx_beam_offset / (1 << TX_DT0_FRAC)
 
     @property
     def t1(self):
-        return self.tx_slope / (1 << TX_FRAC)
+        return self.tx_slope / (1 << TX_T1_FRAC)
 
     @property
     def dr(self):
@@ -180,37 +205,47 @@ class Descriptor:
     def rate(self):
         return self.step_rate / (1 << RATE_FRAC)
 
+    def transmit_terms(self):
+        """T0, dT0 and T1 of the reference: the physical values, else the programmed ones."""
+        if self.physical is not None:
+            return self.physical
+        return self.t0, self.dt0, self.t1
+
     def words(self):
+        offset = to_unsigned(self.tx_offset, TX_T0_W)
+        slope = to_unsigned(self.tx_slope, TX_T1_W)
         word = [0] * 8
-        word[0] = (to_unsigned(self.beam_origin, 20) | (self.angle & 0xF) << 20
-                   | (self.accumulate & 1) << 24 | (self.frame_end & 1) << 25)
-        word[1] = to_unsigned(self.beam_spacing, 20) | (self.line_slot & 0x3FF) << 20
-        word[2] = to_unsigned(self.tx_offset, 32)
-        word[3] = to_unsigned(self.tx_beam_offset, 24)
-        word[4] = to_unsigned(self.tx_slope, 20) | (self.range_step & 0x1FF) << 20
-        word[5] = (self.start_depth & 0x3FFF) | (self.sample_count & 0x7FFF) << 16
+        word[0] = offset & 0xFFFF_FFFF
+        word[1] = slope & 0xFFFF_FFFF
+        word[2] = (to_unsigned(self.tx_beam_offset, TX_DT0_W) | (offset >> 32) << 29
+                   | (slope >> 32) << 30)
+        word[3] = (to_unsigned(self.beam_origin, POS_W) | (self.line_slot & 0x3FF) << 20
+                   | (self.accumulate & 1) << 30 | (self.frame_end & 1) << 31)
+        word[4] = to_unsigned(self.beam_spacing, POS_W) | (self.range_step & 0x1FF) << 20
+        word[5] = ((self.start_depth & 0x3FFF) | to_unsigned(self.sin_theta, SIN_W) << 14
+                   | (self.angle & 0xF) << 28)
         word[6] = (self.capture_delay & 0xFFFF) | (self.output_lag & 0xFFFF) << 16
-        word[7] = to_unsigned(self.sin_theta, 14) | (self.step_rate & 0xFFFF) << 16
+        word[7] = (self.sample_count & 0x7FFF) | (self.step_rate & 0xFFFF) << 16
         return word
 
     @classmethod
     def from_words(cls, word):
         return cls(
-            beam_origin=to_signed(word[0], 20),
-            angle=(word[0] >> 20) & 0xF,
-            accumulate=(word[0] >> 24) & 1,
-            frame_end=(word[0] >> 25) & 1,
-            beam_spacing=to_signed(word[1], 20),
-            line_slot=(word[1] >> 20) & 0x3FF,
-            tx_offset=to_signed(word[2], 32),
-            tx_beam_offset=to_signed(word[3], 24),
-            tx_slope=to_signed(word[4], 20),
+            tx_offset=to_signed(word[0] | ((word[2] >> 29) & 1) << 32, TX_T0_W),
+            tx_slope=to_signed(word[1] | ((word[2] >> 30) & 3) << 32, TX_T1_W),
+            tx_beam_offset=to_signed(word[2], TX_DT0_W),
+            beam_origin=to_signed(word[3], POS_W),
+            line_slot=(word[3] >> 20) & 0x3FF,
+            accumulate=(word[3] >> 30) & 1,
+            frame_end=(word[3] >> 31) & 1,
+            beam_spacing=to_signed(word[4], POS_W),
             range_step=(word[4] >> 20) & 0x1FF,
             start_depth=word[5] & 0x3FFF,
-            sample_count=(word[5] >> 16) & 0x7FFF,
+            sin_theta=to_signed(word[5] >> 14, SIN_W),
+            angle=(word[5] >> 28) & 0xF,
             capture_delay=word[6] & 0xFFFF,
             output_lag=(word[6] >> 16) & 0xFFFF,
-            sin_theta=to_signed(word[7], 14),
+            sample_count=word[7] & 0x7FFF,
             step_rate=(word[7] >> 16) & 0xFFFF,
         )
 
@@ -269,7 +304,7 @@ class Settings:
         elif address == REG_NCO_STEP:
             self.nco_step = data
         elif address == REG_ELEMENT_PITCH:
-            self.element_pitch = data & 0xFFF
+            self.element_pitch = data & ((1 << PITCH_W) - 1)
         elif address == REG_APERTURE_SLOPE:
             self.aperture_slope = data & 0xFFFF
         elif address == REG_APERTURE_MIN:

@@ -10,7 +10,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from beamformer import dc_removal, load_interp_table  # noqa: E402
-from cases import CASES  # noqa: E402
+from cases import CASES, pitch_code  # noqa: E402
 from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
 from line_block import line_block  # noqa: E402
@@ -32,11 +32,24 @@ def check_timeline(case):
             raise ValueError(f"write at period {event[0]} is too close to a trigger")
 
 
+def attach_physical(case, firings):
+    """Give each firing the probe and the unrounded transmit terms its fields came from."""
+    for firing in firings:
+        if firing.settings.element_pitch != pitch_code(case.probe):
+            raise ValueError(f"firing {firing.index}: ELEMENT_PITCH is not the probe's")
+        firing.probe_pitch = case.probe.pitch
+        written = case.descriptors.get(firing.index)
+        if written is None or written.words() != firing.descriptor.words():
+            raise ValueError(f"firing {firing.index}: descriptor differs from the one written")
+        firing.descriptor.physical = written.physical
+
+
 def generate(name, build_name):
     build = BUILDS[build_name]
     case = CASES[name](build)
     check_timeline(case)
     outcome = run_sequencer(build, case.setup, case.timeline)
+    attach_physical(case, outcome.firings)
     samples = case.samples()
     ring = dc_removal(samples, case.dc_shift)
     table = load_interp_table()

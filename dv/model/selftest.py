@@ -3,6 +3,8 @@
 
 import math
 import sys
+from decimal import Decimal, getcontext
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -12,16 +14,20 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from beamformer import (Firing, aperture_terms, apodization, beamform, dc_removal,  # noqa: E402
-                        delays, interpolate, load_interp_table, newest_frame, quantize_delay,
-                        read_interp_codes, tap_valid, window_index)
-from cases import CASES, FIRST_TRIGGER, PlaneWaveTransmit  # noqa: E402
-from fixed_point import exact_line  # noqa: E402
-from formats import BUILDS, Descriptor, Settings, element_positions  # noqa: E402
-from make_case import generate  # noqa: E402
-from sequencer import run_sequencer  # noqa: E402
+                        delays, interp_fraction, interpolate, load_interp_table, newest_frame,
+                        quantize_delay, read_interp_codes, tap_valid, window_index)
+from cases import CASES, FIRST_TRIGGER, PROBE, PlaneWaveTransmit, pitch_code  # noqa: E402
+from fixed_point import exact_line, exact_position  # noqa: E402
+from formats import (BUILDS, REG_ELEMENT_PITCH, Descriptor, Settings, element_pos,  # noqa: E402
+                     element_positions)
+from make_case import attach_physical, generate  # noqa: E402
+from sequencer import RegisterModel, run_sequencer  # noqa: E402
 
 # The testbench target is 60 dB, and the twin keeps 3 dB of it for the design's own slips.
 TWIN_SER_DB = 63.0
+
+# Field terms of the error budget of the Delay generator specification
+FIELD_BUDGET = 13 * 2.0 ** -21
 
 failures = []
 
@@ -49,21 +55,23 @@ def ser_db(reference, value):
 def check_delays(build, table):
     case = CASES["point_focused"](build)
     firing = run_sequencer(build, case.setup, case.timeline).firings[0]
+    firing.probe_pitch = PROBE.pitch
+    t0, dt0, t1 = 17.5 + 1e-7, -0.375 - 3e-8, 0.4375 + 1e-11
     firing.descriptor = Descriptor.from_geometry(
-        x0=-13.25, dx=3.5, sin_theta=0.3, t0=17.5, dt0=-0.375, t1=0.4375, dr=0.5625, n0=37,
+        x0=-13.25, dx=3.5, sin_theta=0.3, t0=t0, dt0=dt0, t1=t1, dr=0.5625, n0=37,
         count=300, wait=90, lag=300)
     desc = firing.descriptor
     tau = delays(build, firing)
 
-    # Brute force: place the focal point and measure the path to each element.
-    pitch = firing.settings.element_pitch / 256
+    # Brute force: place the focal point and measure the path to each element of the probe.
+    pitch = 0.2e-3 * 37.5e6 / 1540.0
     worst = 0.0
     for j in range(0, desc.sample_count, 7):
         r = (desc.start_depth + j) * desc.dr
         for b in range(build.beams):
             focus_x = desc.x0 + b * desc.dx + r * desc.sin
             focus_z = r * math.sqrt(1 - desc.sin ** 2)
-            transmit = desc.t0 + b * desc.dt0 + j * desc.t1
+            transmit = t0 + b * dt0 + j * t1
             for e in range(build.channels):
                 element_x = (e - build.channels / 2) * pitch
                 expected = transmit + math.hypot(focus_x - element_x, focus_z)
@@ -76,7 +84,7 @@ def check_delays(build, table):
 
     # A plane wave is exactly linear, so an echo from the focal point arrives at m0 + tau.
     angle = math.radians(30)
-    positions = element_positions(build, firing.settings.element_pitch)
+    positions = element_positions(build, PROBE.pitch)
     wave = PlaneWaveTransmit(angle, reference=positions[0], fire=8.0)
     dr = 144 / 256
     wait = 100
@@ -87,21 +95,90 @@ def check_delays(build, table):
                                      dr=dr, n0=300, count=400, wait=wait, lag=0)
     firing.descriptor = plane
     tau = delays(build, firing)
-    # The transmit fields are rounded to 2^-16, which bounds the difference.
-    excess = 0.0
+    # The reference takes the transmit terms unrounded, so the arrival matches exactly.
+    worst = 0.0
     for j in (0, 150, 399):
         r = (plane.start_depth + j) * plane.dr
         for b in range(build.beams):
             x = plane.x0 + b * plane.dx
             arrival = FIRST_TRIGGER + wave.arrival(x, r) + np.hypot(positions - x, r)
-            error = np.abs(arrival - (firing.capture_index + tau[j, b])).max()
-            excess = max(excess, error - (1 + b + j) * 2.0 ** -17)
-    check(excess <= 1e-9, "plane-wave echo from the focal point arrives at m0 + tau")
+            worst = max(worst, np.abs(arrival - (firing.capture_index + tau[j, b])).max())
+    check(worst <= 1e-9, f"plane-wave echo from the focal point arrives at m0 + tau ({worst:.1e})")
+
+
+def check_formats():
+    """Descriptor words, pitch code and element positions against hand-worked values."""
+    desc = Descriptor(
+        tx_offset=0x2345_6789 - (1 << 32), tx_slope=0x8765_4321 - (1 << 33), tx_beam_offset=-3,
+        beam_origin=-256, line_slot=0x155, accumulate=1, frame_end=0, beam_spacing=0x1234,
+        range_step=0x180, start_depth=0x2ABC, sin_theta=-4096, angle=0xA, capture_delay=0x1111,
+        output_lag=0x2222, sample_count=0x7FFF, step_rate=0x8000)
+    expected = [0x2345_6789, 0x8765_4321, 0xBFFF_FFFD, 0x555F_FF00, 0x1800_1234, 0xAC00_2ABC,
+                0x2222_1111, 0x8000_7FFF]
+    check(desc.words() == expected, "descriptor words of the worked example")
+    check(Descriptor.from_words(expected) == desc, "descriptor fields read back from the words")
+    check(desc.t0 == -(2 ** 13) + 0x2345_6789 / 2 ** 19 and desc.dt0 == -3 / 2 ** 22
+          and desc.t1 == -2.0 + 0x8765_4321 / 2 ** 32, "T0, dT0 and T1 scale as Q13.19, Q6.22, Q1.32")
+
+    plane = Descriptor.from_geometry(x0=0, dx=1, sin_theta=0, t0=-1234.56789, dt0=2.4375e-3,
+                                     t1=0.5625 * math.cos(math.radians(30)), dr=0.5625, n0=0,
+                                     count=1, wait=0, lag=0)
+    errors = np.abs(np.array(plane.physical) - np.array([plane.t0, plane.dt0, plane.t1]))
+    check((errors <= 2.0 ** -np.array([20, 23, 33])).all(),
+          "transmit fields rounded to the nearest code")
+
+    pitch = Fraction(2, 10) * 37_500_000 / 1000 / 1540
+    code = math.floor(pitch * 2 ** 26 + Fraction(1, 2))
+    check(pitch_code(PROBE) == code and code < 2 ** 30,
+          f"0.2 mm at 1540 m/s is ELEMENT_PITCH {code:#x} (Q4.26)")
+    registers = RegisterModel(BUILDS["large"])
+    registers.write(REG_ELEMENT_PITCH, 0xFFFF_FFFF)
+    check(registers.live.element_pitch == 0x3FFF_FFFF, "ELEMENT_PITCH holds 30 bits")
+
+    build = BUILDS["large"]
+    expected = [math.floor(Fraction((e - 64) * code + 2 ** 17, 2 ** 18)) for e in range(128)]
+    check(list(element_pos(build, code)) == expected, "element positions for the apodization")
+    ties = element_pos(build, 2 ** 26 + 2 ** 17)[[63, 64, 65, 67]]
+    check(list(ties) == [-256, 0, 257, 770], "element positions round half up")
+
+
+def check_exact_position(build):
+    """Twin tap positions against a 100-digit evaluation of floor(16 tau + 1/2)."""
+    getcontext().prec = 100
+    settings = Settings(element_pitch=pitch_code(PROBE))
+    desc = Descriptor.from_geometry(x0=-20.125, dx=1.5, sin_theta=-0.41, t0=-35.1234567,
+                                    dt0=0.0731, t1=0.4871234567, dr=0.5625, n0=5, count=40,
+                                    wait=0, lag=0)
+    firing = Firing(0, desc, settings, 0)
+    position = exact_position(build, firing)
+    rng = np.random.default_rng(5)
+    mismatches = 0
+    for _ in range(300):
+        j, b, e = (int(rng.integers(n)) for n in position.shape)
+        transmit = (Fraction(desc.tx_offset, 2 ** 19) + b * Fraction(desc.tx_beam_offset, 2 ** 22)
+                    + j * Fraction(desc.tx_slope, 2 ** 32))
+        r = Fraction((desc.start_depth + j) * desc.range_step, 256)
+        a = (Fraction((e - 64) * settings.element_pitch, 2 ** 26)
+             - Fraction(desc.beam_origin + b * desc.beam_spacing, 256))
+        square = r * r - 2 * r * a * Fraction(desc.sin_theta, 4096) + a * a
+        root = Decimal(square.numerator).sqrt() / Decimal(square.denominator).sqrt()
+        value = Decimal(16 * transmit.numerator) / transmit.denominator + 16 * root
+        mismatches += position[j, b, e] != math.floor(value + Decimal("0.5"))
+    check(mismatches == 0, "tap positions of the programmed fields, 300 random pairs")
+
+    # With the beam on the centre element and dr = 1 the distance is an integer, so T0 = 1/32
+    # puts 16 tau + 1/2 exactly on an integer, and one code less puts it just below.
+    for offset, lift in ((2 ** 14, 1), (2 ** 14 - 1, 0)):
+        desc = Descriptor(tx_offset=offset, range_step=256, start_depth=3, sample_count=20)
+        position = exact_position(build, Firing(0, desc, settings, 0))[:, 0, 64]
+        check((position == 16 * (3 + np.arange(20)) + lift).all(),
+              f"tap position {'on' if lift else 'just below'} a tie")
 
 
 def check_interpolator(table):
     raw = read_interp_codes()
-    check((raw.sum(axis=1) == 16384).all(), "every phase has unity DC gain in Q2.14")
+    one = 1 << interp_fraction()
+    check((raw.sum(axis=1) == one).all(), f"every phase has unity DC gain ({one} per row)")
 
     # An impulse at each tap position gives back the table row.
     worst = 0.0
@@ -110,7 +187,7 @@ def check_interpolator(table):
             samples = np.zeros((1, 8))
             samples[0, 2 + k] = 1.0
             value = interpolate(samples, np.array([0]), np.array([2]), np.array([phase]), table)
-            worst = max(worst, abs(value[0] - raw[phase][k] / 16384))
+            worst = max(worst, abs(value[0] - raw[phase][k] / one))
     check(worst == 0.0, "interpolator reproduces the coefficient table")
 
     value = interpolate(np.array([[100, 200, 300, 400]]), np.array([0]), np.array([0]),
@@ -194,6 +271,7 @@ def check_point_target(build, table):
     """Model beam sum against ideal focusing of the same point echoes."""
     case = CASES["point_focused"](build)
     outcome = run_sequencer(build, case.setup, case.timeline)
+    attach_physical(case, outcome.firings)
     samples = case.samples()
     firing = outcome.firings[0]
     summed = beamform(build, firing, samples, table)
@@ -201,7 +279,7 @@ def check_point_target(build, table):
     # Ideal: the noiseless echo evaluated at the exact delay of every pair.
     tau = delays(build, firing)
     weight = apodization(build, firing) / 32768
-    positions = element_positions(build, firing.settings.element_pitch)
+    positions = element_positions(build, PROBE.pitch)
     shot = case.shots[0]
     pulse = case.pulse
     scatterers = case.scatterers
@@ -224,9 +302,11 @@ def check_point_target(build, table):
 def check_cases(build):
     """Each case shows what it is meant to show."""
     table = load_interp_table()
-    for name in ("start_depth_0", "shallow", "ring_wrap", "init_minimum"):
+    for name in ("start_depth_0", "shallow", "ring_wrap", "init_minimum", "skin_on_element",
+                 "skin_off_element", "descriptor_bounds", "plane_wave_30_long"):
         case = CASES[name](build)
         outcome = run_sequencer(build, case.setup, case.timeline)
+        attach_physical(case, outcome.firings)
         samples = case.samples()
         sums = [beamform(build, firing, samples, table) for firing in outcome.firings]
         check(not any(s.window_error for s in sums), f"{name}: no WINDOW_ERROR")
@@ -249,28 +329,72 @@ def check_cases(build):
         if name == "init_minimum":
             check(outcome.counts.get("DESCRIPTOR_ERROR") == 1 and len(outcome.firings) == 1,
                   f"{name}: the short firing is skipped and the next one accepted")
+        if name.startswith("skin"):
+            middle, centre = build.beams // 2, build.channels // 2
+            offset = 0.0 if name == "skin_on_element" else 3 / 256
+            check(abs(sums[0].tau[0, middle, centre] - offset) < 1e-12
+                  and weighted[0, middle, centre],
+                  f"{name}: weighted pair with d = {offset * 256:.0f}/256 at step 0")
+        if name == "descriptor_bounds":
+            rejected = outcome.counts.get("DESCRIPTOR_ERROR", 0)
+            check(rejected >= 6 and rejected == len(outcome.firings)
+                  and all(f.index % 2 == 1 for f in outcome.firings)
+                  and len(outcome.counts) == 1,
+                  f"{name}: {rejected} descriptors just outside rejected, each neighbour accepted")
 
 
 def check_fixed_point_twin():
-    """A design that follows every stated rounding must reach 60 dB on every case."""
+    """A design that follows every stated rounding must reach 60 dB on every case.
+
+    The twin's tap positions also show the delay target and the field budget of the
+    specification on every geometry of the cases.
+    """
     for build_name, names in (("large", sorted(CASES)), ("small", ["small_build"])):
         for name in names:
+            build = BUILDS[build_name]
             case, _, samples, blocks = generate(name, build_name)
             ring = dc_removal(samples, case.dc_shift)
             worst = math.inf
+            field_error = 0.0
+            delay_error = 0.0
+            within = 0
+            flips = 0
+            count = 0
             for block in blocks:
-                in_phase, quadrature = exact_line(BUILDS[build_name], block.firing, ring)
+                position = exact_position(build, block.firing)
+                reference = delays(build, block.firing)
+                programmed = Firing(0, block.firing.descriptor.__class__(
+                    **{**block.firing.descriptor.__dict__, "physical": None}),
+                    block.firing.settings, block.firing.trigger_period)
+                field_error = max(field_error,
+                                  np.abs(delays(build, programmed) - reference).max())
+                error = np.abs(position / 16 - reference)
+                delay_error = max(delay_error, error.max())
+                within += int((error <= 1 / 32).sum())
+                flips += int((position != quantize_delay(reference)[0] * 16
+                              + quantize_delay(reference)[1]).sum())
+                count += error.size
+                in_phase, quadrature = exact_line(build, block.firing, ring, position)
                 reference = np.concatenate([block.in_phase.ravel(), block.quadrature.ravel()])
                 worst = min(worst, ser_db(reference, np.concatenate([in_phase.ravel(),
                                                                      quadrature.ravel()])))
             check(worst >= TWIN_SER_DB,
                   f"{name} ({build_name}): bit-exact twin at {worst:.1f} dB against the reference",
                   known=name in KNOWN_CASES)
+            if count:
+                check(field_error <= FIELD_BUDGET and delay_error <= 1 / 32 + FIELD_BUDGET
+                      and within >= 0.99 * count,
+                      f"{name} ({build_name}): field rounding {field_error * 2 ** 21:.2f} * 2^-21, "
+                      f"delays within 1/32 + {(delay_error - 1 / 32) * 2 ** 21:.2f} * 2^-21, "
+                      f"{100 * within / count:.3f} % within 1/32, "
+                      f"{flips} of {count} on the other 1/16 step")
 
 
 def main():
     build = BUILDS["large"]
     table = load_interp_table()
+    check_formats()
+    check_exact_position(build)
     check_delays(build, table)
     check_interpolator(table)
     check_aperture(build)

@@ -3,11 +3,21 @@
 from dataclasses import dataclass, field
 
 from beamformer import Firing
-from formats import (CTRL_ENABLE, CTRL_SHADOW_COMMIT, DEPTH_MAX, RATE_ONE, REG_CTRL,
-                     REG_DESCRIPTOR, REG_STATUS, STATUS_BITS, Descriptor, Settings)
+from formats import (CTRL_ENABLE, CTRL_SHADOW_COMMIT, DEPTH_MAX, RANGE_STEP_FRAC, RATE_ONE,
+                     REG_CTRL, REG_DESCRIPTOR, REG_STATUS, STATUS_BITS, TX_T1_FRAC, Descriptor,
+                     Settings)
 
 # Smallest capture_delay + output_lag per build, in sample periods
 INIT_PERIODS = {"large": 71, "small": 23}
+
+# Largest dr + |T1| that the delay search can follow, in units of 2^-32 sample
+SEARCH_BOUND = 1.875
+SEARCH_BOUND_CODE = int(SEARCH_BOUND * (1 << TX_T1_FRAC))
+
+
+def search_bound_ok(range_step, tx_slope):
+    step = range_step << (TX_T1_FRAC - RANGE_STEP_FRAC)
+    return step + abs(tx_slope) <= SEARCH_BOUND_CODE
 
 
 @dataclass
@@ -34,6 +44,8 @@ def descriptor_error(build, desc):
         return "step_rate out of range"
     if desc.range_step == 0 or desc.range_step > 256:
         return "range_step out of range"
+    if not search_bound_ok(desc.range_step, desc.tx_slope):
+        return "range_step + |tx_slope| past the search bound"
     return None
 
 
