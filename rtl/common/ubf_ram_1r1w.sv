@@ -2,8 +2,9 @@
 //
 // Simulation uses a behavioural array that returns X for a word that was never
 // written and for a read of the word written in the same cycle. Synthesis
-// (UBF_ASAP7_MACROS) tiles arrays over 4,096 bits onto fakeregfile_128x64 macros
-// and keeps smaller ones in flip-flops.
+// (UBF_ASAP7_MACROS) tiles arrays over 4,096 bits onto fakeregfile_128x64 macros,
+// arrays of at most 32 words and 512 bits or more onto fakeregfile_32x46 macros,
+// and keeps the rest in flip-flops.
 module ubf_ram_1r1w #(
     parameter int unsigned Depth = 128,
     parameter int unsigned Width = 64,
@@ -20,9 +21,11 @@ module ubf_ram_1r1w #(
 );
 
 `ifdef UBF_ASAP7_MACROS
-  localparam int unsigned MacroDepth = 128;
-  localparam int unsigned MacroWidth = 64;
-  localparam bit UseMacros = (Depth * Width > 4096);
+  localparam bit UseSmall = (Depth <= 32) && (Depth * Width >= 512);
+  localparam int unsigned MacroDepth = UseSmall ? 32 : 128;
+  localparam int unsigned MacroWidth = UseSmall ? 46 : 64;
+  localparam int unsigned MacroAddrW = UseSmall ? 5 : 7;
+  localparam bit UseMacros = (Depth * Width > 4096) || UseSmall;
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -59,26 +62,40 @@ module ubf_ram_1r1w #(
       logic row_we;
       logic row_re;
 
-      assign row_we = we_i && (Rows == 1 || RowW'(waddr_i >> 7) == RowW'(row));
-      assign row_re = re_i && (Rows == 1 || RowW'(raddr_i >> 7) == RowW'(row));
+      assign row_we = we_i && (Rows == 1 || RowW'(waddr_i >> MacroAddrW) == RowW'(row));
+      assign row_re = re_i && (Rows == 1 || RowW'(raddr_i >> MacroAddrW) == RowW'(row));
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .wclk     (clk),
-            .ren_in   (row_re),
-            .wen_in   (row_we),
-            .raddr_in (raddr_i[6:0]),
-            .waddr_in (waddr_i[6:0]),
-            .wdata_in (wdata_padded[column*MacroWidth+:MacroWidth]),
-            .wmask_in (wmask_padded[column*MacroWidth+:MacroWidth]),
-            .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth])
-        );
+        if (UseSmall) begin : g_small
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_re),
+              .wen_in   (row_we),
+              .raddr_in (MacroAddrW'(raddr_i)),
+              .waddr_in (MacroAddrW'(waddr_i)),
+              .wdata_in (wdata_padded[column*MacroWidth+:MacroWidth]),
+              .wmask_in (wmask_padded[column*MacroWidth+:MacroWidth]),
+              .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_large
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_re),
+              .wen_in   (row_we),
+              .raddr_in (raddr_i[6:0]),
+              .waddr_in (waddr_i[6:0]),
+              .wdata_in (wdata_padded[column*MacroWidth+:MacroWidth]),
+              .wmask_in (wmask_padded[column*MacroWidth+:MacroWidth]),
+              .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth])
+          );
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (re_i) read_row_q <= (Rows == 1) ? '0 : RowW'(raddr_i >> 7);
+      if (re_i) read_row_q <= (Rows == 1) ? '0 : RowW'(raddr_i >> MacroAddrW);
     end
 
     assign rdata_o = row_rdata[read_row_q][Width-1:0];

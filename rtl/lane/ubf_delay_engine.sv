@@ -1,11 +1,10 @@
 // Focus delay engine of one lane.
 //
-// Each pair keeps its receive distance D = round(2^14 d) and the midpoint term
-// g = Q - D^2 + D - 1, where Q = 2^28 d^2 grows by a per-channel plus a per-beam
-// difference at every step. The sixteen pair states circulate through a ring of
-// exactly sixteen registers: one stage adds the difference, and fifteen stages
-// search the new D by non-restoring moves of 2^14 down to 1. The tap position is
-// D plus the broadcast transmit term, rounded once to 1/16 sample.
+// Each pair keeps its tap position K, the midpoint variable h = 256 d^2 - Y^2 with
+// Y = K - 1/2 - 16 T, and the pair term R = T1 K in a register file. In its slot a
+// pair is read, h takes the step increment, six non-restoring moves of 32 down to 1
+// and a final correction find the largest K with Y <= 0 or h >= 0, and R and the
+// folded h + 32 R are written back a period later. Loads replace the write-back.
 module ubf_delay_engine
   import ubf_pkg::*;
 #(
@@ -14,42 +13,83 @@ module ubf_delay_engine
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic                        [lane_w(Cfg)-1:0] lane_index_i,
-    // Only the capture index of the lane context is used here.
+    // Only the capture index and the transmit slope are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ubf_lane_ctx_t                                 lane_ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ubf_delay_pkg::delay_bcast_t                   delay_bcast_i,
+    // The element position is kept by the apodization.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ubf_delay_pkg::delay_load_t                    delay_load_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output ubf_tap_t                                      tap_o
 );
 
   import ubf_delay_pkg::*;
 
+  localparam int unsigned Pairs = pairs_per_lane(Cfg);
   localparam int unsigned ChannelsPerLane = channels_per_lane(Cfg);
-  localparam int unsigned HeadW = TERM_W + SEARCH_STEPS - 1;
-  localparam int unsigned RoundBit = TX_FRAC - PHASE_W - 1;
-  localparam int unsigned DistShift = TX_FRAC - DIST_FRAC;
-  localparam int unsigned TapLow = TX_FRAC - PHASE_W;
-  localparam int unsigned TapSumW = TX_FRAC + SAMPLE_INDEX_W;
+  localparam int unsigned ChannelW = (ChannelsPerLane <= 1) ? 1 : $clog2(ChannelsPerLane);
+  localparam int unsigned AddrW = (Pairs <= 2) ? 1 : $clog2(Pairs);
+  localparam int unsigned Moves = SEARCH_MOVES;
 
-  typedef logic [SLOTS-1:0][3:0] slot_table_t;
+  localparam int unsigned KW = TAP_POS_W;
+  localparam int unsigned HW = TERM_W;
+  localparam int unsigned YW = TX16_W;
+  localparam int unsigned YFrac = TX16_FRAC;
+  localparam int unsigned RW = PRODUCT_W;
+  // Offset of the search from the K read, and the clamped ceiling of Y
+  localparam int unsigned OW = Moves + 2;
+  // R is split so that its late part fills one word of 46 bits
+  localparam int unsigned RLateW = 46;
+  localparam int unsigned REarlyW = RW - RLateW;
+  localparam int unsigned StateW = REarlyW + HW + KW;
+  // Pass stages: c0 broadcast, c1 step, c2 to c7 moves, c8 correction,
+  // c9 product, c10 fold, c11 write-back
+  localparam int unsigned FoldStage = Moves + 4;
+  localparam int unsigned WriteStage = Moves + 5;
+
+  typedef logic [HW-1:0] term_t;
+
+  if (WriteStage != LOAD_LAG || Moves + 3 != DELAY_LATENCY || TERM_FRAC + 5 != PRODUCT_FRAC)
+  begin : g_timing_check
+    $error("ubf_delay_engine: pipeline does not match LOAD_LAG and DELAY_LATENCY");
+  end
+
+  // Three-operand sum through one carry-save layer; the spare carry LSB takes cin
+  function automatic term_t add3(input term_t a, input term_t b, input term_t c, input logic cin);
+    term_t sum;
+    term_t carry;
+    sum = a ^ b ^ c;
+    carry = (((a & b) | (a & c) | (b & c)) << 1) | term_t'(cin);
+    return sum + carry;
+  endfunction
+
+  typedef logic [SLOTS-1:0][ChannelW-1:0] slot_table_t;
 
   function automatic slot_table_t channel_table();
     slot_table_t table_value;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      table_value[slot] = 4'(slot_channel(Cfg, 0, slot) % ChannelsPerLane);
+      table_value[slot] = ChannelW'(slot_channel(Cfg, 0, slot) % ChannelsPerLane);
     end
     return table_value;
   endfunction
 
   localparam slot_table_t ChannelOfSlot = channel_table();
 
+  // Control of one pass
+  typedef struct packed {
+    logic              access;
+    logic              search;
+    logic [SLOT_W-1:0] slot;
+  } pass_t;
+
   // ---------------------------------------------------------------------------
-  // Per-channel terms and loads
+  // Loads and per-channel terms
   // ---------------------------------------------------------------------------
 
-  logic signed [ChannelsPerLane-1:0][CHANNEL_TERM_W-1:0] channel_term_q;
   logic load_hit;
+  logic signed [ChannelsPerLane-1:0][CHANNEL_TERM_W-1:0] channel_term_q;
 
   assign load_hit = delay_load_i.valid && (7'(lane_index_i) == delay_load_i.lane);
 
@@ -59,295 +99,450 @@ module ubf_delay_engine
     end
   end
 
-  logic load_valid_q;
-  logic [DIST_W-1:0] load_distance_q;
-  logic signed [TERM_W-1:0] load_term_q;
-  logic load_nonpositive_q;
+  // ---------------------------------------------------------------------------
+  // c0: broadcast, state read
+  // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) load_valid_q <= 1'b0;
-    else load_valid_q <= load_hit;
-  end
+  pass_t pass_q[WriteStage];
+
+  logic state_re;
+  logic [StateW-1:0] state_rdata;
+  logic state_we;
+  logic [AddrW-1:0] state_waddr;
+  logic [StateW-1:0] state_wdata;
+
+  assign state_re = delay_bcast_i.valid && delay_bcast_i.active;
+
+  ubf_ram_1r1w #(
+      .Depth(Pairs),
+      .Width(StateW)
+  ) u_state_ram (
+      .clk    (clk),
+      .we_i   (state_we),
+      .waddr_i(state_waddr),
+      .wdata_i(state_wdata),
+      .wmask_i('1),
+      .re_i   (state_re),
+      .raddr_i(AddrW'(delay_bcast_i.slot)),
+      .rdata_o(state_rdata)
+  );
+
+  // Step increment operands, zero unless the pass steps beyond step 0
+  logic step_update;
+  term_t channel_step_q;
+  term_t beam_step_q;
+  logic [YW-1:0] neg_tx_q;
+  logic frac_nonzero_q;
+
+  assign step_update = delay_bcast_i.valid && delay_bcast_i.active && delay_bcast_i.step &&
+      !delay_bcast_i.first;
 
   always_ff @(posedge clk) begin
-    load_distance_q <= delay_load_i.distance;
-    load_term_q <= delay_load_i.term;
-    load_nonpositive_q <= (delay_load_i.distance == '0);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Difference of Q for this step, zero in periods without a step
-  // ---------------------------------------------------------------------------
-
-  logic signed [HeadW-1:0] diff_q;
-  logic signed [CHANNEL_TERM_W-1:0] slot_channel_term;
-
-  assign slot_channel_term = channel_term_q[ChannelOfSlot[delay_bcast_i.slot]];
-
-  always_ff @(posedge clk) begin
-    if (delay_bcast_i.valid && delay_bcast_i.step && delay_bcast_i.active) begin
-      diff_q <= HeadW'(slot_channel_term) + HeadW'(delay_bcast_i.beam_term);
-    end else begin
-      diff_q <= '0;
+    channel_step_q <= '0;
+    beam_step_q <= '0;
+    if (step_update) begin
+      channel_step_q <= term_t'(signed'(channel_term_q[ChannelOfSlot[delay_bcast_i.slot]])) <<
+          (TERM_FRAC - CHANNEL_TERM_FRAC);
+      beam_step_q <= term_t'(delay_bcast_i.beam_term) << (TERM_FRAC - BEAM_TERM_FRAC);
     end
+    // -16 T - 1/2, so that Y = K + neg_tx
+    neg_tx_q <= ~delay_bcast_i.tx16 + YW'(1) - (YW'(1) << (YFrac - 1));
+    frac_nonzero_q <= delay_bcast_i.tx16[YFrac-1:0] != (YFrac'(1) << (YFrac - 1));
   end
-
-  // ---------------------------------------------------------------------------
-  // Ring stage 0: correction of the last search and the new difference
-  // ---------------------------------------------------------------------------
-
-  // Ring boundary, written by the last search stage or by a load
-  logic [DIST_W-1:0] tail_candidate_q;
-  logic [DIST_W-1:0] tail_below_q;
-  logic signed [TERM_W-1:0] tail_term_q;
-  logic tail_nonpositive_q;
-  logic signed [HeadW-1:0] tail_diff_q;
-  logic signed [HeadW-1:0] tail_diff_below_q;
-
-  // The candidate fails the midpoint test, so the distance is one below it
-  logic correct;
-  assign correct = !tail_nonpositive_q && tail_term_q[TERM_W-1];
-
-  logic [DIST_W-1:0] stage0_distance_q;
-  logic signed [HeadW-1:0] stage0_term_q;
-  logic stage0_small_q;
-  logic stage0_nonpositive_q;
-
-  always_ff @(posedge clk) begin
-    stage0_term_q <= HeadW'(tail_term_q) + (correct ? tail_diff_below_q : tail_diff_q);
-    stage0_distance_q <= correct ? tail_below_q : tail_candidate_q;
-    stage0_nonpositive_q <= correct ? (tail_candidate_q == DIST_W'(1)) : (tail_candidate_q == '0);
-    stage0_small_q <= (tail_candidate_q[DIST_W-1:DIST_LOW_W] == '0) ||
-        (correct && tail_candidate_q == DIST_W'(1 << DIST_LOW_W));
-  end
-
-  // ---------------------------------------------------------------------------
-  // Search stages, move of 2^i for i = 14 down to 0
-  // ---------------------------------------------------------------------------
-
-  for (genvar k = 0; k < SEARCH_STEPS; k++) begin : g_search
-    localparam int unsigned Move = SEARCH_STEPS - 1 - k;
-
-    // Constants of the move. The +1 of the up move completes the negation of
-    // the distance operand.
-    localparam logic [TERM_W-1:0] UpFirst = TERM_W'(2) - (TERM_W'(1) << Move);
-    localparam logic [TERM_W-1:0] DownFirst = -(TERM_W'(1) << Move) - TERM_W'(1);
-    localparam logic [TERM_W-1:0] UpLow = (TERM_W'(3) << Move) + TERM_W'(2);
-    localparam logic [TERM_W-1:0] DownLow = (TERM_W'(3) << Move) - TERM_W'(1);
-
-    logic [DIST_W-1:0] distance_in;
-    logic signed [TERM_W-1:0] scaled_in;
-    logic [Move:0] low_in;
-    logic small_in;
-    logic nonpositive_in;
-    logic [SEARCH_STEPS-1:0] moves_in;
-
-    if (k == 0) begin : g_first
-      assign distance_in = stage0_distance_q;
-      assign scaled_in = TERM_W'(stage0_term_q >>> SEARCH_STEPS);
-      assign low_in = stage0_term_q[SEARCH_STEPS-1:0];
-      assign small_in = stage0_small_q;
-      assign nonpositive_in = stage0_nonpositive_q;
-      assign moves_in = '0;
-    end else begin : g_next
-      assign distance_in = g_search[k-1].g_carry.distance_q;
-      assign scaled_in = g_search[k-1].g_carry.scaled_q;
-      assign low_in = g_search[k-1].g_carry.low_q;
-      assign small_in = g_search[k-1].g_carry.small_q;
-      assign nonpositive_in = g_search[k-1].g_carry.nonpositive_q;
-      assign moves_in = SEARCH_STEPS'(g_search[k-1].g_carry.moves_q) << (Move + 1);
-    end
-
-    // Move up while the candidate passes the midpoint test
-    logic up;
-    assign up = nonpositive_in || !scaled_in[TERM_W-1];
-
-    logic signed [TERM_W-1:0] scaled_next;
-    logic nonpositive_next;
-
-    always_comb begin
-      logic [TERM_W-1:0] op_a, op_b, op_c;
-      // Sign extended by hand; the bits the right shift fills in leave again in
-      // the left shift, so the shift kind does not matter
-      logic signed [TERM_W-1:0] moves_wide;
-      logic [TERM_W-1:0] sum_1, carry_1;
-      logic [DIST_LOW_W-1:0] reach;
-      logic [DIST_LOW_W-2:0] limit;
-
-      // The move changes g by a multiple of 2^i, so g keeps its low i bits from
-      // stage 0 and only g >> (i + 1) is carried. It doubles per stage and takes
-      // the next low bit of g as a carry in.
-      op_a = TERM_W'(scaled_in) << 1;
-      op_b = TERM_W'(distance_in) << 1;
-      if (up) op_b = ~op_b;
-
-      // Offset and constant of the move in one operand. The offset of the
-      // candidate from D is 2B - 2^15 + 2^(i+1), where B sums the upward moves so
-      // far, so twice the offset needs no adder: the high bits are B with its top
-      // bit inverted (up moves: the other bits inverted), and the low bits only
-      // hold a constant.
-      moves_wide = '0;
-      if (k == 0) begin
-        op_c = up ? UpFirst : DownFirst;
-      end else if (up) begin
-        moves_wide = {
-          {(TERM_W - SEARCH_STEPS + 1) {moves_in[SEARCH_STEPS-1]}}, ~moves_in[SEARCH_STEPS-2:0]
-        };
-        op_c = ((moves_wide >> (Move + 1)) << (Move + 3)) | UpLow;
-      end else begin
-        moves_wide = {
-          {(TERM_W - SEARCH_STEPS + 1) {~moves_in[SEARCH_STEPS-1]}}, moves_in[SEARCH_STEPS-2:0]
-        };
-        op_c = ((moves_wide >> (Move + 1)) << (Move + 3)) | DownLow;
-      end
-
-      sum_1 = op_a ^ op_b ^ op_c;
-      carry_1 = (((op_a & op_b) | (op_a & op_c) | (op_b & op_c)) << 1) | TERM_W'(low_in[Move]);
-      scaled_next = sum_1 + carry_1;
-
-      // The next candidate is D + reach - 2^15, so it is not above zero exactly
-      // when D <= 2^15 - reach, and the limit is reach negated bit by bit.
-      reach = (DIST_LOW_W'(moves_in) << 1) | (DIST_LOW_W'(up) << (Move + 1)) |
-          (DIST_LOW_W'(1) << Move);
-      for (int bit_index = 0; bit_index < DIST_LOW_W - 1; bit_index++) begin
-        if (bit_index > Move) limit[bit_index] = !reach[bit_index];
-        else limit[bit_index] = (bit_index == Move);
-      end
-      nonpositive_next = small_in && !reach[DIST_LOW_W-1] &&
-          (distance_in[DIST_LOW_W-1:0] <= {1'b0, limit});
-    end
-
-    // The last stage hands the final candidate and the one below it to the ring
-    // boundary, with the difference of the next step for either. The correction
-    // 2 (x - 1) is added here so that stage 0 only selects.
-    if (Move == 0) begin : g_candidate
-      logic signed [DIST_LOW_W-1:0] offset;
-      logic signed [DIST_LOW_W-1:0] offset_below;
-      logic [HeadW-1:0] op_a, op_b, op_c;
-
-      assign offset = {!moves_in[SEARCH_STEPS-1], moves_in[SEARCH_STEPS-2:1], up, 1'b1};
-      assign offset_below = {!moves_in[SEARCH_STEPS-1], moves_in[SEARCH_STEPS-2:1], up, 1'b0};
-      assign op_a = diff_q;
-      assign op_b = HeadW'(distance_in) << 1;
-      assign op_c = HeadW'(offset_below) << 1;
-
-      always_ff @(posedge clk) begin
-        if (load_valid_q) begin
-          tail_candidate_q <= load_distance_q;
-          tail_term_q <= load_term_q;
-          tail_nonpositive_q <= load_nonpositive_q;
-        end else begin
-          tail_candidate_q <= distance_in + DIST_W'(offset);
-          tail_term_q <= scaled_next;
-          tail_nonpositive_q <= nonpositive_next;
-        end
-        tail_below_q <= distance_in + DIST_W'(offset_below);
-        tail_diff_q <= diff_q;
-        tail_diff_below_q <= (op_a ^ op_b ^ op_c) +
-            (((op_a & op_b) | (op_a & op_c) | (op_b & op_c)) << 1);
-      end
-    end else begin : g_carry
-      logic [DIST_W-1:0] distance_q;
-      logic signed [TERM_W-1:0] scaled_q;
-      logic [Move-1:0] low_q;
-      logic nonpositive_q;
-      logic [k:0] moves_q;
-      logic small_q;
-
-      always_ff @(posedge clk) begin
-        scaled_q <= scaled_next;
-        low_q <= low_in[Move-1:0];
-        nonpositive_q <= nonpositive_next;
-        distance_q <= distance_in;
-        moves_q <= (k + 1)'((moves_in | (SEARCH_STEPS'(up) << Move)) >> Move);
-        small_q <= small_in;
-      end
-    end
-  end
-
-
-  // ---------------------------------------------------------------------------
-  // Tap position
-  // ---------------------------------------------------------------------------
-
-  logic [2:0] tap_valid_q;
-  logic signed [2:0][TX_W-1:0] tx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_valid_q <= '0;
+      pass_q[0] <= '0;
     end else begin
-      tap_valid_q <= {
-        tap_valid_q[1:0], delay_bcast_i.valid && delay_bcast_i.step && delay_bcast_i.active
-      };
+      pass_q[0].access <= state_re;
+      pass_q[0].search <= state_re && delay_bcast_i.step;
+      pass_q[0].slot <= delay_bcast_i.slot;
     end
   end
 
-  always_ff @(posedge clk) tx_q <= {tx_q[1:0], delay_bcast_i.tx_term};
+  for (genvar stage = 1; stage < WriteStage; stage++) begin : g_pass
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) pass_q[stage] <= '0;
+      else pass_q[stage] <= pass_q[stage-1];
+    end
+  end
 
-  // Distance, transmit term, rounding half and capture index in one sum, in
-  // 2^-16 sample. Bits above the 16-bit sample index wrap, so 32 bits suffice,
-  // and the bits below the phase only feed the carries.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TapSumW-1:0] tap_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ---------------------------------------------------------------------------
+  // c1: step increment and Y of the K read
+  // ---------------------------------------------------------------------------
+
+  logic [KW-1:0] read_tap;
+  term_t read_term;
+  logic [REarlyW-1:0] read_product_early;
+
+  assign {read_product_early, read_term, read_tap} = state_rdata;
+
+  // Search registers, index k holds the state before the move of 2^(Moves-1-k)
+  term_t search_term_q[Moves+1];
+  logic [YW-1:0] search_y_q[Moves+1];
+  logic [KW-1:0] search_tap_q[Moves+1];
+  logic signed [OW-1:0] search_offset_q[Moves+1];
+  logic signed [OW-1:0] search_ceil_q[Moves+1];
+  logic search_y_low_q[Moves+1];
+  logic [REarlyW-1:0] search_product_q[Moves+1];
+
+  logic signed [KW-1:0] y_int;
+  logic signed [KW-1:0] y_ceil;
+  logic signed [OW-1:0] ceil_clamped;
+
+  localparam logic signed [KW-1:0] CeilMax = KW'(1 << Moves);
 
   always_comb begin
-    logic [TapSumW-1:0] op_a, op_b, op_c, op_d;
-    logic [TapSumW-1:0] sum_1, carry_1, sum_2, carry_2;
+    y_int = read_tap + neg_tx_q[YW-1:YFrac];
+    y_ceil = read_tap + neg_tx_q[YW-1:YFrac] + KW'(frac_nonzero_q);
+    if (y_ceil > CeilMax) ceil_clamped = OW'(CeilMax);
+    else if (y_ceil < -CeilMax) ceil_clamped = -OW'(CeilMax);
+    else ceil_clamped = OW'(y_ceil);
+  end
 
-    op_a = TapSumW'(stage0_distance_q) << DistShift;
-    op_b = TapSumW'(tx_q[2]);
-    op_c = TapSumW'(1 << RoundBit);
-    op_d = TapSumW'(lane_ctx_i.capture_index) << TX_FRAC;
+  always_ff @(posedge clk) begin
+    search_term_q[0] <= add3(read_term, channel_step_q, beam_step_q, 1'b0);
+    search_y_q[0] <= {y_int, neg_tx_q[YFrac-1:0]};
+    search_tap_q[0] <= read_tap;
+    search_offset_q[0] <= '0;
+    search_ceil_q[0] <= ceil_clamped;
+    search_y_low_q[0] <= ceil_clamped <= 0;
+    search_product_q[0] <= read_product_early;
+  end
 
-    sum_1 = op_a ^ op_b ^ op_c;
-    carry_1 = ((op_a & op_b) | (op_a & op_c) | (op_b & op_c)) << 1;
-    sum_2 = sum_1 ^ carry_1 ^ op_d;
-    carry_2 = ((sum_1 & carry_1) | (sum_1 & op_d) | (carry_1 & op_d)) << 1;
-    tap_sum = sum_2 + carry_2;
+  // ---------------------------------------------------------------------------
+  // c2 to c7: non-restoring moves
+  // ---------------------------------------------------------------------------
+
+  for (genvar k = 0; k < Moves; k++) begin : g_move
+    localparam int unsigned Shift = Moves - 1 - k;
+
+    logic search;
+    logic up;
+    term_t y_operand;
+    term_t constant_operand;
+    logic signed [OW-1:0] offset_next;
+    logic signed [OW:0] ceil_sum;
+
+    assign search = pass_q[k+1].search;
+
+    // The candidate passes when Y <= 0 or h >= 0, and then the search moves up
+    assign up = search_y_low_q[k] || !search_term_q[k][HW-1];
+
+    always_comb begin
+      logic signed [2*Moves+2:0] offset_term;
+
+      // h loses delta (2 Y + delta) with Y = Y0 + offset: the Y0 part is 2^Shift
+      // times Y0 in the units of h, and the rest is a small integer.
+      y_operand = term_t'(signed'(search_y_q[k])) << Shift;
+      offset_term = (2 * Moves + 3)'(search_offset_q[k]) <<< (Shift + 1);
+      if (up) begin
+        y_operand = ~y_operand;
+        offset_term = -offset_term;
+      end
+      offset_term = offset_term - (2 * Moves + 3)'(1 << (2 * Shift));
+      constant_operand = term_t'(offset_term) << TERM_FRAC;
+      if (!search) begin
+        y_operand = '0;
+        constant_operand = '0;
+      end
+
+      offset_next = search_offset_q[k];
+      if (search) begin
+        offset_next = up ? search_offset_q[k] + OW'(1 << Shift) :
+            search_offset_q[k] - OW'(1 << Shift);
+      end
+      ceil_sum = (OW + 1)'(offset_next) + (OW + 1)'(search_ceil_q[k]);
+    end
+
+    always_ff @(posedge clk) begin
+      search_term_q[k+1] <= add3(search_term_q[k], y_operand, constant_operand, search && up);
+      search_y_q[k+1] <= search_y_q[k];
+      search_tap_q[k+1] <= search_tap_q[k];
+      search_offset_q[k+1] <= offset_next;
+      search_ceil_q[k+1] <= search_ceil_q[k];
+      search_y_low_q[k+1] <= ceil_sum <= 0;
+      search_product_q[k+1] <= search_product_q[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // c8: correction, tap position and carry-save sum of T1 times the change of K
+  // ---------------------------------------------------------------------------
+
+  logic final_search;
+  logic correct;
+  logic signed [OW-1:0] change;
+  term_t correct_y;
+  term_t correct_constant;
+
+  assign final_search = pass_q[Moves+1].search;
+  assign correct = final_search && !search_y_low_q[Moves] && search_term_q[Moves][HW-1];
+  assign change = search_offset_q[Moves] - OW'(correct);
+
+  // One move down: h gains 2 Y - 1
+  logic signed [OW:0] correct_offset;
+
+  assign correct_offset = ((OW + 1)'(search_offset_q[Moves]) <<< 1) - (OW + 1)'(1);
+
+  always_comb begin
+    correct_y = '0;
+    correct_constant = '0;
+    if (correct) begin
+      correct_y = term_t'(signed'(search_y_q[Moves]));
+      correct_constant = term_t'(correct_offset) << TERM_FRAC;
+    end
+  end
+
+  logic [KW-1:0] final_tap;
+  logic [KW-1:0] tap_sum;
+
+  assign final_tap = search_tap_q[Moves] + KW'(change);
+  assign tap_sum = final_tap + (KW'(lane_ctx_i.capture_index) << PHASE_W);
+
+  // Offsets are odd after the moves, offset = 2 B - (2^Moves - 1), so the change
+  // of K is 2 B - 2^Moves + 1 - correct and B holds one bit per upward move.
+  function automatic int unsigned rows_after(input int unsigned rows, input int unsigned levels);
+    int unsigned count;
+    count = rows;
+    for (int unsigned level = 0; level < levels; level++) count = 2 * (count / 3) + count % 3;
+    return count;
+  endfunction
+
+  function automatic int unsigned tree_levels(input int unsigned rows);
+    int unsigned count;
+    int unsigned levels;
+    count = rows;
+    levels = 0;
+    while (count > 2) begin
+      count = 2 * (count / 3) + count % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned TreeRows = Moves + 2;
+  localparam int unsigned TreeLevels = tree_levels(TreeRows);
+
+  logic [Moves:0] up_moves;
+  logic [RW-1:0] slope;
+  logic [RW-1:0] partial[TreeRows];
+
+  assign up_moves = (Moves + 1)'(search_offset_q[Moves] + OW'((1 << Moves) - 1)) >> 1;
+  assign slope = RW'(signed'(lane_ctx_i.tx_slope));
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < Moves; bit_index++) begin
+      partial[bit_index] = (final_search && up_moves[bit_index]) ? slope << (bit_index + 1) : '0;
+    end
+    partial[Moves] = final_search ? ~(slope << Moves) : '0;
+    partial[Moves+1] = (final_search && !correct) ? slope : '0;
+  end
+
+  // Carry-save tree over the partial terms
+  for (genvar level = 0; level <= TreeLevels; level++) begin : g_tree
+    localparam int unsigned Rows = rows_after(TreeRows, level);
+    logic [RW-1:0] row[Rows];
+
+    if (level == 0) begin : g_leaf
+      for (genvar index = 0; index < Rows; index++) begin : g_row
+        assign row[index] = partial[index];
+      end
+    end else begin : g_layer
+      localparam int unsigned Above = rows_after(TreeRows, level - 1);
+
+      for (genvar group = 0; group < Above / 3; group++) begin : g_group
+        logic [RW-1:0] a, b, c;
+        assign a = g_tree[level-1].row[3*group];
+        assign b = g_tree[level-1].row[3*group+1];
+        assign c = g_tree[level-1].row[3*group+2];
+        assign row[2*group] = a ^ b ^ c;
+        assign row[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+
+      for (genvar rest = 0; rest < Above % 3; rest++) begin : g_rest
+        assign row[2*(Above/3)+rest] = g_tree[level-1].row[3*(Above/3)+rest];
+      end
+    end
+  end
+
+  term_t settled_term_q;
+  logic [KW-1:0] settled_tap_q;
+  logic [REarlyW-1:0] settled_product_q;
+  logic [RW-1:0] product_sum_q;
+  logic [RW-1:0] product_carry_q;
+  logic product_cin_q;
+
+  always_ff @(posedge clk) begin
+    settled_term_q <= add3(search_term_q[Moves], correct_y, correct_constant, 1'b0);
+    settled_tap_q <= final_tap;
+    settled_product_q <= search_product_q[Moves];
+    product_sum_q <= g_tree[TreeLevels].row[0];
+    product_carry_q <= g_tree[TreeLevels].row[1];
+    product_cin_q <= final_search;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_o <= '0;
     end else begin
-      tap_o.valid <= tap_valid_q[2];
-      tap_o.index <= tap_sum[TX_FRAC+:SAMPLE_INDEX_W];
-      tap_o.phase <= tap_sum[TapLow+:PHASE_W];
+      tap_o.valid <= final_search;
+      tap_o.index <= tap_sum[KW-1:PHASE_W];
+      tap_o.phase <= tap_sum[PHASE_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // c9: R + T1 times the change of K, late part of R read in c8
+  // ---------------------------------------------------------------------------
+
+  logic product_re;
+  logic [RLateW-1:0] product_rdata;
+  logic product_we;
+  logic [AddrW-1:0] product_waddr;
+  logic [RLateW-1:0] product_wdata;
+
+  assign product_re = pass_q[Moves+1].access;
+
+  ubf_ram_1r1w #(
+      .Depth(Pairs),
+      .Width(RLateW)
+  ) u_product_ram (
+      .clk    (clk),
+      .we_i   (product_we),
+      .waddr_i(product_waddr),
+      .wdata_i(product_wdata),
+      .wmask_i('1),
+      .re_i   (product_re),
+      .raddr_i(AddrW'(pass_q[Moves+1].slot)),
+      .rdata_o(product_rdata)
+  );
+
+  logic [RW-1:0] product_read;
+  term_t folded_term_d;
+  logic [RW-1:0] product_q;
+  term_t product_term_q;
+  logic [KW-1:0] product_tap_q;
+
+  assign product_read = {product_rdata, settled_product_q};
+
+  always_ff @(posedge clk) begin
+    product_q <= add3(product_read, product_sum_q, product_carry_q, product_cin_q);
+    product_term_q <= settled_term_q;
+    product_tap_q <= settled_tap_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // c10: fold 32 R into h for the next step
+  // ---------------------------------------------------------------------------
+
+  // With h in 2^-27 and R in 2^-32, 32 R has the same integer as R.
+  logic [RW-1:0] write_product_q;
+  term_t write_term_q;
+  logic [KW-1:0] write_tap_q;
+
+  assign folded_term_d = pass_q[FoldStage-1].search ? product_term_q + term_t'(product_q) :
+      product_term_q;
+
+  always_ff @(posedge clk) begin
+    write_term_q <= folded_term_d;
+    write_product_q <= product_q;
+    write_tap_q <= product_tap_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // c11: write-back, or the load in its place
+  // ---------------------------------------------------------------------------
+
+  pass_t write_pass;
+
+  assign write_pass = pass_q[WriteStage-1];
+  assign state_we = write_pass.access;
+  assign state_waddr = AddrW'(write_pass.slot);
+  assign product_we = state_we;
+  assign product_waddr = state_waddr;
+
+  always_comb begin
+    if (load_hit) begin
+      state_wdata = {delay_load_i.product[REarlyW-1:0], delay_load_i.term, delay_load_i.tap};
+      product_wdata = delay_load_i.product[RW-1:REarlyW];
+    end else begin
+      state_wdata = {write_product_q[REarlyW-1:0], write_term_q, write_tap_q};
+      product_wdata = write_product_q[RW-1:REarlyW];
     end
   end
 
 `ifndef SYNTHESIS
   // Lint reads disable iff on the asynchronous reset as a synchronous use.
   // verilator lint_off SYNCASYNCNET
-  logic [DELAY_LATENCY-1:0] bcast_valid_q;
+  logic [DELAY_LATENCY-1:0] bcast_search_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bcast_valid_q <= '0;
+    if (!rst_n) bcast_search_q <= '0;
     else begin
-      bcast_valid_q <= {
-        bcast_valid_q[DELAY_LATENCY-2:0],
+      bcast_search_q <= {
+        bcast_search_q[DELAY_LATENCY-2:0],
         delay_bcast_i.valid && delay_bcast_i.step && delay_bcast_i.active
       };
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      tap_o.valid == bcast_valid_q[DELAY_LATENCY-1]);
+      tap_o.valid == bcast_search_q[DELAY_LATENCY-1]);
 
-  // Loads come with the broadcast of their own slot
+  // Loads arrive LOAD_LAG cycles after the broadcast of their slot, in a pass without a step
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_hit |-> delay_bcast_i.valid && (delay_bcast_i.slot == delay_load_i.slot));
-
-  assert property (@(posedge clk) disable iff (!rst_n) load_hit |-> slot_active(
-      Cfg, 32'(delay_load_i.slot)
-  ));
+      load_hit |-> write_pass.access && !write_pass.search &&
+      (write_pass.slot == delay_load_i.slot));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       delay_bcast_i.valid && delay_bcast_i.active |-> slot_active(
       Cfg, 32'(delay_bcast_i.slot)
   ));
+
+  // One writer: every read returns the last write-back of its slot, which is the
+  // loop's own result or a load, and the write-back came one period earlier.
+  logic [StateW-1:0] state_shadow[Pairs];
+  logic [RLateW-1:0] product_shadow[Pairs];
+  logic [Pairs-1:0] shadow_valid;
+  logic [Pairs-1:0][3:0] shadow_age;
+  logic state_expect_valid_q;
+  logic [StateW-1:0] state_expect_q;
+  logic product_expect_valid_q;
+  logic [RLateW-1:0] product_expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+      shadow_age <= '0;
+      state_expect_valid_q <= 1'b0;
+      product_expect_valid_q <= 1'b0;
+    end else begin
+      for (int pair = 0; pair < Pairs; pair++) begin
+        if (shadow_age[pair] != 4'hf) shadow_age[pair] <= shadow_age[pair] + 1'b1;
+      end
+      if (state_we) begin
+        state_shadow[state_waddr] <= state_wdata;
+        product_shadow[state_waddr] <= product_wdata;
+        shadow_valid[state_waddr] <= 1'b1;
+        shadow_age[state_waddr] <= '0;
+      end
+      state_expect_valid_q <= state_re && shadow_valid[AddrW'(delay_bcast_i.slot)];
+      state_expect_q <= state_shadow[AddrW'(delay_bcast_i.slot)];
+      product_expect_valid_q <= product_re && shadow_valid[AddrW'(pass_q[Moves+1].slot)];
+      product_expect_q <= product_shadow[AddrW'(pass_q[Moves+1].slot)];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_expect_valid_q |-> state_rdata == state_expect_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      product_expect_valid_q |-> product_rdata == product_expect_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_re && shadow_valid[AddrW'(delay_bcast_i.slot)] |->
+      shadow_age[AddrW'(delay_bcast_i.slot)] == 4'(SLOTS - WriteStage - 1));
   // verilator lint_on SYNCASYNCNET
 `endif
 
