@@ -8,7 +8,8 @@ module tb_interpolator;
   localparam int unsigned RandomPerPhase = 4000;
   localparam int unsigned Latency = 2;
   localparam int unsigned WatchdogCycles = 200_000;
-  localparam real CoefScale = 16384.0;
+  localparam real CoefScale = 1024.0;
+  localparam int CoefOne = 1024;
   localparam real OutScale = 16.0;
 
   logic clk = 1'b0;
@@ -31,6 +32,8 @@ module tb_interpolator;
   int errors = 0;
   int checks = 0;
   real worst_ideal_error = 0.0;
+  // Largest sum over the taps of a phase of |table - Lagrange|, in coefficient LSB
+  real worst_deviation = 0.0;
 
   function automatic real lagrange(input int tap, input real mu);
     real weight = 1.0;
@@ -67,13 +70,24 @@ module tb_interpolator;
     $fclose(file);
   endtask
 
-  // The table itself: Lagrange within half an LSB, unit DC gain, phase 0 exact
+  // The table itself: Lagrange within half an LSB, unit DC gain, phase 0 exact,
+  // 12-bit codes with taps q-1 and q+2 never positive and q, q+1 never negative
   task automatic check_table();
     for (int p = 0; p < Phases; p++) begin
       int sum = 0;
+      real deviation = 0.0;
       for (int tap = 0; tap < Taps; tap++) begin
         real ideal = lagrange(tap, real'(p) / Phases) * CoefScale;
         sum += table_coef[p][tap];
+        deviation += (real'(table_coef[p][tap]) > ideal) ? real'(table_coef[p][tap]) - ideal :
+            ideal - real'(table_coef[p][tap]);
+        if (table_coef[p][tap] < -2048 || table_coef[p][tap] > 2047 ||
+            ((tap == 0 || tap == 3) && table_coef[p][tap] > 0) ||
+            ((tap == 1 || tap == 2) && table_coef[p][tap] < 0)) begin
+          $display("table phase %0d tap %0d: %0d outside its range or sign", p, tap,
+                   table_coef[p][tap]);
+          errors++;
+        end
         if ((real'(table_coef[p][tap]) - ideal) > 0.5 || (ideal - real'(table_coef[p][tap])) > 0.5)
         begin
           $display("table phase %0d tap %0d: %0d against Lagrange %f", p, tap, table_coef[p][tap],
@@ -81,12 +95,13 @@ module tb_interpolator;
           errors++;
         end
       end
-      if (sum != 16384) begin
+      if (sum != CoefOne) begin
         $display("table phase %0d sums to %0d", p, sum);
         errors++;
       end
+      if (deviation > worst_deviation) worst_deviation = deviation;
     end
-    if (table_coef[0][0] != 0 || table_coef[0][1] != 16384 || table_coef[0][2] != 0 ||
+    if (table_coef[0][0] != 0 || table_coef[0][1] != CoefOne || table_coef[0][2] != 0 ||
         table_coef[0][3] != 0) begin
       $display("table phase 0 is not the plain sample");
       errors++;
@@ -104,7 +119,7 @@ module tb_interpolator;
       ideal += x * lagrange(tap, real'(p) / Phases);
     end
     // Rounded half up to 1/16 of the sample LSB
-    expected_queue.push_back($floor(exact / 1024.0 + 0.5));
+    expected_queue.push_back($floor(exact / 64.0 + 0.5));
     ideal_queue.push_back(ideal);
   endtask
 
@@ -162,11 +177,13 @@ module tb_interpolator;
       cycle++;
     end
 
-    $display("interpolator: %0d samples checked, %0d errors, largest error against Lagrange %f LSB",
-             checks, errors, worst_ideal_error);
-    // Output rounding to 1/16 LSB bounds the distance to the ideal filter
-    if (worst_ideal_error > 1.0 / 32.0 + 1.0e-9) begin
-      $display("interpolator: error against Lagrange above 1/32 LSB");
+    $display("interpolator: %0d samples checked, %0d errors, largest error against Lagrange %f LSB (bound %f)",
+             checks, errors, worst_ideal_error, 2048.0 * worst_deviation / CoefScale + 1.0 / 32.0);
+    // Coefficient rounding at full-scale taps plus the output rounding to 1/16 LSB
+    // bound the distance to the ideal filter
+    if (worst_ideal_error > 2048.0 * worst_deviation / CoefScale + 1.0 / 32.0 + 1.0e-9) begin
+      $display("interpolator: error against Lagrange above %f LSB",
+               2048.0 * worst_deviation / CoefScale + 1.0 / 32.0);
       errors++;
     end
     if (errors != 0 || checks == 0) begin
