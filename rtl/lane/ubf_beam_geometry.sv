@@ -1,10 +1,12 @@
 // Per-slot beam terms for the delay engines and the apodization.
 //
-// In the period of step 0 the start-depth values are formed with a few multiplies,
-// and every later step only adds. Each step period also runs one reciprocal of
-// the aperture half-width on a shift-subtract divider. The values of the step
-// issued in period p are broadcast slot by slot from time slot 8 of period p + 1,
-// with the per-beam offsets added as the slots walk through the beams.
+// In the period of step 0 one shared multiplier forms the firing constants,
+// and every later step only adds. The per-beam update term of the delay
+// engines is kept exact at 2^-56 and rounded once per broadcast. Each step
+// period also runs one reciprocal of the aperture half-width on a shift-subtract
+// divider. The values of the step issued in period p are broadcast slot by slot
+// from time slot 8 of period p + 1, with the per-beam offsets added as the slots
+// walk through the beams.
 module ubf_beam_geometry
   import ubf_pkg::*;
 #(
@@ -27,7 +29,6 @@ module ubf_beam_geometry
   import ubf_delay_pkg::*;
 
   localparam int unsigned KW = RANGE_STEP_W + 1;  // range step as a signed operand
-  localparam int unsigned SquareW = 2 * KW;
   localparam int unsigned KSinW = KW + SIN_W;
   localparam int unsigned KSlopeW = KW + APERTURE_SLOPE_W + 1;
   localparam int unsigned DepthW = DEPTH_W + 1;
@@ -37,10 +38,23 @@ module ubf_beam_geometry
   localparam int unsigned HalfWidthW = 20;  // UQ16.4 samples
   localparam int unsigned ShiftW = 4;
   localparam int unsigned DivideSteps = APOD_GAIN_MANT_W - 1;
-  // The products of a new lane context settle by slot 4. The divider then ends
-  // in slot 2 of the next period, before the broadcast copy is taken in slot 7.
-  localparam int unsigned LaunchSlot = 7;
-  localparam int unsigned LoadSlot = 4;
+
+  // Update term in 2^-56, kept modulo 2^(BEAM_TERM_W + 32); the low 32 bits only carry
+  localparam int unsigned TermFrac = 56;
+  localparam int unsigned TermLowW = TermFrac - BEAM_TERM_FRAC;
+  localparam int unsigned TermW = TermLowW + BEAM_TERM_W;
+
+  localparam int unsigned MulAW = TX_T1_W + 1;
+  localparam int unsigned MulBW = 21;
+  localparam int unsigned MulPW = MulAW + MulBW;
+  localparam int unsigned SplitW = 17;
+
+  // The products of a new lane context settle by slot 1 of the next period.
+  // Step values advance in slot 8 of the period after a step, after both copies.
+  localparam int unsigned SetupCycles = 17;
+  localparam int unsigned AdvanceSlot = 8;
+  localparam int unsigned LaunchSlot = 11;
+  localparam int unsigned DelayCopySlot = BCAST_SLOT_OFFSET - 2;
   localparam logic [HalfWidthW-1:0] MinHalfWidth = HalfWidthW'(16);
 
   typedef logic [SLOTS-1:0][2:0] beam_table_t;
@@ -62,138 +76,159 @@ module ubf_beam_geometry
   assign step_period = running && step_i.step;
 
   // ---------------------------------------------------------------------------
-  // Firing constants, recomputed every cycle from the stable lane context
+  // Firing constants, one product per cycle from slot 0 of step 0
   // ---------------------------------------------------------------------------
+
+  logic setup_q;
+  logic [4:0] setup_count_q;
+  logic setup_start;
+
+  assign setup_start = step_period && step_i.first && slot == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+      setup_count_q <= '0;
+    end else if (setup_start) begin
+      setup_q <= 1'b1;
+      setup_count_q <= 5'd1;
+    end else if (setup_q) begin
+      setup_count_q <= setup_count_q + 5'd1;
+      if (setup_count_q == 5'(SetupCycles - 1)) setup_q <= 1'b0;
+    end
+  end
+
+  logic [4:0] setup_cycle;
+  logic [4:0] result_cycle;
+
+  assign setup_cycle  = setup_start ? 5'd0 : setup_count_q;
+  assign result_cycle = setup_count_q - 5'd3;
 
   logic signed [KW-1:0] range_step;
-  logic signed [DepthW-1:0] start_depth;
-  logic signed [DepthW:0] odd_depth;
-  logic signed [APERTURE_SLOPE_W:0] slope;
+  logic signed [TX_T1_W-1:0] tx_slope;
+  logic signed [TX_T0_W-1:0] tx_offset;
+  logic signed [TX_DT0_W-1:0] tx_beam_offset;
 
   assign range_step = KW'(lane_ctx_i.range_step);
-  assign start_depth = DepthW'(lane_ctx_i.start_depth);
-  assign odd_depth = {1'b0, lane_ctx_i.start_depth, 1'b1};
-  assign slope = {1'b0, lane_ctx_i.settings.aperture_slope};
+  assign tx_slope = signed'(lane_ctx_i.tx_slope);
+  assign tx_offset = signed'(lane_ctx_i.tx_offset);
+  assign tx_beam_offset = signed'(lane_ctx_i.tx_beam_offset);
 
-  logic signed [SquareW-1:0] step_square;
-  logic signed [  KSinW-1:0] step_sin;
-  logic signed [KSlopeW-1:0] step_slope;
+  logic signed [MulAW-1:0] mul_a;
+  logic signed [MulBW-1:0] mul_b;
+  logic signed [MulAW-1:0] mul_a_q;
+  logic signed [MulBW-1:0] mul_b_q;
+  logic signed [MulPW-1:0] product;
+  logic signed [KSinW-1:0] step_sin_q;
+  logic signed [KSlopeW-1:0] step_slope_q;
 
-  ubf_mult #(
-      .AW(KW),
-      .BW(KW)
-  ) u_step_square (
-      .clk(clk),
-      .a_i(range_step),
-      .b_i(range_step),
-      .product_o(step_square)
-  );
-
-  ubf_mult #(
-      .AW(KW),
-      .BW(SIN_W)
-  ) u_step_sin (
-      .clk(clk),
-      .a_i(range_step),
-      .b_i(lane_ctx_i.sin_theta),
-      .product_o(step_sin)
-  );
-
-  ubf_mult #(
-      .AW(KW),
-      .BW(APERTURE_SLOPE_W + 1)
-  ) u_step_slope (
-      .clk(clk),
-      .a_i(range_step),
-      .b_i(slope),
-      .product_o(step_slope)
-  );
-
-  logic signed [SquareW+DepthW:0] square_depth;
-  logic signed [KSinW+POS_W-1:0] sin_origin;
-  logic signed [KSinW+POS_W-1:0] sin_spacing;
-  logic signed [KSinW+DepthW-1:0] sin_depth;
-  logic signed [ApertureW-1:0] slope_depth;
-
-  ubf_mult #(
-      .AW(SquareW),
-      .BW(DepthW + 1)
-  ) u_square_depth (
-      .clk(clk),
-      .a_i(step_square),
-      .b_i(odd_depth),
-      .product_o(square_depth)
-  );
-
-  ubf_mult #(
-      .AW(KSinW),
-      .BW(POS_W)
-  ) u_sin_origin (
-      .clk(clk),
-      .a_i(step_sin),
-      .b_i(lane_ctx_i.beam_origin),
-      .product_o(sin_origin)
-  );
-
-  ubf_mult #(
-      .AW(KSinW),
-      .BW(POS_W)
-  ) u_sin_spacing (
-      .clk(clk),
-      .a_i(step_sin),
-      .b_i(lane_ctx_i.beam_spacing),
-      .product_o(sin_spacing)
-  );
-
-  ubf_mult #(
-      .AW(KSinW),
-      .BW(DepthW)
-  ) u_sin_depth (
-      .clk(clk),
-      .a_i(step_sin),
-      .b_i(start_depth),
-      .product_o(sin_depth)
-  );
-
-  ubf_mult #(
-      .AW(KSlopeW),
-      .BW(DepthW)
-  ) u_slope_depth (
-      .clk(clk),
-      .a_i(step_slope),
-      .b_i(start_depth),
-      .product_o(slope_depth)
-  );
-
-  // Per-beam increments of the broadcast terms
-  logic signed [DIFF_W-1:0] beam_diff_step;
-  logic signed [TX_W-1:0] beam_tx_step;
-  logic signed [WideCentreW-1:0] beam_centre_step;
-
-  assign beam_diff_step = DIFF_W'(sin_spacing) <<< 1;
-  assign beam_tx_step = TX_W'(signed'(lane_ctx_i.tx_beam_offset));
-  assign beam_centre_step = WideCentreW'(signed'(lane_ctx_i.beam_spacing));
-
-  // ---------------------------------------------------------------------------
-  // Depth accumulators for the step of the current period
-  // ---------------------------------------------------------------------------
-
-  logic signed [DIFF_W-1:0] diff_acc_q;
-  logic signed [TX_W-1:0] tx_acc_q;
-  logic signed [CentreW-1:0] centre_acc_q;
-  logic [ApertureW-1:0] aperture_acc_q;
+  always_comb begin
+    mul_a = MulAW'(tx_slope);
+    mul_b = '0;
+    case (setup_cycle)
+      5'd0: begin
+        mul_a = MulAW'(range_step);
+        mul_b = MulBW'(range_step);
+      end
+      5'd1: begin
+        mul_a = MulAW'(range_step);
+        mul_b = MulBW'(signed'({1'b0, lane_ctx_i.settings.aperture_slope}));
+      end
+      5'd2: begin
+        mul_a = MulAW'(range_step);
+        mul_b = MulBW'(signed'(lane_ctx_i.sin_theta));
+      end
+      5'd3: begin
+        mul_a = MulAW'(product);
+        mul_b = MulBW'(signed'({1'b0, lane_ctx_i.start_depth, 1'b0})) - MulBW'(1);
+      end
+      5'd4, 5'd5: begin
+        mul_a = MulAW'(product);
+        mul_b = MulBW'(signed'({1'b0, lane_ctx_i.start_depth}));
+      end
+      5'd6: begin
+        mul_a = MulAW'(step_sin_q);
+        mul_b = MulBW'(signed'(lane_ctx_i.beam_origin));
+      end
+      5'd7: begin
+        mul_a = MulAW'(step_sin_q);
+        mul_b = MulBW'(signed'(lane_ctx_i.beam_spacing));
+      end
+      5'd8: mul_b = MulBW'(signed'({1'b0, tx_offset[SplitW-1:0]}));
+      5'd9: mul_b = MulBW'(tx_offset >>> SplitW);
+      5'd10: mul_b = MulBW'(signed'({1'b0, tx_beam_offset[SplitW-1:0]}));
+      5'd11: mul_b = MulBW'(tx_beam_offset >>> SplitW);
+      5'd12: mul_b = MulBW'(signed'({1'b0, tx_slope[SplitW-1:0]}));
+      5'd13: mul_b = MulBW'(tx_slope >>> SplitW);
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
-    if (step_period && step_i.first && slot == SLOT_W'(LoadSlot)) begin
-      diff_acc_q <= (DIFF_W'(square_depth) <<< 12) + (DIFF_W'(sin_origin) <<< 1);
-      tx_acc_q <= TX_W'(signed'(lane_ctx_i.tx_offset));
-      centre_acc_q <= CentreW'(sin_depth) + CentreW'(1 << 11);
-      aperture_acc_q <= ApertureW'(slope_depth);
-    end else if (step_period && slot == SLOT_W'(SLOTS - 1)) begin
-      diff_acc_q <= diff_acc_q + (DIFF_W'(step_square) <<< 13);
-      tx_acc_q <= tx_acc_q + TX_W'(signed'(lane_ctx_i.tx_slope));
-      centre_acc_q <= centre_acc_q + CentreW'(step_sin);
-      aperture_acc_q <= aperture_acc_q + ApertureW'(step_slope);
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
+  end
+
+  ubf_mult #(
+      .AW(MulAW),
+      .BW(MulBW)
+  ) u_mult (
+      .clk(clk),
+      .a_i(mul_a_q),
+      .b_i(mul_b_q),
+      .product_o(product)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Step values of the current step: update term V = D_b - B_b of beam 0 plus
+  // the rounding half, transmit term 16 T of beam 0, centre and aperture
+  // ---------------------------------------------------------------------------
+
+  logic [TermW-1:0] wide_product;
+  logic [TermW-1:0] term_q;  // V + 2^31 in 2^-56
+  logic [TermW-1:0] term_step_q;  // 2^49 k^2 - 2 T1^2
+  logic [TermW-1:0] term_beam_q;  // 2^37 k S DX - 2^11 T1 dT0
+  logic [TX16_W-1:0] tx_q;  // 2^32 T
+  logic signed [CentreW-1:0] centre_acc_q;
+  logic [ApertureW-1:0] aperture_acc_q;
+  logic advance;
+
+  assign wide_product = TermW'(product);
+  assign advance = running && slot == SLOT_W'(AdvanceSlot) && pending_step_q;
+
+  always_ff @(posedge clk) begin
+    if (setup_start) begin
+      term_q <= TermW'(1 << (TermLowW - 1)) - (TermW'(tx_slope) << 28);
+      tx_q <= TX16_W'(tx_offset) << 13;
+    end else if (setup_q) begin
+      case (result_cycle)
+        5'd0: term_step_q <= wide_product << 49;
+        5'd1: step_slope_q <= KSlopeW'(product);
+        5'd2: step_sin_q <= KSinW'(product);
+        5'd3: term_q <= term_q + (wide_product << 48);
+        5'd4: aperture_acc_q <= ApertureW'(product);
+        5'd5: centre_acc_q <= CentreW'(product) + CentreW'(1 << 11);
+        5'd6: term_q <= term_q + (wide_product << 37);
+        5'd7: term_beam_q <= wide_product << 37;
+        5'd8: term_q <= term_q - (wide_product << 14);
+        5'd9: term_q <= term_q - (wide_product << 31);
+        5'd10: term_beam_q <= term_beam_q - (wide_product << 11);
+        5'd11: term_beam_q <= term_beam_q - (wide_product << 28);
+        5'd12: begin
+          term_q <= term_q + wide_product;
+          term_step_q <= term_step_q - (wide_product << 1);
+        end
+        5'd13: begin
+          term_q <= term_q + (wide_product << 17);
+          term_step_q <= term_step_q - (wide_product << 18);
+        end
+        default: ;
+      endcase
+    end else if (advance) begin
+      term_q <= term_q + term_step_q;
+      tx_q <= tx_q + TX16_W'(tx_slope);
+      centre_acc_q <= centre_acc_q + CentreW'(step_sin_q);
+      aperture_acc_q <= aperture_acc_q + ApertureW'(step_slope_q);
     end
   end
 
@@ -279,7 +314,7 @@ module ubf_beam_geometry
   end
 
   // ---------------------------------------------------------------------------
-  // Step values waiting for their broadcast
+  // Copies for the broadcast
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
@@ -287,19 +322,17 @@ module ubf_beam_geometry
     logic                       last;
     logic [COUNT_W-1:0]         index;
     logic [CONTEXT_INDEX_W-1:0] ctx;
-    logic [DIFF_W-1:0]          diff;
-    logic [TX_W-1:0]            tx;
-    logic [WideCentreW-1:0]     centre;
-  } step_values_t;
+  } step_tag_t;
 
   typedef struct packed {
     logic                         step;
-    step_values_t                 values;
+    step_tag_t                    tag;
+    logic [WideCentreW-1:0]       centre;
     logic [APOD_GAIN_MANT_W-1:0]  gain_mant;
     logic [APOD_GAIN_SHIFT_W-1:0] gain_shift;
   } broadcast_values_t;
 
-  step_values_t pending_q;
+  step_tag_t pending_q;
   logic pending_step_q;
   broadcast_values_t current_q;
   logic current_step_q;
@@ -321,10 +354,6 @@ module ubf_beam_geometry
       pending_q.last <= step_i.last;
       pending_q.index <= step_i.index;
       pending_q.ctx <= step_i.ctx;
-      pending_q.diff <= diff_acc_q;
-      pending_q.tx <= tx_acc_q;
-      pending_q.centre <= WideCentreW'(signed'(lane_ctx_i.beam_origin)) +
-          WideCentreW'(centre_acc_q >>> 12);
     end
     if (running && slot == SLOT_W'(BCAST_SLOT_OFFSET - 1)) current_q <= source;
   end
@@ -333,7 +362,9 @@ module ubf_beam_geometry
   always_comb begin
     if (slot == SLOT_W'(BCAST_SLOT_OFFSET - 1)) begin
       source.step = pending_step_q;
-      source.values = pending_q;
+      source.tag = pending_q;
+      source.centre = WideCentreW'(signed'(lane_ctx_i.beam_origin)) +
+          WideCentreW'(centre_acc_q >>> 12);
       source.gain_mant = gain_mant_q;
       source.gain_shift = gain_shift_q;
     end else begin
@@ -342,35 +373,71 @@ module ubf_beam_geometry
     end
   end
 
+  // The delay terms are copied one cycle earlier, because the low part of the
+  // update term walks one cycle ahead of the rest.
+  logic [TermW-1:0] term_copy_q;
+  logic [TX16_W-1:0] tx_copy_q;
+  logic [TermLowW-1:0] term_low_source;
+
+  always_ff @(posedge clk) begin
+    if (running && slot == SLOT_W'(DelayCopySlot)) begin
+      term_copy_q <= term_q;
+      tx_copy_q <= tx_q;
+    end
+  end
+
+  assign term_low_source = (slot == SLOT_W'(DelayCopySlot)) ? term_q[TermLowW-1:0] :
+      term_copy_q[TermLowW-1:0];
+
   // ---------------------------------------------------------------------------
   // Slot walk
   // ---------------------------------------------------------------------------
 
   logic [SLOT_W-1:0] next_slot;
+  logic [SLOT_W-1:0] early_slot;
   logic next_active;
   logic next_first_beam;
+  logic early_first_beam;
 
   assign next_slot = slot - SLOT_W'(BCAST_SLOT_OFFSET - 1);
+  assign early_slot = slot - SLOT_W'(DelayCopySlot);
   assign next_active = slot_active(Cfg, 32'(next_slot));
   assign next_first_beam = (BeamOfSlot[next_slot] == 3'd0);
+  assign early_first_beam = (BeamOfSlot[early_slot] == 3'd0);
 
-  logic signed [DIFF_W-1:0] diff_walk_q;
-  logic signed [TX_W-1:0] tx_walk_q;
+  // Low part of the update term, one slot ahead, with its carry kept for the high part
+  logic [TermLowW-1:0] term_low_q;
+  logic term_carry_q;
+
+  always_ff @(posedge clk) begin
+    logic [TermLowW:0] low_sum;
+    low_sum = {1'b0, term_low_q} + {1'b0, term_beam_q[TermLowW-1:0]};
+    if (early_first_beam) begin
+      term_low_q   <= term_low_source;
+      term_carry_q <= 1'b0;
+    end else begin
+      term_low_q   <= low_sum[TermLowW-1:0];
+      term_carry_q <= low_sum[TermLowW];
+    end
+  end
+
+  logic [BEAM_TERM_W-1:0] term_high_q;
+  logic [TX16_W-1:0] tx_walk_q;
   logic signed [WideCentreW-1:0] centre_walk_q;
-  logic signed [DIFF_W-1:0] diff_walk;
-  logic signed [TX_W-1:0] tx_walk;
+  logic [BEAM_TERM_W-1:0] term_high;
+  logic [TX16_W-1:0] tx_walk;
   logic signed [WideCentreW-1:0] centre_walk;
   logic signed [POS_W-1:0] centre_saturated;
 
   always_comb begin
     if (next_first_beam) begin
-      diff_walk = source.values.diff;
-      tx_walk = source.values.tx;
-      centre_walk = source.values.centre;
+      term_high = term_copy_q[TermW-1:TermLowW];
+      tx_walk = tx_copy_q;
+      centre_walk = source.centre;
     end else begin
-      diff_walk = diff_walk_q + beam_diff_step;
-      tx_walk = tx_walk_q + beam_tx_step;
-      centre_walk = centre_walk_q + beam_centre_step;
+      term_high = term_high_q + term_beam_q[TermW-1:TermLowW] + BEAM_TERM_W'(term_carry_q);
+      tx_walk = tx_walk_q + (TX16_W'(tx_beam_offset) << 10);
+      centre_walk = centre_walk_q + WideCentreW'(signed'(lane_ctx_i.beam_spacing));
     end
 
     // Centres beyond the Q11.8 range are held at its ends
@@ -384,7 +451,7 @@ module ubf_beam_geometry
   end
 
   always_ff @(posedge clk) begin
-    diff_walk_q <= diff_walk;
+    term_high_q <= term_high;
     tx_walk_q <= tx_walk;
     centre_walk_q <= centre_walk;
   end
@@ -401,10 +468,11 @@ module ubf_beam_geometry
     end else begin
       delay_bcast_o.valid <= running;
       delay_bcast_o.step <= running && source.step;
+      delay_bcast_o.first <= running && source.step && source.tag.first;
       delay_bcast_o.active <= next_active;
       delay_bcast_o.slot <= next_slot;
-      delay_bcast_o.beam_term <= diff_walk;
-      delay_bcast_o.tx_term <= tx_walk;
+      delay_bcast_o.tx16 <= tx_walk;
+      delay_bcast_o.beam_term <= term_high;
 
       apod_bcast_o.centre <= centre_saturated;
       apod_bcast_o.gain_mant <= source.gain_mant;
@@ -412,10 +480,10 @@ module ubf_beam_geometry
 
       slot_tag_o.valid <= running && source.step && next_active;
       slot_tag_o.slot <= next_slot;
-      slot_tag_o.first <= source.values.first;
-      slot_tag_o.last <= source.values.last;
-      slot_tag_o.index <= source.values.index;
-      slot_tag_o.ctx <= source.values.ctx;
+      slot_tag_o.first <= source.tag.first;
+      slot_tag_o.last <= source.tag.last;
+      slot_tag_o.index <= source.tag.index;
+      slot_tag_o.ctx <= source.tag.ctx;
     end
   end
 
@@ -429,6 +497,9 @@ module ubf_beam_geometry
 
   assert property (@(posedge clk) disable iff (!rst_n)
       step_period && step_i.first |-> lane_ctx_i.range_step != '0);
+
+  // Step 0 leaves its period free for the products of the new context
+  assert property (@(posedge clk) disable iff (!rst_n) setup_q |-> !advance);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_tag_o.valid |-> delay_bcast_o.valid && delay_bcast_o.step && delay_bcast_o.active);

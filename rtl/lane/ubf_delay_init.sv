@@ -1,11 +1,13 @@
 // Start-depth state of every pair for the delay engines.
 //
-// After init_start the firing constants settle in a few multiplies, and the pairs
-// are then issued lane by lane, one per cycle, timed so that each load leaves in
-// the cycle that broadcasts its slot. Each pair forms Q = 2^28 d^2 exactly, takes
-// its integer square root in a thirty-stage pipeline and rounds it to D with the
-// midpoint term g = Q - D^2 + D - 1. The per-channel difference term is stepped
-// by one addition per channel.
+// After init_start one shared multiplier forms the firing constants of a
+// difference walk over the pairs, which then steps Q = 2^52 d^2 exactly with
+// additions, one pair per cycle, lane by lane. A twenty-stage integer square
+// root of the integer part of 256 d^2 gives s = floor(16 d), and the tap
+// position K = s + floor(16 T + 1/2) is correct or one low, which the first
+// search of the engine repairs. The midpoint term h = 256 d^2 - Y^2 is formed
+// exactly for that K from the root's remainder and one multiply, and R = T1 K
+// from a second use of the shared multiplier.
 module ubf_delay_init
   import ubf_pkg::*;
 #(
@@ -27,19 +29,35 @@ module ubf_delay_init
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned LaneW = lane_w(Cfg);
-  localparam int unsigned HalfChannels = Cfg.channels / 2;
-  localparam int unsigned KW = RANGE_STEP_W + 1;
-  localparam int unsigned DepthW = DEPTH_W + 1;
-  localparam int unsigned PitchW = PITCH_W + 1;
-  localparam int unsigned RangeW = DepthW + KW;
-  localparam int unsigned KSinW = KW + SIN_W;
-  localparam int unsigned RangeSinW = RangeW + SIN_W;
-  localparam int unsigned SpanW = 24;  // element to beam offset a, Q15.8
-  localparam int unsigned WideW = 62;
-  localparam int unsigned HalfW = 31;
-  localparam int unsigned RootW = DIST_W;
-  localparam int unsigned Digits = SQUARE_W / 2;
-  localparam int unsigned IssueSlot = (BCAST_SLOT_OFFSET + 8 * SLOTS - INIT_LATENCY) % SLOTS;
+  localparam int unsigned Beams = Cfg.beams;
+  localparam int unsigned HalfShift = $clog2(Cfg.channels / 2);
+
+  // Q = 2^52 d^2 with d < 2^16, so 84 bits; 256 d^2 has 44 fraction bits in it
+  localparam int unsigned WalkW = 84;
+  localparam int unsigned QFrac = 44;
+  localparam int unsigned RadicandW = WalkW - QFrac;
+  localparam int unsigned Digits = RadicandW / 2;
+  localparam int unsigned RootW = Digits;
+  // Bits of 256 d^2 below 2^-36 never change the rounding of h to 2^-24
+  localparam int unsigned FracW = 36;
+  localparam int unsigned FracDrop = QFrac - FracW;
+
+  localparam int unsigned MulAW = 37;
+  localparam int unsigned MulBW = 31;
+  localparam int unsigned MulPW = MulAW + MulBW;
+
+  // 16 T + 1/2 in 2^-18 sample
+  localparam int unsigned TxFrac = 18;
+  localparam int unsigned TxW = TX_T0_W + 4;
+  localparam int unsigned KW = 22;
+  localparam int unsigned SpreadW = RootW + TxFrac + 2;  // 2 s - phi
+  localparam int unsigned PhiW = TxFrac + 1;
+  localparam int unsigned HalfW = RootW + 2 + FracW;  // remainder and fraction of 256 d^2
+  localparam int unsigned ElemW = PITCH_W + HalfShift + 2;
+  localparam int unsigned ChannelW = 2 * PITCH_W + 2;
+
+  localparam int unsigned IssueSlot =
+      (BCAST_SLOT_OFFSET + LOAD_LAG + 8 * SLOTS - INIT_LATENCY) % SLOTS;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -48,74 +66,6 @@ module ubf_delay_init
     StIssue,
     StDrain
   } state_e;
-
-  // ---------------------------------------------------------------------------
-  // Firing constants
-  // ---------------------------------------------------------------------------
-
-  logic signed [KW-1:0] range_step;
-  logic signed [DepthW-1:0] start_depth;
-  logic signed [PitchW-1:0] pitch;
-
-  assign range_step = KW'(init_ctx_i.range_step);
-  assign start_depth = DepthW'(init_ctx_i.start_depth);
-  assign pitch = PitchW'(init_ctx_i.settings.element_pitch);
-
-  logic signed [RangeW-1:0] range;
-  logic signed [KSinW-1:0] step_sin;
-  logic signed [2*RangeW-1:0] range_square;
-  logic signed [RangeSinW-1:0] range_sin;
-  logic signed [KSinW+PitchW-1:0] sin_pitch;
-
-  ubf_mult #(
-      .AW(DepthW),
-      .BW(KW)
-  ) u_range (
-      .clk(clk),
-      .a_i(start_depth),
-      .b_i(range_step),
-      .product_o(range)
-  );
-
-  ubf_mult #(
-      .AW(KW),
-      .BW(SIN_W)
-  ) u_step_sin (
-      .clk(clk),
-      .a_i(range_step),
-      .b_i(init_ctx_i.sin_theta),
-      .product_o(step_sin)
-  );
-
-  ubf_mult #(
-      .AW(RangeW),
-      .BW(RangeW)
-  ) u_range_square (
-      .clk(clk),
-      .a_i(range),
-      .b_i(range),
-      .product_o(range_square)
-  );
-
-  ubf_mult #(
-      .AW(RangeW),
-      .BW(SIN_W)
-  ) u_range_sin (
-      .clk(clk),
-      .a_i(range),
-      .b_i(init_ctx_i.sin_theta),
-      .product_o(range_sin)
-  );
-
-  ubf_mult #(
-      .AW(KSinW),
-      .BW(PitchW)
-  ) u_sin_pitch (
-      .clk(clk),
-      .a_i(step_sin),
-      .b_i(pitch),
-      .product_o(sin_pitch)
-  );
 
   // ---------------------------------------------------------------------------
   // Issue control
@@ -186,135 +136,273 @@ module ubf_delay_init
 
   assign busy_o = (state_q != StIdle) || start;
 
+  logic setup;
+  assign setup = (state_q == StSetup);
+
   // ---------------------------------------------------------------------------
-  // Element and beam positions of the issued pair
+  // Shared multiplier: firing constants during setup, R = T1 K during issue
   // ---------------------------------------------------------------------------
+
+  logic signed [TX_T1_W-1:0] slope;
+  logic signed [PITCH_W:0] pitch;
+  logic signed [POS_W-1:0] origin;
+  logic signed [POS_W-1:0] spacing;
+
+  assign slope = signed'(init_ctx_i.tx_slope);
+  assign pitch = {1'b0, init_ctx_i.settings.element_pitch};
+  assign origin = signed'(init_ctx_i.beam_origin);
+  assign spacing = signed'(init_ctx_i.beam_spacing);
+
+  logic signed [MulAW-1:0] mul_a_q;
+  logic signed [MulBW-1:0] mul_b_q;
+  logic signed [MulPW-1:0] product;
+  logic signed [MulAW-1:0] mul_a;
+  logic signed [MulBW-1:0] mul_b;
+
+  ubf_mult #(
+      .AW(MulAW),
+      .BW(MulBW)
+  ) u_mult (
+      .clk(clk),
+      .a_i(mul_a_q),
+      .b_i(mul_b_q),
+      .product_o(product)
+  );
+
+  // Products taken from the multiplier during setup
+  logic signed [DEPTH_W+RANGE_STEP_W:0] range_q;  // n0 k
+  logic signed [RANGE_STEP_W+SIN_W:0] step_sin_q;  // k S
+  logic signed [MulAW-1:0] range_sin_q;  // n0 k S
+  logic signed [KW-1:0] back_tap;
+
+  // Operands of setup cycle i; the product arrives in cycle i + 3
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    if (setup) begin
+      case (count_q)
+        6'd0: begin
+          mul_a = MulAW'(signed'({1'b0, init_ctx_i.start_depth}));
+          mul_b = MulBW'(signed'({1'b0, init_ctx_i.range_step}));
+        end
+        6'd1: begin
+          mul_a = MulAW'(signed'({1'b0, init_ctx_i.range_step}));
+          mul_b = MulBW'(signed'(init_ctx_i.sin_theta));
+        end
+        6'd2, 6'd3: begin
+          mul_a = MulAW'(pitch);
+          mul_b = MulBW'(pitch);
+        end
+        6'd4: begin
+          mul_a = MulAW'(range_q);
+          mul_b = MulBW'(signed'(init_ctx_i.sin_theta));
+        end
+        6'd5: begin
+          mul_a = MulAW'(range_q);
+          mul_b = MulBW'(range_q);
+        end
+        6'd6: begin
+          mul_a = MulAW'(step_sin_q);
+          mul_b = MulBW'(pitch);
+        end
+        6'd7: begin
+          mul_a = MulAW'(pitch);
+          mul_b = MulBW'(origin);
+        end
+        6'd8: begin
+          mul_a = range_sin_q;
+          mul_b = MulBW'(pitch);
+        end
+        6'd9: begin
+          mul_a = range_sin_q;
+          mul_b = MulBW'(origin);
+        end
+        6'd10: begin
+          mul_a = range_sin_q;
+          mul_b = MulBW'(spacing);
+        end
+        6'd11: begin
+          mul_a = MulAW'(pitch);
+          mul_b = MulBW'(spacing);
+        end
+        6'd12: begin
+          mul_a = MulAW'(origin);
+          mul_b = MulBW'(origin);
+        end
+        6'd13: begin
+          mul_a = MulAW'(origin);
+          mul_b = MulBW'(spacing);
+        end
+        6'd14: begin
+          mul_a = MulAW'(spacing);
+          mul_b = MulBW'(spacing);
+        end
+        default: ;
+      endcase
+    end else begin
+      mul_a = MulAW'(slope);
+      mul_b = MulBW'(back_tap);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
+  end
+
+  // Result of setup cycle count_q - 3
+  logic [5:0] result_step;
+  logic signed [WalkW-1:0] wide_product;
+
+  assign result_step  = count_q - 6'd3;
+  assign wide_product = WalkW'(product);
+
+  always_ff @(posedge clk) begin
+    if (setup && result_step == 6'd0) range_q <= $bits(range_q)'(product);
+    if (setup && result_step == 6'd1) step_sin_q <= $bits(step_sin_q)'(product);
+    if (setup && result_step == 6'd4) range_sin_q <= MulAW'(product);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Difference walk of Q over the pairs
+  // ---------------------------------------------------------------------------
+
+  // With A = m P - 2^18 (X0 + b DX) (m = e - C/2) and R0 = n0 k,
+  // Q = 2^36 R0^2 - 2^7 R0 S A + A^2. Within a channel Q steps by G, which steps by
+  // 2^37 DX^2. From channel to channel the first pair steps by E, which steps by
+  // 2 P^2, and the first G steps by -2^19 P DX.
+  logic [WalkW-1:0] pair_q;  // Q of the pair issued now
+  logic [WalkW-1:0] pair_step_q;  // G
+  logic [WalkW-1:0] row_q;  // Q of beam 0 of the channel
+  logic [WalkW-1:0] row_step_q;  // G of beam 0
+  logic [WalkW-1:0] channel_step_q;  // E
+  logic [WalkW-1:0] beam_second_q;  // 2^37 DX^2
+  logic [WalkW-1:0] channel_second_q;  // 2 P^2
+  logic [WalkW-1:0] row_cross_q;  // 2^19 P DX
+
+  // Setup contributions, one per register and cycle
+  logic [WalkW-1:0] row_add;
+  logic [WalkW-1:0] row_step_add;
+  logic [WalkW-1:0] channel_step_add;
+  logic channel_step_sub;
+
+  always_comb begin
+    row_add = '0;
+    row_step_add = '0;
+    channel_step_add = '0;
+    channel_step_sub = 1'b0;
+    case (result_step)
+      6'd2: begin
+        row_add = wide_product << (2 * HalfShift);
+        channel_step_add = wide_product;
+      end
+      6'd3: begin
+        channel_step_add = wide_product << (HalfShift + 1);
+        channel_step_sub = 1'b1;
+      end
+      6'd5: row_add = wide_product << 36;
+      6'd7: begin
+        row_add = wide_product << (19 + HalfShift);
+        channel_step_add = wide_product << 19;
+        channel_step_sub = 1'b1;
+      end
+      6'd8: begin
+        row_add = wide_product << (7 + HalfShift);
+        channel_step_add = wide_product << 7;
+        channel_step_sub = 1'b1;
+      end
+      6'd9: row_add = wide_product << 25;
+      6'd10: row_step_add = wide_product << 25;
+      6'd11: row_step_add = wide_product << (19 + HalfShift);
+      6'd12: row_add = wide_product << 36;
+      6'd13: row_step_add = wide_product << 37;
+      6'd14: row_step_add = wide_product << 36;
+      default: ;
+    endcase
+  end
+
+  logic issue_active;
+  logic issue_last_beam;
+  logic walk_channel;
+  logic [WalkW-1:0] next_row;
+  logic [WalkW-1:0] next_row_step;
 
   typedef logic [SLOTS-1:0] slot_mask_t;
 
-  function automatic slot_mask_t last_beam_table();
+  function automatic slot_mask_t beam_table(input int unsigned beam);
     slot_mask_t table_value;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      table_value[slot] = (slot_beam(Cfg, slot) == Cfg.beams - 1);
+      table_value[slot] = (slot_beam(Cfg, slot) == beam);
     end
     return table_value;
   endfunction
 
-  localparam slot_mask_t LastBeamOfSlot = last_beam_table();
-
-  logic issue_active;
-  logic issue_last_beam;
+  localparam slot_mask_t LastBeamOfSlot = beam_table(Beams - 1);
+  localparam slot_mask_t FirstBeamOfSlot = beam_table(0);
 
   assign issue_active = slot_active(Cfg, 32'(issue_slot_q));
   assign issue_last_beam = LastBeamOfSlot[issue_slot_q];
+  assign walk_channel = issue && issue_active && issue_last_beam;
 
-  logic signed [SpanW-1:0] element_q;
-  logic signed [SpanW-1:0] beam_q;
+  assign next_row = setup ? row_q + row_add : row_q + channel_step_q;
+  assign next_row_step = setup ? row_step_q + row_step_add : row_step_q - row_cross_q;
 
   always_ff @(posedge clk) begin
-    if (state_q == StWait) begin
-      element_q <= -SpanW'(pitch * HalfChannels);
-      beam_q <= SpanW'(signed'(init_ctx_i.beam_origin));
+    if (start) begin
+      row_q <= '0;
+      row_step_q <= '0;
+      channel_step_q <= '0;
+    end else if (setup) begin
+      row_q <= next_row;
+      row_step_q <= next_row_step;
+      pair_q <= next_row;
+      pair_step_q <= next_row_step;
+      channel_step_q <= channel_step_sub ? channel_step_q - channel_step_add :
+          channel_step_q + channel_step_add;
+      if (result_step == 6'd2) channel_second_q <= wide_product << 1;
+      if (result_step == 6'd11) row_cross_q <= wide_product << 19;
+      if (result_step == 6'd14) beam_second_q <= wide_product << 37;
+    end else if (walk_channel) begin
+      row_q <= next_row;
+      row_step_q <= next_row_step;
+      pair_q <= next_row;
+      pair_step_q <= next_row_step;
+      channel_step_q <= channel_step_q + channel_second_q;
     end else if (issue && issue_active) begin
-      if (issue_last_beam) begin
-        element_q <= element_q + SpanW'(pitch);
-        beam_q <= SpanW'(signed'(init_ctx_i.beam_origin));
-      end else begin
-        beam_q <= beam_q + SpanW'(signed'(init_ctx_i.beam_spacing));
-      end
+      pair_q <= pair_q + pair_step_q;
+      pair_step_q <= pair_step_q + beam_second_q;
     end
   end
 
-  // Pair tag along the pipeline
+  // ---------------------------------------------------------------------------
+  // Square root of the integer part of 256 d^2, two bits per stage
+  // ---------------------------------------------------------------------------
+
   typedef struct packed {
-    logic              valid;
+    logic              first_beam;
     logic              last_beam;
     logic [6:0]        lane;
     logic [SLOT_W-1:0] slot;
+    logic [FracW-1:0]  fraction;
   } pair_tag_t;
 
-  localparam int unsigned FrontStages = 5;
-
-  pair_tag_t [FrontStages-1:0] front_tag_q;
-  logic signed [SpanW-1:0] span_q;
+  logic front_valid_q;
+  pair_tag_t front_tag_q;
+  logic [RadicandW-1:0] radicand_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      front_tag_q <= '0;
-    end else begin
-      front_tag_q[0].valid <= issue && issue_active;
-      front_tag_q[0].last_beam <= issue_last_beam;
-      front_tag_q[0].lane <= 7'(issue_lane_q);
-      front_tag_q[0].slot <= issue_slot_q;
-      for (int stage = 1; stage < FrontStages; stage++) begin
-        front_tag_q[stage] <= front_tag_q[stage-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) span_q <= element_q - beam_q;
-
-  // ---------------------------------------------------------------------------
-  // Q = 2^12 (R^2 + a^2) - 2 R S a, with R = n0 k and a in 1/256 sample
-  // ---------------------------------------------------------------------------
-
-  logic signed [2*SpanW-1:0] span_square;
-  // The cross term is used modulo 2^62, where Q is exact.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [RangeSinW+SpanW-1:0] cross_term;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ubf_mult #(
-      .AW(SpanW),
-      .BW(SpanW)
-  ) u_span_square (
-      .clk(clk),
-      .a_i(span_q),
-      .b_i(span_q),
-      .product_o(span_square)
-  );
-
-  ubf_mult #(
-      .AW(SpanW),
-      .BW(RangeSinW)
-  ) u_cross (
-      .clk(clk),
-      .a_i(span_q),
-      .b_i(range_sin),
-      .product_o(cross_term)
-  );
-
-  // The wide sum is split into two 31-bit halves over two cycles
-  logic [WideW-1:HalfW] high_sum_q;
-  logic [WideW-1:HalfW] high_carry_q;
-  logic [HalfW-1:0] low_q;
-  logic low_carry_q;
-  logic [SQUARE_W-1:0] square_q;
-
-  always_ff @(posedge clk) begin
-    logic [WideW-1:0] op_a, op_b, op_c, sum, carry;
-    logic [HalfW:0] low;
-    op_a  = WideW'(range_square) << 12;
-    op_b  = WideW'(span_square) << 12;
-    op_c  = ~(WideW'(cross_term) << 1);
-    sum   = op_a ^ op_b ^ op_c;
-    carry = ((op_a & op_b) | (op_a & op_c) | (op_b & op_c)) << 1;
-    low   = {1'b0, sum[HalfW-1:0]} + {1'b0, carry[HalfW-1:0]} + (HalfW + 1)'(1);
-    high_sum_q <= sum[WideW-1:HalfW];
-    high_carry_q <= carry[WideW-1:HalfW];
-    low_q <= low[HalfW-1:0];
-    low_carry_q <= low[HalfW];
+    if (!rst_n) front_valid_q <= 1'b0;
+    else front_valid_q <= issue && issue_active;
   end
 
   always_ff @(posedge clk) begin
-    logic [WideW-HalfW-1:0] high;
-    high = high_sum_q + high_carry_q + (WideW - HalfW)'(low_carry_q);
-    square_q <= SQUARE_W'({high, low_q});
+    front_tag_q.first_beam <= FirstBeamOfSlot[issue_slot_q];
+    front_tag_q.last_beam <= issue_last_beam;
+    front_tag_q.lane <= 7'(issue_lane_q);
+    front_tag_q.slot <= issue_slot_q;
+    front_tag_q.fraction <= pair_q[FracDrop+:FracW];
+    radicand_q <= pair_q[WalkW-1-:RadicandW];
   end
-
-  // ---------------------------------------------------------------------------
-  // Integer square root, two bits of Q per stage
-  // ---------------------------------------------------------------------------
 
   for (genvar m = 0; m < Digits; m++) begin : g_root
     localparam int unsigned Rest = 2 * (Digits - 1 - m);
@@ -326,17 +414,20 @@ module ubf_delay_init
     logic [InRemW-1:0] remainder_in;
     logic [InRootW-1:0] root_in;
     logic [InRestW-1:0] rest_in;
+    logic valid_in;
     pair_tag_t tag_in;
 
     if (m == 0) begin : g_first
       assign remainder_in = '0;
       assign root_in = '0;
-      assign rest_in = square_q;
-      assign tag_in = front_tag_q[FrontStages-1];
+      assign rest_in = radicand_q;
+      assign valid_in = front_valid_q;
+      assign tag_in = front_tag_q;
     end else begin : g_next
       assign remainder_in = g_root[m-1].remainder_q;
       assign root_in = g_root[m-1].root_q;
       assign rest_in = g_root[m-1].g_rest.rest_q;
+      assign valid_in = g_root[m-1].valid_q;
       assign tag_in = g_root[m-1].tag_q;
     end
 
@@ -344,6 +435,7 @@ module ubf_delay_init
     logic [RemW-1:0] trial;
     logic [RemW-1:0] remainder_q;
     logic [m:0] root_q;
+    logic valid_q;
     pair_tag_t tag_q;
 
     assign shifted = RemW'({remainder_in, rest_in[InRestW-1-:2]});
@@ -365,67 +457,153 @@ module ubf_delay_init
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) tag_q <= '0;
-      else tag_q <= tag_in;
+      if (!rst_n) valid_q <= 1'b0;
+      else valid_q <= valid_in;
     end
-  end
 
-  // ---------------------------------------------------------------------------
-  // Rounding to the nearest D and the midpoint term
-  // ---------------------------------------------------------------------------
+    always_ff @(posedge clk) tag_q <= tag_in;
+  end
 
   localparam int unsigned LastRemW = Digits + 2;
 
   logic [RootW-1:0] root;
   logic [LastRemW-1:0] root_remainder;
+  logic root_valid;
+  pair_tag_t root_tag;
 
   assign root = g_root[Digits-1].root_q;
   assign root_remainder = g_root[Digits-1].remainder_q;
+  assign root_valid = g_root[Digits-1].valid_q;
+  assign root_tag = g_root[Digits-1].tag_q;
 
-  logic [RootW-1:0] floor_q;
-  logic [RootW-1:0] ceil_q;
-  logic signed [TERM_W-1:0] above_q;
-  logic signed [TERM_W-1:0] below_q;
-  pair_tag_t round_tag_q;
+  // ---------------------------------------------------------------------------
+  // Transmit term of the pair's beam at step 0, 16 T + 1/2 in 2^-18 sample
+  // ---------------------------------------------------------------------------
+
+  logic signed [TxW-1:0] tx_base;
+  logic signed [TxW-1:0] tx_q;
+  logic [RootW-1:0] root0_q;
+  logic [LastRemW-1:0] remainder0_q;
+  logic tag0_valid_q;
+  pair_tag_t tag0_q;
+
+  assign tx_base = (TxW'(signed'(init_ctx_i.tx_offset)) <<< 3) + TxW'(1 << (TxFrac - 1));
 
   always_ff @(posedge clk) begin
-    floor_q <= root;
-    ceil_q  <= root + RootW'(1);
-    above_q <= TERM_W'(root_remainder) - TERM_W'(root) - TERM_W'(1);
-    below_q <= TERM_W'(root_remainder) + TERM_W'(root) - TERM_W'(1);
+    if (root_valid) begin
+      tx_q <= root_tag.first_beam ? tx_base : tx_q + TxW'(signed'(init_ctx_i.tx_beam_offset));
+    end
+    root0_q <= root;
+    remainder0_q <= root_remainder;
+    tag0_q <= root_tag;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) round_tag_q <= '0;
-    else round_tag_q <= g_root[Digits-1].tag_q;
+    if (!rst_n) tag0_valid_q <= 1'b0;
+    else tag0_valid_q <= root_valid;
   end
 
-  // Per-channel term -2 k S A_e, stepped once per channel
-  logic signed [CHANNEL_TERM_W-1:0] channel_term_q;
+  // ---------------------------------------------------------------------------
+  // K = s + floor(16 T + 1/2), Y = s - phi, h = (N - s^2) + frac + phi (2 s - phi)
+  // ---------------------------------------------------------------------------
+
+  logic signed [PhiW-1:0] phi;
+  logic signed [SpreadW-1:0] spread;
+
+  assign phi = PhiW'({1'b0, tx_q[TxFrac-1:0]});
+  assign back_tap = KW'(root0_q) + KW'(tx_q >>> TxFrac);
+  assign spread = (SpreadW'(root0_q) <<< (TxFrac + 1)) - SpreadW'(phi);
+
+  logic signed [SpreadW-1:0] spread_q;
+  logic signed [PhiW-1:0] phi_q;
+  logic [2:0][KW-1:0] tap_q;
+  logic [2:0][HalfW-1:0] half_q;
+  pair_tag_t [2:0] tag_q;
 
   always_ff @(posedge clk) begin
-    if (state_q == StWait) begin
-      channel_term_q <= CHANNEL_TERM_W'(sin_pitch) * CHANNEL_TERM_W'(Cfg.channels);
-    end else if (round_tag_q.valid && round_tag_q.last_beam) begin
-      channel_term_q <= channel_term_q - (CHANNEL_TERM_W'(sin_pitch) <<< 1);
+    spread_q <= spread;
+    phi_q <= phi;
+    tap_q <= {tap_q[1:0], back_tap};
+    half_q[0] <= {remainder0_q, tag0_q.fraction};
+    half_q[1] <= half_q[0] + HalfW'(1 << (FracW - TERM_FRAC - 1));
+    half_q[2] <= half_q[1];
+    tag_q <= {tag_q[1:0], tag0_q};
+  end
+
+  logic [2:0] back_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) back_valid_q <= '0;
+    else back_valid_q <= {back_valid_q[1:0], tag0_valid_q};
+  end
+
+
+  logic signed [SpreadW+PhiW-1:0] spread_phi;
+
+  ubf_mult #(
+      .AW(SpreadW),
+      .BW(PhiW)
+  ) u_spread (
+      .clk(clk),
+      .a_i(spread_q),
+      .b_i(phi_q),
+      .product_o(spread_phi)
+  );
+
+  // Rounded to 2^-27 at 2^-36 resolution, which is exact
+  localparam int unsigned SumW = HalfW + 2;
+  logic signed [SumW-1:0] midpoint_sum;
+
+  assign midpoint_sum = SumW'(half_q[2]) + SumW'(spread_phi);
+
+  // ---------------------------------------------------------------------------
+  // Per-channel terms: D_e = -512 dr sin(theta) x_e and the element position
+  // ---------------------------------------------------------------------------
+
+  logic load_valid;
+  // The fraction and the first-beam flag are used before this point.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pair_tag_t load_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign load_valid = back_valid_q[2];
+  assign load_tag = tag_q[2];
+
+  logic signed [ChannelW-1:0] step_sin_pitch_q;
+  logic signed [ChannelW-1:0] channel_term_q;
+  logic signed [ElemW-1:0] element_q;
+
+  always_ff @(posedge clk) begin
+    if (setup && result_step == 6'd6) begin
+      step_sin_pitch_q <= ChannelW'(product);
+      channel_term_q <= (ChannelW'(product) <<< HalfShift) + ChannelW'(1 << 12);
+    end else if (load_valid && load_tag.last_beam) begin
+      channel_term_q <= channel_term_q - step_sin_pitch_q;
+    end
+    if (start) begin
+      element_q <= ElemW'(1 << 17) - (ElemW'(pitch) <<< HalfShift);
+    end else if (load_valid && load_tag.last_beam) begin
+      element_q <= element_q + ElemW'(pitch);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Load
+  // ---------------------------------------------------------------------------
+
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_o <= '0;
     end else begin
-      load_o.valid <= round_tag_q.valid;
-      load_o.lane <= round_tag_q.lane;
-      load_o.slot <= round_tag_q.slot;
-      load_o.channel_term <= channel_term_q;
-      if (!above_q[TERM_W-1]) begin
-        load_o.distance <= ceil_q;
-        load_o.term <= above_q;
-      end else begin
-        load_o.distance <= floor_q;
-        load_o.term <= below_q;
-      end
+      load_o.valid <= load_valid;
+      load_o.lane <= load_tag.lane;
+      load_o.slot <= load_tag.slot;
+      load_o.tap <= TAP_POS_W'(tap_q[2]);
+      load_o.term <= TERM_W'(midpoint_sum >>> (FracW - TERM_FRAC));
+      load_o.product <= PRODUCT_W'(product);
+      load_o.channel_term <= CHANNEL_TERM_W'(channel_term_q >>> 13);
+      load_o.element_pos <= POS_W'(element_q >>> 18);
     end
   end
 
@@ -433,8 +611,11 @@ module ubf_delay_init
   // Lint reads disable iff on the asynchronous reset as a synchronous use.
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == StIdle);
-  // verilator lint_on SYNCASYNCNET
 
+  // The square root and the remainder fit their widths
+  assert property (@(posedge clk) disable iff (!rst_n)
+      root_valid |-> root_remainder <= LastRemW'({root, 1'b0}));
+  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

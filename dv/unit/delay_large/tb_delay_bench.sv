@@ -1,8 +1,10 @@
-// Delay generator testbench body shared by the large and small builds.
+// Delay generator testbench body shared by the three builds.
 module tb_delay_bench
   import ubf_pkg::*;
 #(
-    parameter ubf_cfg_t Cfg = UBF_LARGE
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    // Steps of the longest line this build runs
+    parameter int LongLine = 2000
 ) ();
 
   timeunit 1ns; timeprecision 100ps;
@@ -12,10 +14,12 @@ module tb_delay_bench
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned LaneW = lane_w(Cfg);
   localparam int unsigned Beams = Cfg.beams;
-  localparam int unsigned Channels = Cfg.channels;
   localparam int HalfChannels = Cfg.channels / 2;
-  localparam int unsigned WatchdogCycles = 400000;
+  localparam int Pairs = Cfg.channels * Cfg.beams;
   localparam real Pi = 3.14159265358979;
+  localparam real SampleRate = 37.5e6;
+
+  typedef logic signed [127:0] wide_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -58,7 +62,6 @@ module tb_delay_bench
   ubf_slot_tag_t slot_tag;
   logic init_busy;
   ubf_tap_t [Lanes-1:0] tap;
-  logic [Lanes-1:0][DIST_W-1:0] tap_distance;
 
   ubf_delay_init #(
       .Cfg(Cfg)
@@ -85,6 +88,11 @@ module tb_delay_bench
       .slot_tag_o   (slot_tag)
   );
 
+  // Defining DELAY_BENCH_NO_ENGINE builds the bench around the initialization and
+  // the beam geometry alone; the tap checks then fail for want of taps.
+`ifdef DELAY_BENCH_NO_ENGINE
+  assign tap = '0;
+`else
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_engine
     ubf_delay_engine #(
         .Cfg(Cfg)
@@ -97,124 +105,230 @@ module tb_delay_bench
         .delay_load_i (delay_load),
         .tap_o        (tap[lane])
     );
-
-    // The distance behind each tap, read the cycle before the tap leaves
-    logic [DIST_W-1:0] distance_q;
-    always_ff @(posedge clk) distance_q <= u_delay_engine.stage0_distance_q;
-    assign tap_distance[lane] = distance_q;
   end
+`endif
 
   // ---------------------------------------------------------------------------
-  // Geometry cases
+  // Geometry cases, from physical values
   // ---------------------------------------------------------------------------
 
   typedef struct {
     string name;
-    real   origin;       // x0 in samples
-    real   spacing;      // dx in samples
+    real   pitch_mm;     // probe pitch
+    real   sound;        // speed of sound, m/s
+    real   origin;       // x0 in pitches from the array centre
+    int    origin_lsb;   // LSBs added to the rounded x0
+    real   spacing;      // dx in pitches
     real   steer_deg;    // receive steering
-    real   range_step;   // dr
+    real   range_step;   // dr in samples
     int    start_depth;  // n0
     int    steps;        // N
-    real   tx_deg;       // plane-wave angle when focus is 0
-    real   focus;        // transmit focus depth in samples, 0 for a plane wave
+    bit    plane;        // plane wave, otherwise focused
+    real   tx_deg;       // plane-wave angle
+    real   focus_mm;     // transmit focus depth
+    real   tx_lag;       // transmit time offset in samples, may be negative
+    real   slope_sign;   // 1, or -1 for a transmit term that falls with depth
     real   rate;         // step rate S
-    real   pitch;        // element pitch in samples
     real   slope;        // 1 / (2 F#)
     real   min_half;     // h_min in samples
     int    reset_at;     // steps before a reset, -1 for a reset during initialization
   } geometry_t;
 
+  // Physical transmit and probe of one firing, for the reference
+  typedef struct {
+    real pitch;
+    real t0;
+    real dt0;
+    real t1;
+  } physical_t;
+
   geometry_t cases[$];
 
-  function automatic int to_fixed(real value, int frac_bits);
-    return int'($floor(value * (2.0 ** frac_bits) + 0.5));
+  function automatic longint round_field(input real value, input int frac_bits);
+    return longint'($floor(value * (2.0 ** frac_bits) + 0.5));
   endfunction
 
-  // Transmit term of beam b at step j, fitted as T0 + b dT0 + j T1
-  function automatic void tx_terms(input geometry_t g, output longint t0, output longint dt0,
-                                   output longint t1);
-    real sin_tx, cos_tx, sin_rx, cos_rx, r0;
-    sin_tx = $sin(g.tx_deg * Pi / 180.0);
-    cos_tx = $cos(g.tx_deg * Pi / 180.0);
-    sin_rx = $sin(g.steer_deg * Pi / 180.0);
-    cos_rx = $cos(g.steer_deg * Pi / 180.0);
-    r0 = g.start_depth * g.range_step;
-    if (g.focus > 0.0) begin
-      // Focused transmit: the pulse reaches range r after r samples plus a fixed
-      // lag of 2.5 samples, and the beams beside the axis get a small linear lag
-      t0  = longint'(to_fixed(r0 + 2.5, 16));
-      dt0 = longint'(to_fixed(g.spacing * 0.01, 16));
-      t1  = longint'(to_fixed(g.range_step, 16));
-    end else begin
-      t0  = longint'(to_fixed(g.origin * sin_tx + r0 * (sin_rx * sin_tx + cos_rx * cos_tx), 16));
-      dt0 = longint'(to_fixed(g.spacing * sin_tx, 16));
-      t1  = longint'(to_fixed(g.range_step * (sin_rx * sin_tx + cos_rx * cos_tx), 16));
-    end
+  function automatic longint sext(input longint value, input int width);
+    return (value <<< (64 - width)) >>> (64 - width);
   endfunction
 
-  function automatic ubf_lane_ctx_t make_ctx(input geometry_t g, input int unsigned capture);
-    ubf_lane_ctx_t ctx;
+  function automatic real prog_sin(input ubf_lane_ctx_t ctx);
+    return real'(sext(longint'(ctx.sin_theta), SIN_W)) / 4096.0;
+  endfunction
+
+  function automatic real prog_origin(input ubf_lane_ctx_t ctx);
+    return real'(sext(longint'(ctx.beam_origin), POS_W)) / 256.0;
+  endfunction
+
+  function automatic real prog_spacing(input ubf_lane_ctx_t ctx);
+    return real'(sext(longint'(ctx.beam_spacing), POS_W)) / 256.0;
+  endfunction
+
+  // Fields as software rounds them, and the physical values behind them
+  function automatic void make_ctx(input geometry_t g, input int unsigned capture,
+                                   output ubf_lane_ctx_t ctx, output physical_t phys);
+    real pitch, sin_rx, cos_rx, sin_tx, cos_tx, along, x0, dx, dr, spread, arrival, focus;
     longint t0, dt0, t1;
     ctx = '0;
-    tx_terms(g, t0, dt0, t1);
-    ctx.beam_origin = POS_W'(to_fixed(g.origin, 8));
-    ctx.beam_spacing = POS_W'(to_fixed(g.spacing, 8));
-    ctx.sin_theta = SIN_W'(to_fixed($sin(g.steer_deg * Pi / 180.0), 12));
+    pitch = g.pitch_mm * 1.0e-3 * SampleRate / g.sound;
+    ctx.beam_origin = POS_W'(round_field(g.origin * pitch, 8) + longint'(g.origin_lsb));
+    ctx.beam_spacing = POS_W'(round_field(g.spacing * pitch, 8));
+    ctx.sin_theta = SIN_W'(round_field($sin(g.steer_deg * Pi / 180.0), 12));
+    ctx.range_step = RANGE_STEP_W'(round_field(g.range_step, 8));
+    ctx.start_depth = DEPTH_W'(g.start_depth);
+    ctx.capture_index = SAMPLE_INDEX_W'(capture);
+    ctx.settings.element_pitch = PITCH_W'(round_field(pitch, PITCH_FRAC));
+    ctx.settings.aperture_slope = APERTURE_SLOPE_W'(round_field(g.slope, 16));
+    ctx.settings.aperture_min = APERTURE_MIN_W'(round_field(g.min_half, 4));
+
+    // The transmit arrives at the programmed grid points
+    x0 = prog_origin(ctx);
+    dx = prog_spacing(ctx);
+    dr = real'(ctx.range_step) / 256.0;
+    sin_rx = prog_sin(ctx);
+    cos_rx = $sqrt(1.0 - sin_rx * sin_rx);
+    phys.pitch = pitch;
+    if (g.plane) begin
+      sin_tx = $sin(g.tx_deg * Pi / 180.0);
+      cos_tx = $cos(g.tx_deg * Pi / 180.0);
+      along = sin_rx * sin_tx + cos_rx * cos_tx;
+      arrival = x0 * sin_tx + real'(g.start_depth) * dr * along;
+      phys.dt0 = dx * sin_tx;
+      phys.t1 = g.slope_sign * dr * along;
+    end else begin
+      // Focused on the axis of the beam group; the beams beside it lead by the
+      // slope of the focal law at their offset
+      spread = dx * (Beams - 1) / 2.0;
+      focus = g.focus_mm * 1.0e-3 * SampleRate / g.sound;
+      arrival = real'(g.start_depth) * dr * cos_rx - spread * spread / focus;
+      phys.dt0 = dx * spread / focus;
+      phys.t1 = g.slope_sign * dr * cos_rx;
+    end
+    // Capture opens at a multiple of 64 samples, so the offset stays small
+    phys.t0 = g.tx_lag + arrival - 64.0 * $floor(arrival / 64.0);
+    t0  = round_field(phys.t0, TX_T0_FRAC);
+    dt0 = round_field(phys.dt0, TX_DT0_FRAC);
+    t1  = round_field(phys.t1, TX_T1_FRAC);
     ctx.tx_offset = TX_T0_W'(t0);
     ctx.tx_beam_offset = TX_DT0_W'(dt0);
     ctx.tx_slope = TX_T1_W'(t1);
-    ctx.range_step = RANGE_STEP_W'(to_fixed(g.range_step, 8));
-    ctx.start_depth = DEPTH_W'(g.start_depth);
-    ctx.capture_index = SAMPLE_INDEX_W'(capture);
-    ctx.settings.element_pitch = PITCH_W'(to_fixed(g.pitch, 8));
-    ctx.settings.aperture_slope = APERTURE_SLOPE_W'(to_fixed(g.slope, 16));
-    ctx.settings.aperture_min = APERTURE_MIN_W'(to_fixed(g.min_half, 4));
-    return ctx;
+    if (!search_bound_ok(ctx.range_step, ctx.tx_slope)) begin
+      $display("ERROR: %s is outside the search bound", g.name);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Reference delay from the programmed fixed-point parameters
+  // Reference and exact integer models
   // ---------------------------------------------------------------------------
 
-  function automatic real sext_real(input longint value, input int width);
-    longint shifted;
-    shifted = (value << (64 - width)) >>> (64 - width);
-    return real'(shifted);
+  // Double-precision delay of the programmed grid with the physical probe and transmit
+  function automatic real reference_delay(input ubf_lane_ctx_t ctx, input physical_t phys,
+                                          input int channel, input int beam, input int index);
+    real x_e, x_b, r, s, a;
+    x_e = (channel - HalfChannels) * phys.pitch;
+    x_b = prog_origin(ctx) + beam * prog_spacing(ctx);
+    r = (real'(ctx.start_depth) + index) * real'(ctx.range_step) / 256.0;
+    s = prog_sin(ctx);
+    a = x_e - x_b;
+    return phys.t0 + beam * phys.dt0 + index * phys.t1 + $sqrt(r * r - 2.0 * r * a * s + a * a);
   endfunction
 
-  // Exact D = round(2^14 d) from the integer form of d^2 in the specification
-  function automatic longint reference_distance(input ubf_lane_ctx_t ctx, input int channel,
-                                                input int beam, input int index);
-    longint range, span, square, root;
-    range = (longint'(ctx.start_depth) + index) * longint'(ctx.range_step);
-    span = (longint'(channel) - HalfChannels) * longint'(ctx.settings.element_pitch) -
-        longint'(sext_real(longint'(ctx.beam_origin), POS_W)) -
-        beam * longint'(sext_real(longint'(ctx.beam_spacing), POS_W));
-    square = 4096 * range * range -
-        2 * range * span * longint'(sext_real(longint'(ctx.sin_theta), SIN_W)) + 4096 * span * span;
-    root = longint'($floor($sqrt(real'(square))));
-    while (root * root > square) root--;
-    while ((root + 1) * (root + 1) <= square) root++;
-    if (square - root * root > root) root++;
+  // Q = 2^52 d^2 of the programmed fields, exact
+  function automatic wide_t field_square(input ubf_lane_ctx_t ctx, input int channel,
+                                         input int beam, input int index);
+    wide_t n, k, s, span;
+    n = wide_t'(ctx.start_depth) + wide_t'(index);
+    k = wide_t'(ctx.range_step);
+    s = wide_t'(sext(longint'(ctx.sin_theta), SIN_W));
+    span = wide_t'(channel - HalfChannels) * wide_t'(ctx.settings.element_pitch) -
+        (wide_t'(sext(longint'(ctx.beam_origin), POS_W)) +
+         wide_t'(beam) * wide_t'(sext(longint'(ctx.beam_spacing), POS_W))) * (wide_t'(1) <<< 18);
+    return ((n * n * k * k) <<< 36) - ((n * k * span * s) <<< 7) + span * span;
+  endfunction
+
+  // 2^32 T of the programmed fields
+  function automatic wide_t field_transmit(input ubf_lane_ctx_t ctx, input int beam,
+                                           input int index);
+    return (wide_t'(sext(longint'(ctx.tx_offset), TX_T0_W)) <<< 13) +
+        ((wide_t'(beam) * wide_t'(sext(longint'(ctx.tx_beam_offset), TX_DT0_W))) <<< 10) +
+        wide_t'(index) * wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W));
+  endfunction
+
+  // Y <= 16 d < Y + 1 with Y = K - 1/2 - 16 T, through squares: Y 2^29 against sqrt(2^14 Q)
+  function automatic bit tap_exact(input wide_t square, input wide_t transmit, input longint tap);
+    wide_t low, high, scaled;
+    low = (wide_t'(tap) <<< 29) - (wide_t'(1) <<< 28) - (transmit <<< 1);
+    high = low + (wide_t'(1) <<< 29);
+    scaled = square <<< 14;
+    if (high <= 0) return 1'b0;
+    if (low > 0 && low * low > scaled) return 1'b0;
+    return high * high > scaled;
+  endfunction
+
+  function automatic real field_delay(input wide_t square, input wide_t transmit);
+    return real'(transmit) / (2.0 ** 32) + $sqrt(real'(square)) / (2.0 ** 26);
+  endfunction
+
+  function automatic longint isqrt(input longint value);
+    longint root;
+    root = longint'($floor($sqrt(real'(value))));
+    while (root * root > value) root--;
+    while ((root + 1) * (root + 1) <= value) root++;
     return root;
   endfunction
 
-  function automatic real reference_delay(input ubf_lane_ctx_t ctx, input int channel,
-                                          input int beam, input int index);
-    real pitch, x_e, x_b, r, s, a, d, tx;
-    pitch = real'(ctx.settings.element_pitch) / 256.0;
-    x_e = (channel - HalfChannels) * pitch;
-    x_b = sext_real(longint'(ctx.beam_origin), POS_W) / 256.0 +
-        beam * sext_real(longint'(ctx.beam_spacing), POS_W) / 256.0;
-    r = (real'(ctx.start_depth) + index) * real'(ctx.range_step) / 256.0;
-    s = sext_real(longint'(ctx.sin_theta), SIN_W) / 4096.0;
-    a = x_e - x_b;
-    d = $sqrt(r * r - 2.0 * r * a * s + a * a);
-    tx = (sext_real(longint'(ctx.tx_offset), TX_T0_W) +
-          beam * sext_real(longint'(ctx.tx_beam_offset), TX_DT0_W) +
-          index * sext_real(longint'(ctx.tx_slope), TX_T1_W)) / 65536.0;
-    return tx + d;
+  function automatic longint wrap(input wide_t value, input int width);
+    wide_t masked;
+    masked = value & ((wide_t'(1) <<< width) - 1);
+    return longint'(masked);
+  endfunction
+
+  // Expected load of one pair, as the Initialization section defines it
+  typedef struct {
+    longint tap;
+    longint term;
+    longint product;
+    longint channel_term;
+    longint element_pos;
+  } load_model_t;
+
+  function automatic load_model_t expected_load(input ubf_lane_ctx_t ctx, input int channel,
+                                                input int beam);
+    load_model_t model;
+    wide_t square, transmit, y, term, m, pitch, step_sin;
+    longint root, tap;
+    square = field_square(ctx, channel, beam, 0);
+    root = isqrt(longint'(square >>> 44));
+    transmit = (wide_t'(sext(longint'(ctx.tx_offset), TX_T0_W)) <<< 3) + (wide_t'(1) <<< 17) +
+        wide_t'(beam) * wide_t'(sext(longint'(ctx.tx_beam_offset), TX_DT0_W));
+    tap = root + longint'(transmit >>> 18);
+    y = (wide_t'(tap) <<< 18) - transmit;
+    term = (square - ((y * y) <<< 8) + (wide_t'(1) <<< 16)) >>> 17;
+    m = wide_t'(channel - HalfChannels);
+    pitch = wide_t'(ctx.settings.element_pitch);
+    step_sin = wide_t'(ctx.range_step) * wide_t'(sext(longint'(ctx.sin_theta), SIN_W));
+    model.tap = wrap(wide_t'(tap), TAP_POS_W);
+    model.term = wrap(term, TERM_W);
+    model.product = wrap(wide_t'(tap) * wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W)), PRODUCT_W);
+    model.channel_term = wrap(((-step_sin * m * pitch) + (wide_t'(1) <<< 12)) >>> 13,
+                              CHANNEL_TERM_W);
+    model.element_pos = wrap((m * pitch + (wide_t'(1) <<< 17)) >>> 18, POS_W);
+    return model;
+  endfunction
+
+  // Broadcast update term of step j and beam b, rounded to 2^-24
+  function automatic longint expected_beam_term(input ubf_lane_ctx_t ctx, input int beam,
+                                                input int index);
+    wide_t k, n, sin_k, origin, slope, value;
+    k = wide_t'(ctx.range_step);
+    n = wide_t'(ctx.start_depth) + wide_t'(index);
+    sin_k = k * wide_t'(sext(longint'(ctx.sin_theta), SIN_W));
+    origin = wide_t'(sext(longint'(ctx.beam_origin), POS_W)) +
+        wide_t'(beam) * wide_t'(sext(longint'(ctx.beam_spacing), POS_W));
+    slope = wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W));
+    value = ((k * k * (2 * n - 1)) <<< 48) + ((sin_k * origin) <<< 37) - (slope <<< 28) -
+        ((slope * field_transmit(ctx, beam, index)) <<< 1) + slope * slope;
+    return wrap((value + (wide_t'(1) <<< 31)) >>> 32, BEAM_TERM_W);
   endfunction
 
   // Apodization terms as the specification defines them
@@ -224,9 +338,8 @@ module tb_delay_bench
     int zeros;
     n = longint'(ctx.start_depth) + index;
     k = longint'(ctx.range_step);
-    c = n * k * longint'(sext_real(longint'(ctx.sin_theta), SIN_W));
-    origin = longint'(sext_real(longint'(ctx.beam_origin), POS_W)) +
-        beam * longint'(sext_real(longint'(ctx.beam_spacing), POS_W));
+    c = n * k * sext(longint'(ctx.sin_theta), SIN_W);
+    origin = sext(longint'(ctx.beam_origin), POS_W) + beam * sext(longint'(ctx.beam_spacing), POS_W);
     centre = origin + ((c + 2048) >>> 12);
     if (centre > 524287) centre = 524287;
     if (centre < -524288) centre = -524288;
@@ -244,22 +357,11 @@ module tb_delay_bench
     shift = 16 - zeros;
   endfunction
 
-  // The broadcast gain times the half-width must be one within 2^-10
-  function automatic bit gain_close(input ubf_lane_ctx_t ctx, input int index, input int mant,
-                                    input int shift);
-    real r, half, gain;
-    r = (real'(ctx.start_depth) + index) * real'(ctx.range_step) / 256.0;
-    half = $floor(16.0 * r * real'(ctx.settings.aperture_slope) / 65536.0) / 16.0;
-    if (half < real'(ctx.settings.aperture_min) / 16.0)
-      half = real'(ctx.settings.aperture_min) / 16.0;
-    if (half < 1.0) half = 1.0;
-    gain = real'(mant) * (2.0 ** (-11 - shift));
-    return (gain * half > 1.0 - 1.0 / 1024.0) && (gain * half <= 1.0);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+
+  physical_t phys_now;
 
   ubf_slot_tag_t [DELAY_LATENCY-1:0] tag_delay;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,20 +369,35 @@ module tb_delay_bench
     else tag_delay <= {tag_delay[DELAY_LATENCY-2:0], slot_tag};
   end
 
+  // Broadcast slot and step flag of the last LOAD_LAG cycles
+  logic [LOAD_LAG-1:0][SLOT_W:0] bcast_history;
+  always_ff @(posedge clk) begin
+    bcast_history <= {bcast_history[LOAD_LAG-2:0], {delay_bcast.valid && delay_bcast.step,
+                                                    delay_bcast.slot}};
+  end
+
   longint unsigned checked = 0;
   longint unsigned within_half = 0;
+  longint unsigned off_rounded = 0;
   longint unsigned case_checked = 0;
+  longint unsigned loads_checked = 0;
+  longint unsigned bcast_checked = 0;
+  longint unsigned exact_misses = 0;
   real worst_error = 0.0;
+  real worst_field_error = 0.0;
   real case_worst = 0.0;
+  real case_field_worst = 0.0;
   int errors = 0;
   int apod_checked = 0;
-  longint unsigned exact_misses = 0;
+  int case_loads = 0;
 
   task automatic fail(input string reason);
     errors++;
-    if (errors <= 10) $display("ERROR at cycle %0d: %s", cycle, reason);
+    if (errors <= 12) $display("ERROR at cycle %0d: %s", cycle, reason);
   endtask
 
+  // Taps
+`ifndef DELAY_BENCH_NO_ENGINE
   always @(negedge clk) begin
     if (rst_n) begin
       ubf_slot_tag_t tag;
@@ -289,75 +406,157 @@ module tb_delay_bench
         if (tap[lane].valid !== tag.valid) begin
           fail($sformatf("lane %0d tap valid %b, tag valid %b", lane, tap[lane].valid, tag.valid));
         end else if (tag.valid) begin
-          int channel, beam;
-          real expected, actual, error;
+          int channel, beam, index;
+          real expected, actual, error, field_error, exact_delay;
+          wide_t square, transmit;
+          longint estimate, tap_pos, delta;
           channel = int'(slot_channel(Cfg, lane, 32'(tag.slot)));
           beam = int'(slot_beam(Cfg, 32'(tag.slot)));
-          expected = reference_delay(lane_ctx, channel, beam, int'(tag.index));
-          actual = real'($signed(16'(tap[lane].index - lane_ctx.capture_index))) +
-              real'(tap[lane].phase) / 16.0;
+          index = int'(tag.index);
+          expected = reference_delay(lane_ctx, phys_now, channel, beam, index);
+          square = field_square(lane_ctx, channel, beam, index);
+          transmit = field_transmit(lane_ctx, beam, index);
+          exact_delay = field_delay(square, transmit);
+
+          // The tap position modulo 2^20, unwrapped next to the exact delay
+          estimate = longint'($floor(16.0 * exact_delay + 0.5));
+          tap_pos = 16 * longint'(16'(tap[lane].index - lane_ctx.capture_index)) +
+              longint'(tap[lane].phase);
+          delta = sext((tap_pos - estimate) & ((64'd1 << TAP_POS_W) - 1), TAP_POS_W);
+          tap_pos = estimate + delta;
+          actual = real'(tap_pos) / 16.0;
+
           error = actual - expected;
           if (error < 0.0) error = -error;
+          field_error = exact_delay - expected;
+          if (field_error < 0.0) field_error = -field_error;
           checked++;
           case_checked++;
           if (error <= 1.0 / 32.0) within_half++;
+          if (tap_pos != longint'($floor(16.0 * expected + 0.5))) off_rounded++;
           if (error > worst_error) worst_error = error;
           if (error > case_worst) case_worst = error;
-          if (longint'(tap_distance[lane]) != reference_distance(
-                  lane_ctx, channel, beam, int'(tag.index)
-              )) begin
+          if (field_error > worst_field_error) worst_field_error = field_error;
+          if (field_error > case_field_worst) case_field_worst = field_error;
+          if (!tap_exact(square, transmit, tap_pos)) begin
             exact_misses++;
+            if (exact_misses <= 5) begin
+              fail($sformatf(
+                   "lane %0d channel %0d beam %0d step %0d: K %0d, exact delay %.6f",
+                   lane,
+                   channel,
+                   beam,
+                   index,
+                   tap_pos,
+                   exact_delay
+                   ));
+            end
           end
           if (error > 1.0 / 16.0) begin
             fail($sformatf(
-                 "lane %0d channel %0d beam %0d step %0d: delay %f, expected %f",
+                 "lane %0d channel %0d beam %0d step %0d: delay %f, reference %f",
                  lane,
                  channel,
                  beam,
-                 tag.index,
+                 index,
                  actual,
                  expected
                  ));
           end
         end
       end
+    end
+  end
 
-      if (slot_tag.valid) begin
-        longint centre;
-        int mant, shift, beam;
-        beam = int'(slot_beam(Cfg, 32'(slot_tag.slot)));
-        reference_apod(lane_ctx, beam, int'(slot_tag.index), centre, mant, shift);
-        apod_checked++;
-        if (!gain_close(
-                lane_ctx, int'(slot_tag.index), apod_bcast.gain_mant, apod_bcast.gain_shift
-            )) begin
-          fail($sformatf("step %0d: gain is not the reciprocal of the half-width", slot_tag.index));
-        end
-        if ($signed(
-                apod_bcast.centre
-            ) != centre || apod_bcast.gain_mant != mant || apod_bcast.gain_shift != shift) begin
-          fail($sformatf(
-               "step %0d beam %0d: centre %0d mant %0d shift %0d, expected %0d %0d %0d",
-               slot_tag.index,
-               beam,
-               $signed(
-                   apod_bcast.centre
-               ),
-               apod_bcast.gain_mant,
-               apod_bcast.gain_shift,
-               centre,
-               mant,
-               shift
-               ));
-        end
+`endif
+
+  // Broadcasts
+  always @(negedge clk) begin
+    if (rst_n && slot_tag.valid) begin
+      longint centre, term, transmit;
+      int mant, shift, beam, index;
+      beam = int'(slot_beam(Cfg, 32'(slot_tag.slot)));
+      index = int'(slot_tag.index);
+      bcast_checked++;
+      transmit = wrap(field_transmit(lane_ctx, beam, index), TX16_W);
+      term = expected_beam_term(lane_ctx, beam, index);
+      if (longint'(delay_bcast.tx16) != transmit) begin
+        fail($sformatf("step %0d beam %0d: tx16 %h, expected %h", index, beam, delay_bcast.tx16,
+                       transmit));
+      end
+      if (longint'(delay_bcast.beam_term) != term) begin
+        fail($sformatf("step %0d beam %0d: beam term %h, expected %h", index, beam,
+                       delay_bcast.beam_term, term));
+      end
+      if (delay_bcast.first !== slot_tag.first) fail("broadcast first flag");
+
+      reference_apod(lane_ctx, beam, index, centre, mant, shift);
+      apod_checked++;
+      if ($signed(apod_bcast.centre) != centre || apod_bcast.gain_mant != mant ||
+          apod_bcast.gain_shift != shift) begin
+        fail($sformatf(
+             "step %0d beam %0d: centre %0d mant %0d shift %0d, expected %0d %0d %0d",
+             index,
+             beam,
+             $signed(
+                 apod_bcast.centre
+             ),
+             apod_bcast.gain_mant,
+             apod_bcast.gain_shift,
+             centre,
+             mant,
+             shift
+             ));
       end
     end
   end
 
-  // Loads all land before the first broadcast of step 0
+  // Loads: content, slot timing and the initialization window
   logic loads_open = 1'b0;
   always @(negedge clk) begin
-    if (rst_n && delay_load.valid && !loads_open) fail("load outside the initialization window");
+    if (rst_n && delay_load.valid) begin
+      int channel, beam;
+      load_model_t model;
+      if (!loads_open) fail("load outside the initialization window");
+      if (!delay_bcast.valid || delay_bcast.slot != 4'(delay_load.slot + LOAD_LAG)) begin
+        fail($sformatf("load of slot %0d beside the broadcast of slot %0d", delay_load.slot,
+                       delay_bcast.slot));
+      end
+      if (bcast_history[LOAD_LAG-1][SLOT_W-1:0] != delay_load.slot ||
+          bcast_history[LOAD_LAG-1][SLOT_W]) begin
+        fail($sformatf("load of slot %0d not after a broadcast of it without a step",
+                       delay_load.slot));
+      end
+      if (!slot_active(Cfg, 32'(delay_load.slot)) || int'(delay_load.lane) >= int'(Lanes)) begin
+        fail("load of an idle slot or a missing lane");
+      end else begin
+        channel = int'(slot_channel(Cfg, 32'(delay_load.lane), 32'(delay_load.slot)));
+        beam = int'(slot_beam(Cfg, 32'(delay_load.slot)));
+        model = expected_load(init_ctx, channel, beam);
+        loads_checked++;
+        case_loads++;
+        if (longint'(delay_load.tap) != model.tap || longint'(delay_load.term) != model.term ||
+            longint'(delay_load.product) != model.product ||
+            longint'(delay_load.channel_term) != model.channel_term ||
+            longint'(delay_load.element_pos) != model.element_pos) begin
+          fail($sformatf(
+               "load channel %0d beam %0d: K %h h %h R %h D %h pos %h, expected %h %h %h %h %h",
+               channel,
+               beam,
+               delay_load.tap,
+               delay_load.term,
+               delay_load.product,
+               delay_load.channel_term,
+               delay_load.element_pos,
+               model.tap,
+               model.term,
+               model.product,
+               model.channel_term,
+               model.element_pos
+               ));
+        end
+      end
+    end
     if (rst_n && step.step && step.first && init_busy) fail("step 0 period while busy");
   end
 
@@ -379,21 +578,24 @@ module tb_delay_bench
     #0.1;
     rst_n = 1'b1;
     repeat (20) @(posedge clk);
-    $display("%-28s reset after %0d delays", name, case_checked);
+    $display("%-32s reset after %0d loads and %0d taps", name, case_loads, case_checked);
   endtask
 
   // Start modes 0 to 15 give a one-cycle init_start in that slot of the trigger
   // period T. Modes 16 and 17 hold init_start for the whole period T + 2 or T + 3.
   task automatic run_case(input geometry_t g, input int start_mode);
     ubf_lane_ctx_t ctx;
+    physical_t phys;
     int unsigned rate;
     int unsigned pacing;
     int issued;
     int lateness;
-    ctx = make_ctx(g, $urandom_range(0, 65535));
+    make_ctx(g, $urandom_range(0, 65535), ctx, phys);
     rate = int'(g.rate * 32768.0);
     case_checked = 0;
+    case_loads = 0;
     case_worst = 0.0;
+    case_field_worst = 0.0;
 
     wait_slot(15);
     #0.1;
@@ -445,7 +647,9 @@ module tb_delay_bench
       step.index = COUNT_W'(issued);
       step.ctx   = 2'(issued % 4 == 0 ? 1 : 2);
       if (carry && issued == 0) begin
+        if (case_loads != Pairs) fail($sformatf("%0d loads for %0d pairs", case_loads, Pairs));
         lane_ctx   = ctx;
+        phys_now   = phys;
         loads_open = 1'b0;
       end
       if (carry) issued++;
@@ -456,148 +660,141 @@ module tb_delay_bench
     step.first = 1'b0;
     step.last  = 1'b0;
     for (int period = 0; period < 4; period++) wait_slot(15);
-    $display("%-28s %6d delays, largest error %.5f sample", g.name, case_checked, case_worst);
+    $display("%-32s %6d steps %9d taps, error %.6f before and %.5f after rounding", g.name,
+             g.steps, case_checked, case_field_worst, case_worst);
   endtask
 
   function automatic geometry_t geometry(input string name, input real origin, input real spacing,
                                          input real steer_deg, input real range_step,
-                                         input int start_depth, input int steps, input real tx_deg,
-                                         input real focus, input real rate);
+                                         input int start_depth, input int steps);
     geometry_t g;
     g.name = name;
+    g.pitch_mm = 0.3;
+    g.sound = 1540.0;
     g.origin = origin;
+    g.origin_lsb = 0;
     g.spacing = spacing;
     g.steer_deg = steer_deg;
     g.range_step = range_step;
     g.start_depth = start_depth;
     g.steps = steps;
-    g.tx_deg = tx_deg;
-    g.focus = focus;
-    g.rate = rate;
-    g.pitch = 7.3125;
+    g.plane = 1'b0;
+    g.tx_deg = 0.0;
+    g.focus_mm = 40.0;
+    g.tx_lag = 2.5;
+    g.slope_sign = 1.0;
+    g.rate = 1.0;
     g.slope = 0.25;
     g.min_half = 2.0;
     g.reset_at = 0;
     return g;
   endfunction
 
-  initial begin
-    real pitch, spread;
+  function automatic geometry_t plane(input string name, input real tx_deg, input real steer_deg,
+                                      input real range_step, input int start_depth,
+                                      input int steps);
     geometry_t g;
-    void'($urandom(32'h5eed_0001));
-    pitch  = 7.3125;
-    spread = pitch / Beams;
+    g = geometry(name, -2.0, 0.5, steer_deg, range_step, start_depth, steps);
+    g.plane = 1'b1;
+    g.tx_deg = tx_deg;
+    g.tx_lag = -3.25;
+    return g;
+  endfunction
 
-    // Focused lines at several depths
-    cases.push_back(
-        geometry(
-        "focused n0 0", -spread * (Beams - 1) / 2.0, spread, 0.0, 0.5, 0, 400, 0.0, 2000.0, 1.0));
-    cases.push_back(geometry("focused n0 40", 10.0, spread, 0.0, 0.5, 40, 300, 0.0, 2000.0, 1.0));
-    cases.push_back(geometry("focused n0 3000", -40.0, spread, 0.0, 0.5, 3000, 300, 0.0, 2000.0, 1.0
-                    ));
-    cases.push_back(geometry("focused deep dr 1", 3.0, 2.0, 0.0, 1.0, 15000, 300, 0.0, 2000.0, 1.0
-                    ));
+  initial begin
+    geometry_t g;
+    real spread;
+    int short_line;
+    void'($urandom(32'h5eed_0002));
+    spread = 1.0 / Beams;
+    short_line = (LongLine < 400) ? LongLine : 400;
+
+    // Focused lines
+    cases.push_back(geometry("focused n0 0", -spread * (Beams - 1) / 2.0, spread, 0.0, 0.5, 0,
+                             short_line));
+    cases.push_back(geometry("focused n0 40 pitch 0.2", 3.3, spread, 0.0, 0.5, 40, short_line));
+    cases[$].pitch_mm = 0.2;
+    cases.push_back(geometry("focused n0 3000 c 1480", -9.7, spread, 0.0, 0.5, 3000, short_line));
+    cases[$].sound = 1480.0;
+    // Largest start depth at the widest range step
+    g = geometry("largest depth dr max", 1.1, spread, 0.0, 511.0 / 256.0, 16383, short_line);
+    g.slope_sign = 0.94;
+    cases.push_back(g);
     // Receive steering
-    cases.push_back(geometry("steered +45", -20.0, spread, 45.0, 0.5, 100, 300, 45.0, 0.0, 1.0));
-    cases.push_back(geometry("steered -45 dr 1", 60.0, 1.5, -45.0, 1.0, 0, 300, -45.0, 0.0, 1.0));
-    cases.push_back(geometry("steered +20 fine dr", 0.0, spread, 20.0, 0.1, 500, 300, 0.0, 0.0, 1.0
-                    ));
-    // Plane waves with matched range step and pacing
-    cases.push_back(
-        geometry(
-        "plane +30", -30.0, 4.0, 0.0, 0.6, 64, 300, 30.0, 0.0, 1.0 / (0.6 * (1.0 + $cos(Pi / 6.0)))
-        ));
-    cases.push_back(geometry(
-                    "plane -30 steer -20", 30.0, 4.0, -20.0, 0.55, 2000, 300, -30.0, 0.0, 0.95));
-    // Pairs on and beside their element
-    g = geometry(
-        "pairs on elements n0 0",
-        (3.0 - HalfChannels) * pitch,
-        pitch,
-        0.0,
-        0.5,
-        0,
-        200,
-        0.0,
-        2000.0,
-        1.0
-    );
+    cases.push_back(geometry("steered +20", -6.0, spread, 20.0, 0.75, 100, short_line));
+    cases.push_back(geometry("steered -20", 6.0, spread, -20.0, 0.75, 600, short_line));
+    cases.push_back(geometry("steered +45 dr 1", -20.0, spread, 45.0, 1.0, 50, short_line));
+    cases.push_back(geometry("steered -45 dr 1/256", 20.0, 1.5 * spread, -45.0, 1.0 / 256.0, 2,
+                             short_line));
+    // Plane waves with matched range step and step rate
+    g = plane("plane 0", 0.0, 0.0, 1.0, 0, short_line);
     cases.push_back(g);
-    g = geometry(
-        "pairs near elements n0 1",
-        (5.0 - HalfChannels) * pitch + 1.0 / 256.0,
-        pitch,
-        30.0,
-        0.25,
-        1,
-        200,
-        0.0,
-        2000.0,
-        0.5
-    );
+    g = plane("plane +30", 30.0, 0.0, 0.54, 64, LongLine);
+    g.rate = 1.0 / (0.54 * (1.0 + $cos(Pi / 6.0)));
     cases.push_back(g);
-    g = geometry(
-        "pairs beside elements dr 1/256",
-        (7.0 - HalfChannels) * pitch - 1.0 / 256.0,
-        pitch,
-        45.0,
-        1.0 / 256.0,
-        0,
-        200,
-        0.0,
-        2000.0,
-        1.0
-    );
+    g = plane("plane -30 steer -20", -30.0, -20.0, 0.55, 2000, short_line);
+    g.rate = 0.95;
+    cases.push_back(g);
+    g = plane("plane +45", 45.0, 0.0, 0.6, 10, short_line);
+    g.rate = 1.0 / (0.6 * (1.0 + $cos(Pi / 4.0)));
+    cases.push_back(g);
+    g = plane("plane -45 steer +45", -45.0, 45.0, 0.5, 300, short_line);
+    g.rate = 0.5;
+    cases.push_back(g);
+    // Transmit slope at the ends of its range
+    g = plane("slope +1.875 dr 1.875", 0.0, 0.0, 1.875, 500, short_line);
+    g.tx_lag = -40.0;
+    cases.push_back(g);
+    g = plane("slope -1.875 dr 1.875", 0.0, 0.0, 1.875, 8000, short_line);
+    g.slope_sign = -1.0;
+    g.tx_lag = 200.0;
+    cases.push_back(g);
+    // Skin line: beams on elements (pitch 7.3125 samples), and a few LSBs beside them
+    g = geometry("beams on elements n0 0", -1.0, 1.0, 0.0, 0.5, 0, short_line);
+    g.pitch_mm = 7.3125 * 1540.0 / SampleRate * 1.0e3;
+    g.tx_lag = 0.0;
+    cases.push_back(g);
+    g.name = "beams 3 LSB beside elements";
+    g.origin_lsb = 3;
+    cases.push_back(g);
+    g.name = "beams 2 LSB beside, 45 deg, dr 1/256";
+    g.origin_lsb = -2;
+    g.steer_deg = 45.0;
+    g.range_step = 1.0 / 256.0;
     cases.push_back(g);
     // Resets during initialization and in the middle of a line, each followed by a clean line
-    g = geometry("reset in initialization", 0.0, spread, 10.0, 0.5, 300, 100, 0.0, 2000.0, 1.0);
+    g = geometry("reset in initialization", 0.0, spread, 10.0, 0.5, 300, 100);
     g.reset_at = -1;
     cases.push_back(g);
-    cases.push_back(geometry("after reset", 12.0, spread, -15.0, 0.5, 20, 150, 0.0, 2000.0, 1.0));
-    g = geometry("reset in a line", -8.0, spread, 25.0, 0.75, 100, 200, 0.0, 2000.0, 0.8);
+    cases.push_back(geometry("after reset", 2.0, spread, -15.0, 0.5, 20, 150));
+    g = geometry("reset in a line", -1.0, spread, 25.0, 0.75, 100, 200);
     g.reset_at = 60;
+    g.rate = 0.8;
     cases.push_back(g);
-    cases.push_back(geometry("after reset again", 4.0, spread, 5.0, 0.5, 0, 150, 0.0, 2000.0, 1.0));
-    // Step pacing with idle periods
-    cases.push_back(geometry("paced S 0.3", 5.0, spread, -10.0, 0.75, 800, 150, 0.0, 2000.0, 0.3));
+    cases.push_back(geometry("after reset again", 0.5, spread, 5.0, 0.5, 0, 150));
+    // Idle periods between steps
+    g = geometry("paced S 0.3", 0.7, spread, -10.0, 0.75, 800, 150);
+    g.rate = 0.3;
+    cases.push_back(g);
     // Random lines on a fixed seed
-    for (int index = 0; index < 4; index++) begin
-      real range_step;
-      range_step = real'($urandom_range(26, 256)) / 256.0;
-      g = geometry(
-          $sformatf(
-              "random %0d", index
-          ),
-          real'($urandom_range(
-              0, 800
-          )) / 4.0 - 100.0,
-          real'($urandom_range(
-              0, 64
-          )) / 8.0 - 4.0,
-          real'($urandom_range(
-              0, 90
-          )) - 45.0,
-          range_step,
-          $urandom_range(
-              0, 16000
-          ),
-          200,
-          real'($urandom_range(
-              0, 60
-          )) - 30.0,
-          0.0,
-          real'($urandom_range(
-              16384, 32768)) / 32768.0
-      );
+    for (int index = 0; index < 3; index++) begin
+      g = geometry($sformatf("random %0d", index), real'($urandom_range(0, 400)) / 10.0 - 20.0,
+                   real'($urandom_range(0, 16)) / 16.0 - 0.5, real'($urandom_range(0, 90)) - 45.0,
+                   real'($urandom_range(26, 256)) / 256.0, $urandom_range(0, 16000), 200);
+      g.plane = 1'($urandom_range(0, 1));
+      g.tx_deg = real'($urandom_range(0, 60)) - 30.0;
+      g.tx_lag = real'($urandom_range(0, 400)) / 10.0 - 20.0;
+      g.rate = real'($urandom_range(16384, 32768)) / 32768.0;
       g.slope = real'($urandom_range(1000, 40000)) / 65536.0;
       g.min_half = real'($urandom_range(0, 400)) / 16.0;
       cases.push_back(g);
     end
 
-    repeat (5) @(posedge clk);
     step = '0;
     init_ctx = '0;
     lane_ctx = '0;
+    repeat (5) @(posedge clk);
+    #0.1;
     rst_n = 1'b1;
     repeat (40) @(posedge clk);
 
@@ -605,12 +802,15 @@ module tb_delay_bench
       run_case(cases[index], index % 3 == 2 ? 16 + (index / 3) % 2 : (index * 7) % 16);
     end
 
-    $display(
-        "%0d delays checked, largest error %.5f sample, %.3f %% within 1/32, %0d apodization terms",
-        checked, worst_error, 100.0 * real'(within_half) / real'(checked), apod_checked);
-    $display("%0d distances differ from round(2^14 d)", exact_misses);
-    if (checked == 0) fail("no delay checked");
-    if (exact_misses != 0) fail($sformatf("%0d distances differ from round(2^14 d)", exact_misses));
+    $display("%0d taps compared, %0d loads and %0d broadcasts checked", checked, loads_checked,
+             bcast_checked);
+    $display("largest error %.7f sample before and %.5f after the 1/16 rounding", worst_field_error,
+             worst_error);
+    $display("%.4f %% within 1/32, %.4f %% differ from the rounded reference, %0d inexact K",
+             100.0 * real'(within_half) / real'(checked), 100.0 * real'(off_rounded) / real'(checked),
+             exact_misses);
+    if (checked == 0) fail("no tap compared");
+    if (exact_misses != 0) fail($sformatf("%0d tap positions differ from the exact K", exact_misses));
     if (worst_error > 1.0 / 16.0) fail("a delay is more than 1/16 sample off");
     if (real'(within_half) < 0.99 * real'(checked)) fail("fewer than 99 % within 1/32 sample");
     if (errors == 0) begin
@@ -622,9 +822,18 @@ module tb_delay_bench
     end
   end
 
+  // Watchdog well beyond the periods the cases need
   initial begin
-    #(2 * WatchdogCycles);
-    $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+    longint limit;
+    #1;
+    limit = 0;
+    for (int index = 0; index < cases.size(); index++) begin
+      limit += 16 * (longint'(init_periods(Cfg)) + 8 +
+                     longint'(real'(cases[index].steps) / cases[index].rate) + 2);
+    end
+    limit = 2 * limit + 100000;
+    #(2 * limit);
+    $display("TEST FAILED: watchdog after %0d cycles", limit);
     $fatal(1);
   end
 
