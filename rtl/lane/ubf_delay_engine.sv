@@ -129,25 +129,20 @@ module ubf_delay_engine
 
   // Step increment operands, zero unless the pass steps beyond step 0
   logic step_update;
-  term_t channel_step_q;
+  logic update_q;
   term_t beam_step_q;
-  logic [YW-1:0] neg_tx_q;
-  logic frac_nonzero_q;
+  logic [YW-1:0] tx_q;
 
   assign step_update = delay_bcast_i.valid && delay_bcast_i.active && delay_bcast_i.step &&
       !delay_bcast_i.first;
 
   always_ff @(posedge clk) begin
-    channel_step_q <= '0;
+    update_q <= step_update;
     beam_step_q <= '0;
     if (step_update) begin
-      channel_step_q <= term_t'(signed'(channel_term_q[ChannelOfSlot[delay_bcast_i.slot]])) <<
-          (TERM_FRAC - CHANNEL_TERM_FRAC);
       beam_step_q <= term_t'(delay_bcast_i.beam_term) << (TERM_FRAC - BEAM_TERM_FRAC);
     end
-    // -16 T - 1/2, so that Y = K + neg_tx
-    neg_tx_q <= ~delay_bcast_i.tx16 + YW'(1) - (YW'(1) << (YFrac - 1));
-    frac_nonzero_q <= delay_bcast_i.tx16[YFrac-1:0] != (YFrac'(1) << (YFrac - 1));
+    tx_q <= delay_bcast_i.tx16;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,7 +163,7 @@ module ubf_delay_engine
   end
 
   // ---------------------------------------------------------------------------
-  // c1: step increment and Y of the K read
+  // c1: step increment and Z = 16 T + 1/2 - K = -Y of the K read
   // ---------------------------------------------------------------------------
 
   logic [KW-1:0] read_tap;
@@ -179,34 +174,39 @@ module ubf_delay_engine
 
   // Search registers, index k holds the state before the move of 2^(Moves-1-k)
   term_t search_term_q[Moves+1];
-  logic [YW-1:0] search_y_q[Moves+1];
+  logic [YW-1:0] search_z_q[Moves+1];
   logic [KW-1:0] search_tap_q[Moves+1];
   logic signed [OW-1:0] search_offset_q[Moves+1];
-  logic signed [OW-1:0] search_ceil_q[Moves+1];
+  logic signed [OW-1:0] search_limit_q[Moves+1];
   logic search_y_low_q[Moves+1];
   logic [REarlyW-1:0] search_product_q[Moves+1];
 
-  logic signed [KW-1:0] y_int;
-  logic signed [KW-1:0] y_ceil;
-  logic signed [OW-1:0] ceil_clamped;
+  term_t channel_step;
+  logic signed [KW-1:0] z_int;
+  logic signed [OW-1:0] limit;
 
-  localparam logic signed [KW-1:0] CeilMax = KW'(1 << Moves);
+  localparam logic signed [KW-1:0] LimitMax = KW'(1 << Moves);
 
+  // Adding 1/2 to 16 T flips the half bit and carries it into the integer part.
   always_comb begin
-    y_int = read_tap + neg_tx_q[YW-1:YFrac];
-    y_ceil = read_tap + neg_tx_q[YW-1:YFrac] + KW'(frac_nonzero_q);
-    if (y_ceil > CeilMax) ceil_clamped = OW'(CeilMax);
-    else if (y_ceil < -CeilMax) ceil_clamped = -OW'(CeilMax);
-    else ceil_clamped = OW'(y_ceil);
+    channel_step = '0;
+    if (update_q) begin
+      channel_step = term_t'(signed'(channel_term_q[ChannelOfSlot[pass_q[0].slot]])) <<
+          (TERM_FRAC - CHANNEL_TERM_FRAC);
+    end
+    z_int = tx_q[YW-1:YFrac] + KW'(tx_q[YFrac-1]) - read_tap;
+    if (z_int > LimitMax) limit = OW'(LimitMax);
+    else if (z_int < -LimitMax) limit = -OW'(LimitMax);
+    else limit = OW'(z_int);
   end
 
   always_ff @(posedge clk) begin
-    search_term_q[0] <= add3(read_term, channel_step_q, beam_step_q, 1'b0);
-    search_y_q[0] <= {y_int, neg_tx_q[YFrac-1:0]};
+    search_term_q[0] <= add3(read_term, channel_step, beam_step_q, 1'b0);
+    search_z_q[0] <= {z_int, !tx_q[YFrac-1], tx_q[YFrac-2:0]};
     search_tap_q[0] <= read_tap;
     search_offset_q[0] <= '0;
-    search_ceil_q[0] <= ceil_clamped;
-    search_y_low_q[0] <= ceil_clamped <= 0;
+    search_limit_q[0] <= limit;
+    search_y_low_q[0] <= limit >= 0;
     search_product_q[0] <= read_product_early;
   end
 
@@ -214,36 +214,35 @@ module ubf_delay_engine
   // c2 to c7: non-restoring moves
   // ---------------------------------------------------------------------------
 
+  // With Y = offset - Z, a move by delta adds 2 delta Z - delta (2 offset + delta)
+  // to h. Y <= 0 exactly when offset <= floor(Z), so the test uses the integer
+  // part of Z clamped to the reach of the search.
   for (genvar k = 0; k < Moves; k++) begin : g_move
     localparam int unsigned Shift = Moves - 1 - k;
 
     logic search;
     logic up;
-    term_t y_operand;
+    term_t z_operand;
     term_t constant_operand;
     logic signed [OW-1:0] offset_next;
-    logic signed [OW:0] ceil_sum;
+    logic signed [OW:0] margin;
 
     assign search = pass_q[k+1].search;
 
-    // The candidate passes when Y <= 0 or h >= 0, and then the search moves up
+    // The position passes when Y <= 0 or h >= 0, and then the search moves up
     assign up = search_y_low_q[k] || !search_term_q[k][HW-1];
 
     always_comb begin
       logic signed [2*Moves+2:0] offset_term;
 
-      // h loses delta (2 Y + delta) with Y = Y0 + offset: the Y0 part is 2^Shift
-      // times Y0 in the units of h, and the rest is a small integer.
-      y_operand = term_t'(signed'(search_y_q[k])) << Shift;
+      z_operand = term_t'(signed'(search_z_q[k])) << Shift;
       offset_term = (2 * Moves + 3)'(search_offset_q[k]) <<< (Shift + 1);
-      if (up) begin
-        y_operand = ~y_operand;
-        offset_term = -offset_term;
-      end
+      if (up) offset_term = -offset_term;
+      else z_operand = ~z_operand;
       offset_term = offset_term - (2 * Moves + 3)'(1 << (2 * Shift));
       constant_operand = term_t'(offset_term) << TERM_FRAC;
       if (!search) begin
-        y_operand = '0;
+        z_operand = '0;
         constant_operand = '0;
       end
 
@@ -252,16 +251,16 @@ module ubf_delay_engine
         offset_next = up ? search_offset_q[k] + OW'(1 << Shift) :
             search_offset_q[k] - OW'(1 << Shift);
       end
-      ceil_sum = (OW + 1)'(offset_next) + (OW + 1)'(search_ceil_q[k]);
+      margin = (OW + 1)'(search_limit_q[k]) - (OW + 1)'(offset_next);
     end
 
     always_ff @(posedge clk) begin
-      search_term_q[k+1] <= add3(search_term_q[k], y_operand, constant_operand, search && up);
-      search_y_q[k+1] <= search_y_q[k];
+      search_term_q[k+1] <= add3(search_term_q[k], z_operand, constant_operand, search && !up);
+      search_z_q[k+1] <= search_z_q[k];
       search_tap_q[k+1] <= search_tap_q[k];
       search_offset_q[k+1] <= offset_next;
-      search_ceil_q[k+1] <= search_ceil_q[k];
-      search_y_low_q[k+1] <= ceil_sum <= 0;
+      search_limit_q[k+1] <= search_limit_q[k];
+      search_y_low_q[k+1] <= margin >= 0;
       search_product_q[k+1] <= search_product_q[k];
     end
   end
@@ -270,29 +269,14 @@ module ubf_delay_engine
   // c8: correction, tap position and carry-save sum of T1 times the change of K
   // ---------------------------------------------------------------------------
 
+  // After the moves the answer is the position reached or the one below it
   logic final_search;
   logic correct;
   logic signed [OW-1:0] change;
-  term_t correct_y;
-  term_t correct_constant;
 
   assign final_search = pass_q[Moves+1].search;
   assign correct = final_search && !search_y_low_q[Moves] && search_term_q[Moves][HW-1];
   assign change = search_offset_q[Moves] - OW'(correct);
-
-  // One move down: h gains 2 Y - 1
-  logic signed [OW:0] correct_offset;
-
-  assign correct_offset = ((OW + 1)'(search_offset_q[Moves]) <<< 1) - (OW + 1)'(1);
-
-  always_comb begin
-    correct_y = '0;
-    correct_constant = '0;
-    if (correct) begin
-      correct_y = term_t'(signed'(search_y_q[Moves]));
-      correct_constant = term_t'(correct_offset) << TERM_FRAC;
-    end
-  end
 
   logic [KW-1:0] final_tap;
   logic [KW-1:0] tap_sum;
@@ -367,6 +351,9 @@ module ubf_delay_engine
   end
 
   term_t settled_term_q;
+  logic [YW-1:0] settled_z_q;
+  logic signed [OW-1:0] settled_offset_q;
+  logic settled_correct_q;
   logic [KW-1:0] settled_tap_q;
   logic [REarlyW-1:0] settled_product_q;
   logic [RW-1:0] product_sum_q;
@@ -374,7 +361,10 @@ module ubf_delay_engine
   logic product_cin_q;
 
   always_ff @(posedge clk) begin
-    settled_term_q <= add3(search_term_q[Moves], correct_y, correct_constant, 1'b0);
+    settled_term_q <= search_term_q[Moves];
+    settled_z_q <= search_z_q[Moves];
+    settled_offset_q <= search_offset_q[Moves];
+    settled_correct_q <= correct;
     settled_tap_q <= final_tap;
     settled_product_q <= search_product_q[Moves];
     product_sum_q <= g_tree[TreeLevels].row[0];
@@ -393,7 +383,8 @@ module ubf_delay_engine
   end
 
   // ---------------------------------------------------------------------------
-  // c9: R + T1 times the change of K, late part of R read in c8
+  // c9: R + T1 times the change of K with the late part of R read in c8, and the
+  // correction of h in carry-save form
   // ---------------------------------------------------------------------------
 
   logic product_re;
@@ -421,14 +412,30 @@ module ubf_delay_engine
   logic [RW-1:0] product_read;
   term_t folded_term_d;
   logic [RW-1:0] product_q;
-  term_t product_term_q;
+  term_t product_term_sum_q;
+  term_t product_term_carry_q;
   logic [KW-1:0] product_tap_q;
 
   assign product_read = {product_rdata, settled_product_q};
 
+  // One move down adds 2 Y - 1 = 2 offset - 1 - 2 Z to h
+  logic signed [OW:0] correct_offset;
+
+  assign correct_offset = ((OW + 1)'(settled_offset_q) <<< 1) - (OW + 1)'(1);
+
   always_ff @(posedge clk) begin
+    term_t z_operand;
+    term_t constant_operand;
+    z_operand = '0;
+    constant_operand = '0;
+    if (settled_correct_q) begin
+      z_operand = ~term_t'(signed'(settled_z_q));
+      constant_operand = term_t'(correct_offset) << TERM_FRAC;
+    end
     product_q <= add3(product_read, product_sum_q, product_carry_q, product_cin_q);
-    product_term_q <= settled_term_q;
+    product_term_sum_q <= settled_term_q ^ z_operand ^ constant_operand;
+    product_term_carry_q <= (((settled_term_q & z_operand) | (settled_term_q & constant_operand) |
+                              (z_operand & constant_operand)) << 1) | term_t'(settled_correct_q);
     product_tap_q <= settled_tap_q;
   end
 
@@ -441,8 +448,8 @@ module ubf_delay_engine
   term_t write_term_q;
   logic [KW-1:0] write_tap_q;
 
-  assign folded_term_d = pass_q[FoldStage-1].search ? product_term_q + term_t'(product_q) :
-      product_term_q;
+  assign folded_term_d = add3(product_term_sum_q, product_term_carry_q,
+                             pass_q[FoldStage-1].search ? term_t'(product_q) : '0, 1'b0);
 
   always_ff @(posedge clk) begin
     write_term_q <= folded_term_d;
