@@ -22,6 +22,14 @@ NCO_ENTRIES = 1024
 # Lane output and beam sum carry this many bits below the sample LSB
 LANE_FRACTION = 4
 
+# Long lines are worked in blocks of steps to bound the memory of the pair arrays
+CHUNK_STEPS = 2048
+
+
+def step_chunks(count, size=CHUNK_STEPS):
+    """Step indices of a line in blocks of at most `size`."""
+    return [np.arange(start, min(start + size, count)) for start in range(0, count, size)]
+
 
 def interp_fraction(path=INTERP_TABLE):
     """Fraction bits of the coefficient table, from the Qm.n format in its title line."""
@@ -102,10 +110,10 @@ def dc_removal(samples, shift):
     return corrected
 
 
-def geometry(build, firing):
+def geometry(build, firing, steps=None):
     """Range, beam origin and physical element positions of a firing, as broadcastable arrays."""
     desc = firing.descriptor
-    steps = np.arange(desc.sample_count)
+    steps = np.arange(desc.sample_count) if steps is None else steps
     r = ((desc.start_depth + steps) * desc.dr)[:, None, None]
     beams = np.arange(build.beams)
     x_beam = (desc.x0 + beams * desc.dx)[None, :, None]
@@ -113,7 +121,7 @@ def geometry(build, firing):
     return steps, beams, r, x_beam, x_element
 
 
-def delays(build, firing):
+def delays(build, firing, steps=None):
     """Reference delay tau in samples from capture opening, shape (steps, beams, channels).
 
     The image grid (x0, dx, sin theta, dr, n0) is taken as programmed, the probe pitch and the
@@ -121,7 +129,7 @@ def delays(build, firing):
     """
     desc = firing.descriptor
     t0, dt0, t1 = desc.transmit_terms()
-    steps, beams, r, x_beam, x_element = geometry(build, firing)
+    steps, beams, r, x_beam, x_element = geometry(build, firing, steps)
     a = x_element - x_beam
     receive = np.sqrt(r * r - 2.0 * r * a * desc.sin + a * a)
     transmit = (t0 + beams * dt0)[None, :, None] + (steps * t1)[:, None, None]
@@ -134,11 +142,12 @@ def quantize_delay(tau):
     return t16 >> 4, t16 & 15
 
 
-def aperture_terms(build, firing):
+def aperture_terms(build, firing, steps=None):
     """Integer aperture centre (Q11.8), gain mantissa and gain shift per step and beam."""
     desc = firing.descriptor
     settings = firing.settings
-    depth = (desc.start_depth + np.arange(desc.sample_count, dtype=np.int64))[:, None]
+    steps = np.arange(desc.sample_count) if steps is None else steps
+    depth = (desc.start_depth + steps.astype(np.int64))[:, None]
     beams = np.arange(build.beams, dtype=np.int64)[None, :]
     k = desc.range_step
 
@@ -162,10 +171,10 @@ def window_index(element, centre, gain_mant, gain_shift):
     return (((element - centre) * gain_mant) >> (14 + gain_shift)) + 32
 
 
-def apodization(build, firing):
+def apodization(build, firing, steps=None):
     """Window weight codes (UQ1.15) of every pair, zero outside the aperture or for dead elements."""
     settings = firing.settings
-    centre, gain_mant, gain_shift = aperture_terms(build, firing)
+    centre, gain_mant, gain_shift = aperture_terms(build, firing, steps)
     element = element_pos(build, settings.element_pitch)[None, None, :]
     index = window_index(element, centre[:, :, None], gain_mant[:, :, None],
                          gain_shift[:, :, None])
@@ -217,25 +226,34 @@ class BeamSum:
 
 
 def beamform(build, firing, samples, table):
-    """Interpolate, weight and sum every channel of every beam for each step."""
-    tau = delays(build, firing)
-    read, phase = quantize_delay(tau)
-    weight = apodization(build, firing)
-    first_tap = firing.capture_index + read - 1
+    """Interpolate, weight and sum every channel of every beam for each step.
 
-    step_period = firing.step_periods()[:, None, None]
-    valid = tap_valid(build, first_tap, step_period)
-    if (first_tap + 3 >= samples.shape[1]).any():
-        raise ValueError("the AFE record ends before the last tap of the line")
-
+    The delays and weights of every pair are kept in the result only for lines of one block.
+    """
+    periods = firing.step_periods()
     channel = np.arange(build.channels)[None, None, :]
-    value = interpolate(samples, channel, np.where(valid, first_tap, 0), phase, table)
-    value = np.where(valid, value, 0.0)
+    chunks = step_chunks(firing.descriptor.sample_count)
+    rf = []
+    error_pairs = 0
+    for steps in chunks:
+        tau = delays(build, firing, steps)
+        read, phase = quantize_delay(tau)
+        weight = apodization(build, firing, steps)
+        first_tap = firing.capture_index + read - 1
 
-    contribution = value * weight / (1 << WEIGHT_FRAC)
-    errors = (~valid) & (weight != 0)
-    return BeamSum(rf=contribution.sum(axis=2), window_error=bool(errors.any()),
-                   window_error_pairs=int(errors.sum()), tau=tau, weight=weight)
+        valid = tap_valid(build, first_tap, periods[steps][:, None, None])
+        if (first_tap + 3 >= samples.shape[1]).any():
+            raise ValueError("the AFE record ends before the last tap of the line")
+
+        value = interpolate(samples, channel, np.where(valid, first_tap, 0), phase, table)
+        value = np.where(valid, value, 0.0)
+        rf.append((value * weight / (1 << WEIGHT_FRAC)).sum(axis=2))
+        error_pairs += int(((~valid) & (weight != 0)).sum())
+
+    whole = len(chunks) == 1
+    return BeamSum(rf=np.concatenate(rf), window_error=error_pairs > 0,
+                   window_error_pairs=error_pairs, tau=tau if whole else None,
+                   weight=weight if whole else None)
 
 
 def output_count(firing):

@@ -4,7 +4,7 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
-from beamformer import Firing, apodization, delays, newest_frame, quantize_delay
+from beamformer import Firing, apodization, delays, newest_frame, quantize_delay, step_chunks
 from echo import (CENTRE_FREQUENCY, SAMPLE_RATE, FocusedTransmit, PlaneWaveTransmit, Probe,
                   Pulse, Scatterers, echo_traces, quantize)
 from formats import (APERTURE_MIN_FRAC, APERTURE_SLOPE_FRAC, CTRL_ENABLE, CTRL_SHADOW_COMMIT,
@@ -18,7 +18,7 @@ FIRST_TRIGGER = 640
 DRAIN_PERIODS = 400
 TAP_MARGIN = 6
 APB_SPACING = 4
-LONG_STEPS = 6000
+LONG_STEPS = 16000
 
 # Every case images with one probe: 0.2 mm pitch at 1540 m/s, 4.87 samples
 PROBE = Probe(pitch_mm=0.2)
@@ -200,11 +200,14 @@ def fit_lag(build, settings, descriptor, trigger, late=False):
     """Output lag that keeps weighted taps inside the ring, for the descriptor's pacing."""
     descriptor.output_lag = 0
     firing = Firing(0, descriptor, settings, trigger)
-    read, _ = quantize_delay(delays(build, firing))
-    weighted = apodization(build, firing) != 0
-    newest = newest_frame(build, firing.step_periods()[:, None, None]) - firing.capture_index
-    ahead = np.where(weighted, read + 2 - newest, -10**9).max()
-    behind = np.where(weighted, read - 1 - newest, 10**9).min()
+    periods = firing.step_periods()
+    ahead, behind = -10**9, 10**9
+    for steps in step_chunks(descriptor.sample_count):
+        read, _ = quantize_delay(delays(build, firing, steps))
+        weighted = apodization(build, firing, steps) != 0
+        newest = newest_frame(build, periods[steps][:, None, None]) - firing.capture_index
+        ahead = max(ahead, np.where(weighted, read + 2 - newest, -10**9).max())
+        behind = min(behind, np.where(weighted, read - 1 - newest, 10**9).min())
     earliest = max(ahead + TAP_MARGIN, INIT_PERIODS[build.name] - descriptor.capture_delay, 0)
     latest = behind + build.ring_depth - 1 - TAP_MARGIN
     if earliest > latest:

@@ -3,7 +3,7 @@
 import numpy as np
 
 from beamformer import (LANE_FRACTION, NCO_ENTRIES, apodization, interp_fraction, output_count,
-                        read_interp_codes, sine_table, tap_valid)
+                        read_interp_codes, sine_table, step_chunks, tap_valid)
 from formats import (OUT_MAX, OUT_MIN, PITCH_FRAC, POS_FRAC, RANGE_STEP_FRAC, SIN_FRAC,
                      TX_DT0_FRAC, TX_T0_FRAC, TX_T1_FRAC, WEIGHT_FRAC, element_offsets)
 
@@ -13,10 +13,10 @@ DISTANCE_FRAC = PITCH_FRAC
 TIE_WINDOW = 1e-6
 
 
-def exact_transmit(build, firing):
+def exact_transmit(build, firing, steps):
     """16 T_b(j) + 1/2 in units of 2^-32 sample, exact, shape (steps, beams, 1)."""
     desc = firing.descriptor
-    steps = np.arange(desc.sample_count, dtype=np.int64)[:, None, None]
+    steps = steps.astype(np.int64)[:, None, None]
     beams = np.arange(build.beams, dtype=np.int64)[None, :, None]
     transmit = (desc.tx_offset * (1 << (TX_UNIT - TX_T0_FRAC))
                 + beams * desc.tx_beam_offset * (1 << (TX_UNIT - TX_DT0_FRAC))
@@ -24,10 +24,10 @@ def exact_transmit(build, firing):
     return 16 * transmit + (1 << (TX_UNIT - 1))
 
 
-def programmed_distance(build, firing):
+def programmed_distance(build, firing, steps):
     """Receive distance of the programmed fields in double precision."""
     desc = firing.descriptor
-    depth = desc.start_depth + np.arange(desc.sample_count)
+    depth = desc.start_depth + steps
     r = (depth * desc.dr)[:, None, None]
     x_beam = (desc.x0 + np.arange(build.beams) * desc.dx)[None, :, None]
     pitch = firing.settings.element_pitch / (1 << PITCH_FRAC)
@@ -47,19 +47,20 @@ def exact_square(build, firing, step, beam, channel):
             + big_a * big_a)
 
 
-def exact_position(build, firing):
+def exact_position(build, firing, steps=None):
     """Tap position K = floor(16 tau + 1/2) of the programmed fields, exact, in 1/16 sample.
 
     The double-precision value is exact except within a hair of a tie, so only those pairs
     are decided in integers: K is the largest integer with Y <= 0 or Y^2 <= 2^20 Q, where
     Y = 2^32 K - (16 T + 1/2) 2^32.
     """
-    transmit = exact_transmit(build, firing)
-    value = transmit / float(1 << TX_UNIT) + 16.0 * programmed_distance(build, firing)
+    steps = np.arange(firing.descriptor.sample_count) if steps is None else steps
+    transmit = exact_transmit(build, firing, steps)
+    value = transmit / float(1 << TX_UNIT) + 16.0 * programmed_distance(build, firing, steps)
     position = np.floor(value).astype(np.int64)
     scale = 1 << (2 * (TX_UNIT + 4 - DISTANCE_FRAC))
     for step, beam, channel in zip(*np.nonzero(np.abs(value - np.round(value)) < TIE_WINDOW)):
-        square = exact_square(build, firing, int(step), int(beam), int(channel))
+        square = exact_square(build, firing, int(steps[step]), int(beam), int(channel))
         offset = int(transmit[step, beam, 0])
         k = int(round(value[step, beam, channel])) + 1
         while not _holds(k, offset, square, scale):
@@ -73,29 +74,37 @@ def _holds(k, offset, square, scale):
     return y <= 0 or y * y <= square * scale
 
 
-def exact_taps(build, firing, position=None):
+def exact_taps(build, firing, steps, position=None):
     if position is None:
-        position = exact_position(build, firing)
+        position = exact_position(build, firing, steps)
     return firing.capture_index + (position >> 4), position & 15
 
 
 def exact_beam_sum(build, firing, samples, position=None):
-    """Beam sums in 1/16 sample LSB, with the lane's two roundings."""
-    codes = read_interp_codes()
-    read, phase = exact_taps(build, firing, position)
-    first_tap = read - 1
-    valid = tap_valid(build, first_tap, firing.step_periods()[:, None, None])
-    taps = np.where(valid, first_tap, 0)
-    channel = np.arange(build.channels)[None, None, :]
+    """Beam sums in 1/16 sample LSB, with the lane's two roundings.
 
-    total = np.zeros(read.shape, dtype=np.int64)
-    for k in range(4):
-        total += codes[phase, k] * samples[channel, taps + k]
+    `position`, when given, holds the tap positions of the whole line.
+    """
+    codes = read_interp_codes()
     shift = interp_fraction() - LANE_FRACTION
-    interpolated = np.where(valid, (total + (1 << (shift - 1))) >> shift, 0)
-    weighted = interpolated * apodization(build, firing)
-    lane_out = (weighted + (1 << (WEIGHT_FRAC - 1))) >> WEIGHT_FRAC
-    return lane_out.sum(axis=2)
+    periods = firing.step_periods()
+    channel = np.arange(build.channels)[None, None, :]
+    sums = []
+    for steps in step_chunks(firing.descriptor.sample_count):
+        read, phase = exact_taps(build, firing, steps,
+                                 None if position is None else position[steps])
+        first_tap = read - 1
+        valid = tap_valid(build, first_tap, periods[steps][:, None, None])
+        taps = np.where(valid, first_tap, 0)
+
+        total = np.zeros(read.shape, dtype=np.int64)
+        for k in range(4):
+            total += codes[phase, k] * samples[channel, taps + k]
+        interpolated = np.where(valid, (total + (1 << (shift - 1))) >> shift, 0)
+        weighted = interpolated * apodization(build, firing, steps)
+        lane_out = (weighted + (1 << (WEIGHT_FRAC - 1))) >> WEIGHT_FRAC
+        sums.append(lane_out.sum(axis=2))
+    return np.concatenate(sums)
 
 
 def exact_demodulate(firing, beam_sum):

@@ -3,6 +3,7 @@
 
 import math
 import sys
+from dataclasses import replace
 from decimal import Decimal, getcontext
 from fractions import Fraction
 from pathlib import Path
@@ -15,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from beamformer import (Firing, aperture_terms, apodization, beamform, dc_removal,  # noqa: E402
                         delays, interp_fraction, interpolate, load_interp_table, newest_frame,
-                        quantize_delay, read_interp_codes, tap_valid, window_index)
+                        quantize_delay, read_interp_codes, step_chunks, tap_valid, window_index)
 from cases import CASES, FIRST_TRIGGER, PROBE, PlaneWaveTransmit, pitch_code  # noqa: E402
 from fixed_point import exact_line, exact_position  # noqa: E402
 from formats import (BUILDS, REG_ELEMENT_PITCH, Descriptor, Settings, element_pos,  # noqa: E402
@@ -310,6 +311,8 @@ def check_cases(build):
         samples = case.samples()
         sums = [beamform(build, firing, samples, table) for firing in outcome.firings]
         check(not any(s.window_error for s in sums), f"{name}: no WINDOW_ERROR")
+        if sums[0].tau is None:
+            continue
         firing = outcome.firings[0]
         read, phase = quantize_delay(sums[0].tau)
         first_tap = firing.capture_index + read - 1
@@ -361,20 +364,21 @@ def check_fixed_point_twin():
             flips = 0
             count = 0
             for block in blocks:
-                position = exact_position(build, block.firing)
-                reference = delays(build, block.firing)
-                programmed = Firing(0, block.firing.descriptor.__class__(
-                    **{**block.firing.descriptor.__dict__, "physical": None}),
-                    block.firing.settings, block.firing.trigger_period)
-                field_error = max(field_error,
-                                  np.abs(delays(build, programmed) - reference).max())
-                error = np.abs(position / 16 - reference)
-                delay_error = max(delay_error, error.max())
-                within += int((error <= 1 / 32).sum())
-                flips += int((position != quantize_delay(reference)[0] * 16
-                              + quantize_delay(reference)[1]).sum())
-                count += error.size
-                in_phase, quadrature = exact_line(build, block.firing, ring, position)
+                firing = block.firing
+                programmed = Firing(0, replace(firing.descriptor, physical=None),
+                                    firing.settings, firing.trigger_period)
+                for steps in step_chunks(firing.descriptor.sample_count):
+                    position = exact_position(build, firing, steps)
+                    reference = delays(build, firing, steps)
+                    field_error = max(field_error, np.abs(delays(build, programmed, steps)
+                                                          - reference).max())
+                    error = np.abs(position / 16 - reference)
+                    delay_error = max(delay_error, error.max())
+                    within += int((error <= 1 / 32).sum())
+                    read, phase = quantize_delay(reference)
+                    flips += int((position != 16 * read + phase).sum())
+                    count += error.size
+                in_phase, quadrature = exact_line(build, firing, ring)
                 reference = np.concatenate([block.in_phase.ravel(), block.quadrature.ravel()])
                 worst = min(worst, ser_db(reference, np.concatenate([in_phase.ravel(),
                                                                      quadrature.ravel()])))
