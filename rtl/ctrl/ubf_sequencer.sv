@@ -119,6 +119,7 @@ module ubf_sequencer
   logic [WaitSumW-1:0] wait_total;
   logic rate_bad;
   logic range_bad;
+  logic search_bad;
 
   always_comb begin
     zero_count = fetched_desc.sample_count == '0;
@@ -127,6 +128,8 @@ module ubf_sequencer
     wait_total = WaitSumW'(fetched_desc.capture_delay) + WaitSumW'(fetched_desc.output_lag);
     rate_bad = fetched_desc.step_rate == '0 || fetched_desc.step_rate > RateOne;
     range_bad = fetched_desc.range_step == '0 || fetched_desc.range_step > RangeStepOne;
+    search_bad = !ubf_delay_pkg::search_bound_ok(fetched_desc.range_step,
+                                                desc_tx_slope(fetched_desc));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,7 +157,8 @@ module ubf_sequencer
       trigger2_q <= advance(trigger1_q, accept_now, slot15);
       trigger3_q <= advance(trigger2_q, accept_now, slot15);
 
-      invalid3_q <= zero_count || depth_over || wait_total < InitPeriods || rate_bad || range_bad;
+      invalid3_q <= zero_count || depth_over || wait_total < InitPeriods || rate_bad || range_bad ||
+          search_bad;
       wait_total3_q <= wait_total;
       capture_index3_q <= trigger2_q.period + SAMPLE_INDEX_W'(fetched_desc.capture_delay);
       last_index3_q <= fetched_desc.sample_count - 1'b1;
@@ -250,9 +254,9 @@ module ubf_sequencer
         init_ctx_q.beam_origin <= desc3_q.beam_origin;
         init_ctx_q.beam_spacing <= desc3_q.beam_spacing;
         init_ctx_q.sin_theta <= desc3_q.sin_theta;
-        init_ctx_q.tx_offset <= desc3_q.tx_offset;
+        init_ctx_q.tx_offset <= desc_tx_offset(desc3_q);
         init_ctx_q.tx_beam_offset <= desc3_q.tx_beam_offset;
-        init_ctx_q.tx_slope <= desc3_q.tx_slope;
+        init_ctx_q.tx_slope <= desc_tx_slope(desc3_q);
         init_ctx_q.range_step <= desc3_q.range_step;
         init_ctx_q.start_depth <= desc3_q.start_depth;
         init_ctx_q.capture_index <= capture_index3_q;

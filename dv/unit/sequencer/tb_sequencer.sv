@@ -168,9 +168,9 @@ module tb_sequencer;
     desc.frame_end = frame_end;
     desc.beam_spacing = POS_W'(32'h00180);
     desc.line_slot = LINE_SLOT_W'(slot_index * 3 + 1);
-    desc.tx_offset = 32'hDEAD_0001 + slot_index;
-    desc.tx_beam_offset = TX_DT0_W'(24'h00_ABCD);
-    desc.tx_slope = TX_T1_W'(20'h1_2345);
+    {desc.tx_offset_high, desc.tx_offset_low} = TX_T0_W'(33'h1_DEAD_0001 + slot_index);
+    desc.tx_beam_offset = TX_DT0_W'(29'h100A_BCDE);
+    {desc.tx_slope_high, desc.tx_slope_low} = TX_T1_W'(34'h2_1234_5678);
     desc.range_step = RANGE_STEP_W'(128);
     desc.start_depth = DEPTH_W'(depth);
     desc.sample_count = COUNT_W'(count);
@@ -295,8 +295,9 @@ module tb_sequencer;
            ));
     end
     if (init_ctx.settings != lane_probe) fail("lane settings not captured");
-    if (init_ctx.beam_origin != desc.beam_origin || init_ctx.tx_offset != desc.tx_offset ||
-        init_ctx.tx_slope != desc.tx_slope || init_ctx.sin_theta != desc.sin_theta ||
+    if (init_ctx.beam_origin != desc.beam_origin ||
+        init_ctx.tx_offset != desc_tx_offset(desc) ||
+        init_ctx.tx_slope != desc_tx_slope(desc) || init_ctx.sin_theta != desc.sin_theta ||
         init_ctx.range_step != desc.range_step || init_ctx.start_depth != desc.start_depth ||
         init_ctx.beam_spacing != desc.beam_spacing ||
         init_ctx.tx_beam_offset != desc.tx_beam_offset) begin
@@ -363,6 +364,17 @@ module tb_sequencer;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (10) @(posedge clk);
+
+    // Search bound of the delay engine, 16 (dr + |T1|) <= 62, just inside and just
+    // outside for either sign of T1. The range-step check already rejects every
+    // dr above 1, so only these direct calls reach the outside.
+    if (!ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(511), TX_T1_W'(34'd8069840896)) ||
+        ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(511), TX_T1_W'(34'd8069840897)) ||
+        !ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(511), -TX_T1_W'(34'd8069840896)) ||
+        ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(511), -TX_T1_W'(34'd8069840897)) ||
+        !ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(256), TX_T1_W'(34'h2_0000_0000))) begin
+      fail("search bound");
+    end
 
     // Timebase not yet running
     write_desc(0, make_desc(InitPeriods, 0, 4, RATE_ONE, 0, 0, 1'b0));
@@ -505,6 +517,19 @@ module tb_sequencer;
       bad.push_back(desc);
       desc.range_step = RANGE_STEP_W'(256);
       good.push_back(desc);
+      // Search bound at its corner: dr = 1 with the largest |T1| of either sign.
+      // No descriptor with dr <= 1 lies outside it, so dr just above 1 stands for
+      // the outside case.
+      {desc.tx_slope_high, desc.tx_slope_low} = TX_T1_W'(34'h2_0000_0000);
+      desc.range_step = RANGE_STEP_W'(257);
+      bad.push_back(desc);
+      desc.range_step = RANGE_STEP_W'(256);
+      good.push_back(desc);
+      {desc.tx_slope_high, desc.tx_slope_low} = TX_T1_W'(34'h1_FFFF_FFFF);
+      desc.range_step = RANGE_STEP_W'(257);
+      bad.push_back(desc);
+      desc.range_step = RANGE_STEP_W'(256);
+      good.push_back(desc);
       desc = make_desc(65535, 65535, 1, RATE_ONE, 0, 1, 1'b0);
       good.push_back(desc);
       bad.push_back(make_desc(0, 0, 3, RATE_ONE, 0, 1, 1'b0));
@@ -599,7 +624,7 @@ module tb_sequencer;
       fork
         begin
           repeat (4 + offset) @(negedge clk);
-          desc_access(1'b1, 60, 5, new_desc[5*32+:32], unused);
+          desc_access(1'b1, 60, 7, new_desc[7*32+:32], unused);
         end
         begin
           repeat (4) @(negedge clk);
