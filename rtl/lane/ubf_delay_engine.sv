@@ -278,11 +278,13 @@ module ubf_delay_engine
   assign correct = final_search && !search_y_low_q[Moves] && search_term_q[Moves][HW-1];
   assign change = search_offset_q[Moves] - OW'(correct);
 
+  localparam int unsigned TapSumW = SAMPLE_INDEX_W + PHASE_W;
+
   logic [KW-1:0] final_tap;
-  logic [KW-1:0] tap_sum;
+  logic [TapSumW-1:0] tap_sum;
 
   assign final_tap = search_tap_q[Moves] + KW'(change);
-  assign tap_sum = final_tap + (KW'(lane_ctx_i.capture_index) << PHASE_W);
+  assign tap_sum = TapSumW'(final_tap) + (TapSumW'(lane_ctx_i.capture_index) << PHASE_W);
 
   // Offsets are odd after the moves, offset = 2 B - (2^Moves - 1), so the change
   // of K is 2 B - 2^Moves + 1 - correct and B holds one bit per upward move.
@@ -377,7 +379,7 @@ module ubf_delay_engine
       tap_o <= '0;
     end else begin
       tap_o.valid <= final_search;
-      tap_o.index <= tap_sum[KW-1:PHASE_W];
+      tap_o.index <= tap_sum[PHASE_W+:SAMPLE_INDEX_W];
       tap_o.phase <= tap_sum[PHASE_W-1:0];
     end
   end
@@ -393,7 +395,9 @@ module ubf_delay_engine
   logic [AddrW-1:0] product_waddr;
   logic [RLateW-1:0] product_wdata;
 
-  assign product_re = pass_q[Moves+1].access;
+  // The file enables are held off while rst_n is low, before the pass registers
+  // have been reset.
+  assign product_re = pass_q[Moves+1].access && rst_n;
 
   ubf_ram_1r1w #(
       .Depth(Pairs),
@@ -464,7 +468,7 @@ module ubf_delay_engine
   pass_t write_pass;
 
   assign write_pass = pass_q[WriteStage-1];
-  assign state_we = write_pass.access;
+  assign state_we = write_pass.access && rst_n;
   assign state_waddr = AddrW'(write_pass.slot);
   assign product_we = state_we;
   assign product_waddr = state_waddr;

@@ -1,25 +1,25 @@
 // Formats and timing shared by the beam geometry, the delay initialization and the delay engines.
 package ubf_delay_pkg;
 
-  // Tap position K in 1/16 sample, kept modulo 2^20 like the 16-bit sample index
-  localparam int unsigned TAP_POS_W = 20;
+  // Tap position K in 1/16 sample, modulo 2^21
+  localparam int unsigned TAP_POS_W = 21;
 
-  // Transmit term 16 T in 1/16 sample, exact: tx16 = 2^32 T, modulo 2^48
-  localparam int unsigned TX16_W = 48;
+  // Transmit term 16 T in 1/16 sample, exact: tx16 = 2^32 T, modulo 2^49
+  localparam int unsigned TX16_W = 49;
   localparam int unsigned TX16_FRAC = 28;
 
-  // Midpoint variable h in (1/16 sample)^2, taken modulo 2^27
-  localparam int unsigned TERM_W = 54;
+  // Midpoint variable h in (1/16 sample)^2, taken modulo 2^28
+  localparam int unsigned TERM_W = 55;
   localparam int unsigned TERM_FRAC = 27;
 
-  // Pair term R = T1 K in 1/16 sample, exact, taken modulo 2^22
-  localparam int unsigned PRODUCT_W = 54;
+  // Pair term R = T1 K in 1/16 sample, exact, taken modulo 2^23
+  localparam int unsigned PRODUCT_W = 55;
   localparam int unsigned PRODUCT_FRAC = 32;
 
-  // Step increments of h, rounded to 2^-24
+  // Step increments of h, rounded to 2^-24, the beam term modulo 2^28
   localparam int unsigned CHANNEL_TERM_W = 45;
   localparam int unsigned CHANNEL_TERM_FRAC = 24;
-  localparam int unsigned BEAM_TERM_W = 51;
+  localparam int unsigned BEAM_TERM_W = 52;
   localparam int unsigned BEAM_TERM_FRAC = 24;
 
   // Search moves per step, +-2^(SEARCH_MOVES-1) down to +-1
