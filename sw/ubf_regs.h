@@ -75,7 +75,7 @@
 #define UBF_OUTPUT_MODE_GAIN_SHIFT_MASK  0xFu
 #define UBF_NCO_STEP                0x04Cu
 #define UBF_ELEMENT_PITCH           0x050u
-#define UBF_ELEMENT_PITCH_MASK      0xFFFu
+#define UBF_ELEMENT_PITCH_MASK      0x3FFFFFFFu /* unsigned Q4.26 samples */
 #define UBF_APERTURE_SLOPE          0x054u
 #define UBF_APERTURE_MIN            0x058u
 #define UBF_DEAD_MASK(word)         (0x060u + 4u * (uint32_t)(word))
@@ -96,46 +96,53 @@
 #define UBF_DESC_WORDS              8u
 #define UBF_DESC_ADDR(index, word)  (UBF_DESC_BASE + 32u * (uint32_t)(index) + 4u * (uint32_t)(word))
 
-/* Word 0 */
+/* Word 0: T0 bits 31:0; T0 is signed Q13.19 samples, 33 bits with bit 32 in word 2 */
+#define UBF_DESC_TX_OFFSET_LOW_SHIFT   0
+#define UBF_DESC_TX_OFFSET_LOW_MASK    0xFFFFFFFFu
+/* Word 1: T1 bits 31:0; T1 is signed Q1.32 samples per step, 34 bits with bits 33:32 in word 2 */
+#define UBF_DESC_TX_SLOPE_LOW_SHIFT    0
+#define UBF_DESC_TX_SLOPE_LOW_MASK     0xFFFFFFFFu
+/* Word 2 */
+#define UBF_DESC_TX_BEAM_OFFSET_SHIFT  0  /* signed Q6.22 samples per beam */
+#define UBF_DESC_TX_BEAM_OFFSET_MASK   0x1FFFFFFFu
+#define UBF_DESC_TX_OFFSET_HIGH_SHIFT  29 /* T0 bit 32 */
+#define UBF_DESC_TX_OFFSET_HIGH_MASK   0x1u
+#define UBF_DESC_TX_SLOPE_HIGH_SHIFT   30 /* T1 bits 33:32 */
+#define UBF_DESC_TX_SLOPE_HIGH_MASK    0x3u
+/* Word 3 */
 #define UBF_DESC_BEAM_ORIGIN_SHIFT     0  /* signed Q11.8 samples */
 #define UBF_DESC_BEAM_ORIGIN_MASK      0xFFFFFu
-#define UBF_DESC_ANGLE_SHIFT           20
-#define UBF_DESC_ANGLE_MASK            0xFu
-#define UBF_DESC_ACCUMULATE_SHIFT      24
-#define UBF_DESC_ACCUMULATE_MASK       0x1u
-#define UBF_DESC_FRAME_END_SHIFT       25
-#define UBF_DESC_FRAME_END_MASK        0x1u
-/* Word 1 */
-#define UBF_DESC_BEAM_SPACING_SHIFT    0  /* signed Q11.8 samples */
-#define UBF_DESC_BEAM_SPACING_MASK     0xFFFFFu
 #define UBF_DESC_LINE_SLOT_SHIFT       20
 #define UBF_DESC_LINE_SLOT_MASK        0x3FFu
-/* Word 2: whole word, signed Q16.16 samples */
-#define UBF_DESC_TX_OFFSET_SHIFT       0
-#define UBF_DESC_TX_OFFSET_MASK        0xFFFFFFFFu
-/* Word 3 */
-#define UBF_DESC_TX_BEAM_OFFSET_SHIFT  0  /* signed Q8.16 samples */
-#define UBF_DESC_TX_BEAM_OFFSET_MASK   0xFFFFFFu
-/* Word 4 */
-#define UBF_DESC_TX_SLOPE_SHIFT        0  /* signed Q4.16 samples per step */
-#define UBF_DESC_TX_SLOPE_MASK         0xFFFFFu
+#define UBF_DESC_ACCUMULATE_SHIFT      30
+#define UBF_DESC_ACCUMULATE_MASK       0x1u
+#define UBF_DESC_FRAME_END_SHIFT       31
+#define UBF_DESC_FRAME_END_MASK        0x1u
+/* Word 4, bits 31:29 reserved */
+#define UBF_DESC_BEAM_SPACING_SHIFT    0  /* signed Q11.8 samples */
+#define UBF_DESC_BEAM_SPACING_MASK     0xFFFFFu
 #define UBF_DESC_RANGE_STEP_SHIFT      20 /* unsigned Q1.8, 1 to 256 */
 #define UBF_DESC_RANGE_STEP_MASK       0x1FFu
 /* Word 5 */
 #define UBF_DESC_START_DEPTH_SHIFT     0
 #define UBF_DESC_START_DEPTH_MASK      0x3FFFu
-#define UBF_DESC_SAMPLE_COUNT_SHIFT    16
-#define UBF_DESC_SAMPLE_COUNT_MASK     0x7FFFu
+#define UBF_DESC_SIN_THETA_SHIFT       14 /* signed Q1.12 */
+#define UBF_DESC_SIN_THETA_MASK        0x3FFFu
+#define UBF_DESC_ANGLE_SHIFT           28
+#define UBF_DESC_ANGLE_MASK            0xFu
 /* Word 6, in sample periods */
 #define UBF_DESC_CAPTURE_DELAY_SHIFT   0
 #define UBF_DESC_CAPTURE_DELAY_MASK    0xFFFFu
 #define UBF_DESC_OUTPUT_LAG_SHIFT      16
 #define UBF_DESC_OUTPUT_LAG_MASK       0xFFFFu
-/* Word 7 */
-#define UBF_DESC_SIN_THETA_SHIFT       0  /* signed Q1.12 */
-#define UBF_DESC_SIN_THETA_MASK        0x3FFFu
+/* Word 7, bit 15 reserved */
+#define UBF_DESC_SAMPLE_COUNT_SHIFT    0
+#define UBF_DESC_SAMPLE_COUNT_MASK     0x7FFFu
 #define UBF_DESC_STEP_RATE_SHIFT       16 /* unsigned Q1.15, 1 to 0x8000 */
 #define UBF_DESC_STEP_RATE_MASK        0xFFFFu
+
+/* Search bound of the delay engine: 16 (dr + |T1|) <= 62, in 2^-32 sample */
+#define UBF_SEARCH_BOUND               (62ull << 28)
 
 #define UBF_DEPTH_MAX                  16384u
 #define UBF_STEP_RATE_ONE              0x8000u
