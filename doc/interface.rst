@@ -155,16 +155,26 @@ opening, is
    a   = x_e - (x0 + b * dx)
    x_e = (e - C / 2) * pitch
 
-with C the channel count. Every term is a programmed fixed-point value, and
-the delay is rounded once to 1/16 sample. Its four interpolation taps are the
-samples ``m0 + q - 1`` to ``m0 + q + 2``, where m0 is the global index of the
-frame of period T + W and ``q + p / 16`` is the rounded delay. The Delay
-generator specification gives every format and the error budget.
+with C the channel count. The delay is rounded once to 1/16 sample, to the
+tap position ``K = floor(16 tau + 1/2)``, so a delay exactly on a midpoint
+takes the later tap. Its four interpolation taps are the samples
+``m0 + q - 1`` to ``m0 + q + 2``, where m0 is the global index of the frame of
+period T + W, ``q = floor(K / 16)`` and the phase is ``p = K mod 16``.
+
+The grid fields (x0, dx, sin(theta), dr and n0) define where the image samples
+lie and are exact as programmed. The pitch and the transmit terms T0, dT0 and
+T1 stand for physical values and are rounded by software into their fields.
+The delay before the rounding to 1/16 stays within 2^-17 sample of the
+double-precision delay of the programmed grid with the physical pitch and
+transmit, over lines of up to 32,767 steps, and the field widths are sized for
+that. The Delay generator specification gives every format and the error
+budget.
 
 A descriptor is rejected at acceptance, and the firing skipped with
 DESCRIPTOR_ERROR, when N is 0, n0 + N exceeds 16,384, W + L is below the
-initialization time of the build, S is 0 or above 1.0, or dr is 0 or above
-1.0. Taps that leave the ring at run time contribute zero and are reported as
+initialization time of the build, S is 0 or above 1.0, dr is 0 or above 1.0,
+or dr + |T1| exceeds 3.875, the reach of the delay search. The last limit is
+met by every descriptor with dr of at most 1.0. Taps that leave the ring at run time contribute zero and are reported as
 WINDOW_ERROR. The smallest legal W + L of each build is given in the Delay
 generator specification.
 
@@ -177,26 +187,29 @@ at ``0x8000 + 32 * index + 4 * word``. Reserved bits are written as zero.
 ====  ========  ===================  ===========  ===================================================
 Word  Bits      Field                Format       Meaning
 ====  ========  ===================  ===========  ===================================================
-0     19:0      ``beam_origin``      Q11.8        Lateral origin x0 of beam 0, samples
-0     23:20     ``angle``            4 bits       Angle index written to the header
-0     24        ``accumulate``       1 bit        Compounding: add onto the partial line
-0     25        ``frame_end``        1 bit        Last firing of a frame
-1     19:0      ``beam_spacing``     Q11.8        Lateral spacing dx between beams
-1     29:20     ``line_slot``        10 bits      Line block index in the output frame
-2     31:0      ``tx_offset``        Q16.16       Transmit term T0
-3     23:0      ``tx_beam_offset``   Q8.16        Transmit term per beam dT0
-4     19:0      ``tx_slope``         Q4.16        Transmit term per step T1
+0     31:0      ``tx_offset[31:0]``  Q13.19       Transmit term T0, samples (33 bits with word 2)
+1     31:0      ``tx_slope[31:0]``   Q1.32        Transmit term per step T1 (34 bits with word 2)
+2     28:0      ``tx_beam_offset``   Q6.22        Transmit term per beam dT0
+2     29        ``tx_offset[32]``    1 bit        Sign bit of T0
+2     31:30     ``tx_slope[33:32]``  2 bits       Top bits of T1
+3     19:0      ``beam_origin``      Q11.8        Lateral origin x0 of beam 0, samples
+3     29:20     ``line_slot``        10 bits      Line block index in the output frame
+3     30        ``accumulate``       1 bit        Compounding: add onto the partial line
+3     31        ``frame_end``        1 bit        Last firing of a frame
+4     19:0      ``beam_spacing``     Q11.8        Lateral spacing dx between beams
 4     28:20     ``range_step``       UQ1.8        Range step dr
 5     13:0      ``start_depth``      14 bits      Start depth index n0
-5     30:16     ``sample_count``     15 bits      Number of output steps N
+5     27:14     ``sin_theta``        Q1.12        Receive steering sin(theta)
+5     31:28     ``angle``            4 bits       Angle index written to the header
 6     15:0      ``capture_delay``    16 bits      W, sample periods
 6     31:16     ``output_lag``       16 bits      L, sample periods
-7     13:0      ``sin_theta``        Q1.12        Receive steering sin(theta)
+7     14:0      ``sample_count``     15 bits      Number of output steps N
 7     31:16     ``step_rate``        UQ1.15       Step rate S
 ====  ========  ===================  ===========  ===================================================
 
-Signed fields are two's complement. The software header carries the same
-layout as masks and shifts.
+Signed fields are two's complement. T0 and T1 are split over two words, and
+software writes both parts. Word 4 bits 31:29 and word 7 bit 15 are reserved.
+The software header carries the same layout as masks and shifts.
 
 Registers
 ---------

@@ -154,7 +154,7 @@ Address          Name                          Type    Reset           Fields
 0x048            OUTPUT_MODE                   RW, S   0               [0] RF_MODE, [5:4] DECIMATION (log2),
                                                                        [11:8] GAIN_SHIFT
 0x04C            NCO_STEP                      RW, S   0               [31:0] phase increment per depth index
-0x050            ELEMENT_PITCH                 RW, S   0               [11:0] unsigned Q4.8 samples
+0x050            ELEMENT_PITCH                 RW, S   0               [29:0] unsigned Q4.26 samples
 0x054            APERTURE_SLOPE                RW, S   0               [15:0] 1 / (2 F#), unsigned Q0.16
 0x058            APERTURE_MIN                  RW, S   0               [15:0] unsigned Q12.4 samples
 0x05C            DC_CONTROL                    RW      0               [3:0] DC removal shift, 0 is off

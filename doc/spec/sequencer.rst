@@ -72,9 +72,14 @@ Field                           Rejected when
 ``output_lag`` L                W + L computed on 17 bits
 ``step_rate`` S                 S = 0 or S > 0x8000 (1.0 in unsigned Q1.15)
 ``range_step`` dr               dr = 0 or dr > 256 (1.0 in unsigned Q1.8)
+``range_step`` dr,              ``ubf_delay_pkg::search_bound_ok(range_step, T1)``
+``tx_slope`` T1                 is false, that is 16 (dr + |T1|) > 62
 ==============================  =====================================================
 
-No other field is checked. W + L can be as large as 131,070 periods, which is
+The search bound keeps one step of the delay engine within the reach of its
+search (Delay generator specification, section Search reach). With dr at
+most 1.0 and |T1| below 2 it never fails, so it only guards a later widening
+of the range step. No other field is checked. W + L can be as large as 131,070 periods, which is
 longer than the 16-bit period counter, so the sequencer counts periods down
 instead of comparing period numbers.
 
@@ -129,7 +134,9 @@ Firing contexts
 
 ``init_ctx_o`` is the lane context of the firing being started: the descriptor
 geometry (beam origin and spacing, sin theta, T0, dT0, T1, range step, start
-depth), ``capture_index`` and the shadow lane settings. The descriptor part is
+depth), ``capture_index`` and the shadow lane settings. T0 and T1 are joined
+from their two descriptor words with ``ubf_pkg::desc_tx_offset`` and
+``ubf_pkg::desc_tx_slope``. The descriptor part is
 written at the end of cycle t + 4 and the settings at the end of t + 6, and the
 context stays until the next acceptance. ``lane_ctx_o`` is the copy that the
 lanes use. It changes only at step 0 of a firing and holds through the firing
