@@ -173,7 +173,7 @@ budget.
 A descriptor is rejected at acceptance, and the firing skipped with
 DESCRIPTOR_ERROR, when N is 0, n0 + N exceeds 16,384, W + L is below the
 initialization time of the build, S is 0 or above 1.0, dr is 0 or above 1.0,
-or dr + |T1| exceeds 3.875, the reach of the delay search. The last limit is
+or dr + abs(T1) exceeds 3.875, the reach of the delay search. The last limit is
 met by every descriptor with dr of at most 1.0. Taps that leave the ring at run time contribute zero and are reported as
 WINDOW_ERROR. The smallest legal W + L of each build is given in the Delay
 generator specification.
