@@ -498,9 +498,6 @@ module ubf_beam_geometry
   assert property (@(posedge clk) disable iff (!rst_n)
       step_period && step_i.first |-> lane_ctx_i.range_step != '0);
 
-  // Step 0 leaves its period free for the products of the new context
-  assert property (@(posedge clk) disable iff (!rst_n) setup_q |-> !advance);
-
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_tag_o.valid |-> delay_bcast_o.valid && delay_bcast_o.step && delay_bcast_o.active);
   // verilator lint_on SYNCASYNCNET

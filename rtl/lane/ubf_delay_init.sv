@@ -50,8 +50,6 @@ module ubf_delay_init
   localparam int unsigned TxFrac = 18;
   localparam int unsigned TxW = TX_T0_W + 4;
   localparam int unsigned KW = 22;
-  localparam int unsigned SpreadW = RootW + TxFrac + 2;  // 2 s - phi
-  localparam int unsigned PhiW = TxFrac + 1;
   localparam int unsigned HalfW = RootW + 2 + FracW;  // remainder and fraction of 256 d^2
   localparam int unsigned ElemW = PITCH_W + HalfShift + 2;
   localparam int unsigned ChannelW = 2 * PITCH_W + 2;
@@ -378,29 +376,19 @@ module ubf_delay_init
   // Square root of the integer part of 256 d^2, two bits per stage
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic              first_beam;
-    logic              last_beam;
-    logic [6:0]        lane;
-    logic [SLOT_W-1:0] slot;
-    logic [FracW-1:0]  fraction;
-  } pair_tag_t;
-
+  // Only the issue strobe and the fraction travel with the root; the back end
+  // counts the slots itself, because they come out in issue order.
   logic front_valid_q;
-  pair_tag_t front_tag_q;
+  logic [FracW-1:0] front_fraction_q;
   logic [RadicandW-1:0] radicand_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) front_valid_q <= 1'b0;
-    else front_valid_q <= issue && issue_active;
+    else front_valid_q <= issue;
   end
 
   always_ff @(posedge clk) begin
-    front_tag_q.first_beam <= FirstBeamOfSlot[issue_slot_q];
-    front_tag_q.last_beam <= issue_last_beam;
-    front_tag_q.lane <= 7'(issue_lane_q);
-    front_tag_q.slot <= issue_slot_q;
-    front_tag_q.fraction <= pair_q[FracDrop+:FracW];
+    front_fraction_q <= pair_q[FracDrop+:FracW];
     radicand_q <= pair_q[WalkW-1-:RadicandW];
   end
 
@@ -415,20 +403,20 @@ module ubf_delay_init
     logic [InRootW-1:0] root_in;
     logic [InRestW-1:0] rest_in;
     logic valid_in;
-    pair_tag_t tag_in;
+    logic [FracW-1:0] fraction_in;
 
     if (m == 0) begin : g_first
       assign remainder_in = '0;
       assign root_in = '0;
       assign rest_in = radicand_q;
       assign valid_in = front_valid_q;
-      assign tag_in = front_tag_q;
+      assign fraction_in = front_fraction_q;
     end else begin : g_next
       assign remainder_in = g_root[m-1].remainder_q;
       assign root_in = g_root[m-1].root_q;
       assign rest_in = g_root[m-1].g_rest.rest_q;
       assign valid_in = g_root[m-1].valid_q;
-      assign tag_in = g_root[m-1].tag_q;
+      assign fraction_in = g_root[m-1].fraction_q;
     end
 
     logic [RemW-1:0] shifted;
@@ -436,7 +424,7 @@ module ubf_delay_init
     logic [RemW-1:0] remainder_q;
     logic [m:0] root_q;
     logic valid_q;
-    pair_tag_t tag_q;
+    logic [FracW-1:0] fraction_q;
 
     assign shifted = RemW'({remainder_in, rest_in[InRestW-1-:2]});
     assign trial   = RemW'({root_in, 2'b01});
@@ -449,6 +437,7 @@ module ubf_delay_init
         remainder_q <= shifted;
         root_q <= (m + 1)'({root_in, 1'b0});
       end
+      fraction_q <= fraction_in;
     end
 
     if (Rest > 0) begin : g_rest
@@ -460,8 +449,6 @@ module ubf_delay_init
       if (!rst_n) valid_q <= 1'b0;
       else valid_q <= valid_in;
     end
-
-    always_ff @(posedge clk) tag_q <= tag_in;
   end
 
   localparam int unsigned LastRemW = Digits + 2;
@@ -469,102 +456,149 @@ module ubf_delay_init
   logic [RootW-1:0] root;
   logic [LastRemW-1:0] root_remainder;
   logic root_valid;
-  pair_tag_t root_tag;
+  logic [FracW-1:0] root_fraction;
 
   assign root = g_root[Digits-1].root_q;
   assign root_remainder = g_root[Digits-1].remainder_q;
   assign root_valid = g_root[Digits-1].valid_q;
-  assign root_tag = g_root[Digits-1].tag_q;
+  assign root_fraction = g_root[Digits-1].fraction_q;
 
   // ---------------------------------------------------------------------------
-  // Transmit term of the pair's beam at step 0, 16 T + 1/2 in 2^-18 sample
+  // Slot of the pair leaving the root, and the transmit term of its beam at
+  // step 0, t = 16 T + 1/2 in 2^-18 sample
   // ---------------------------------------------------------------------------
 
+  typedef struct packed {
+    logic              last_beam;
+    logic [6:0]        lane;
+    logic [SLOT_W-1:0] slot;
+  } pair_tag_t;
+
+  logic [SLOT_W-1:0] back_slot_q;
+  logic [LaneW-1:0] back_lane_q;
+  logic root_active;
+  pair_tag_t root_tag;
+
+  assign root_active = slot_active(Cfg, 32'(back_slot_q));
+  assign root_tag.last_beam = LastBeamOfSlot[back_slot_q];
+  assign root_tag.lane = 7'(back_lane_q);
+  assign root_tag.slot = back_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_slot_q <= '0;
+      back_lane_q <= '0;
+    end else if (start) begin
+      back_slot_q <= '0;
+      back_lane_q <= '0;
+    end else if (root_valid) begin
+      back_slot_q <= back_slot_q + SLOT_W'(1);
+      if (back_slot_q == SLOT_W'(SLOTS - 1)) back_lane_q <= back_lane_q + LaneW'(1);
+    end
+  end
+
+  // During setup the same walk steps through the beams once for the table of phi^2
   logic signed [TxW-1:0] tx_base;
   logic signed [TxW-1:0] tx_q;
+  logic signed [TxW-1:0] tx_now;
+  logic tx_restart;
+
+  assign tx_base = (TxW'(signed'(init_ctx_i.tx_offset)) <<< 3) + TxW'(1 << (TxFrac - 1));
+  assign tx_restart = setup ? count_q == '0 : FirstBeamOfSlot[back_slot_q];
+  assign tx_now = tx_restart ? tx_base : tx_q + TxW'(signed'(init_ctx_i.tx_beam_offset));
+
   logic [RootW-1:0] root0_q;
   logic [LastRemW-1:0] remainder0_q;
+  logic [FracW-1:0] fraction0_q;
   logic tag0_valid_q;
   pair_tag_t tag0_q;
 
-  assign tx_base = (TxW'(signed'(init_ctx_i.tx_offset)) <<< 3) + TxW'(1 << (TxFrac - 1));
-
   always_ff @(posedge clk) begin
-    if (root_valid) begin
-      tx_q <= root_tag.first_beam ? tx_base : tx_q + TxW'(signed'(init_ctx_i.tx_beam_offset));
-    end
+    if (setup || (root_valid && root_active)) tx_q <= tx_now;
     root0_q <= root;
     remainder0_q <= root_remainder;
+    fraction0_q <= root_fraction;
     tag0_q <= root_tag;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tag0_valid_q <= 1'b0;
-    else tag0_valid_q <= root_valid;
+    else tag0_valid_q <= root_valid && root_active;
   end
 
   // ---------------------------------------------------------------------------
-  // K = s + floor(16 T + 1/2), Y = s - phi, h = (N - s^2) + frac + phi (2 s - phi)
+  // K = s + floor(t) and Y = s - phi, so that
+  // h = (N - s^2) + frac(256 d^2) + 2 s phi - phi^2
   // ---------------------------------------------------------------------------
 
-  logic signed [PhiW-1:0] phi;
-  logic signed [SpreadW-1:0] spread;
+  logic [TxFrac-1:0] phi;
+  logic [TxFrac-1:0] setup_phi;
 
-  assign phi = PhiW'({1'b0, tx_q[TxFrac-1:0]});
+  assign phi = tx_q[TxFrac-1:0];
+  assign setup_phi = tx_now[TxFrac-1:0];
   assign back_tap = KW'(root0_q) + KW'(tx_q >>> TxFrac);
-  assign spread = (SpreadW'(root0_q) <<< (TxFrac + 1)) - SpreadW'(phi);
 
-  logic signed [SpreadW-1:0] spread_q;
-  logic signed [PhiW-1:0] phi_q;
+  // Second multiplier: phi_b^2 for each beam during setup, s phi during issue
+  logic signed [RootW:0] root_phi_a_q;
+  logic signed [TxFrac:0] root_phi_b_q;
+  logic signed [RootW+TxFrac+1:0] root_phi;
+
+  always_ff @(posedge clk) begin
+    root_phi_a_q <= setup ? (RootW + 1)'(setup_phi) : (RootW + 1)'(root0_q);
+    root_phi_b_q <= {1'b0, setup ? setup_phi : phi};
+  end
+
+  ubf_mult #(
+      .AW(RootW + 1),
+      .BW(TxFrac + 1)
+  ) u_root_phi (
+      .clk(clk),
+      .a_i(root_phi_a_q),
+      .b_i(root_phi_b_q),
+      .product_o(root_phi)
+  );
+
+  localparam int unsigned PhiSquareW = 2 * TxFrac;
+
+  logic [Beams-1:0][PhiSquareW-1:0] phi_square_q;
+
+  always_ff @(posedge clk) begin
+    for (int beam = 0; beam < Beams; beam++) begin
+      if (setup && result_step == 6'(beam)) phi_square_q[beam] <= PhiSquareW'(root_phi);
+    end
+  end
+
   logic [2:0][KW-1:0] tap_q;
   logic [2:0][HalfW-1:0] half_q;
+  logic [2:0] back_valid_q;
   pair_tag_t [2:0] tag_q;
 
   always_ff @(posedge clk) begin
-    spread_q <= spread;
-    phi_q <= phi;
     tap_q <= {tap_q[1:0], back_tap};
-    half_q[0] <= {remainder0_q, tag0_q.fraction};
-    half_q[1] <= half_q[0] + HalfW'(1 << (FracW - TERM_FRAC - 1));
+    half_q[0] <= {remainder0_q, fraction0_q};
+    half_q[1] <= half_q[0] + HalfW'(1 << (FracW - TERM_FRAC - 1)) -
+        HalfW'(phi_square_q[slot_beam(Cfg, 32'(tag_q[0].slot))]);
     half_q[2] <= half_q[1];
     tag_q <= {tag_q[1:0], tag0_q};
   end
-
-  logic [2:0] back_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) back_valid_q <= '0;
     else back_valid_q <= {back_valid_q[1:0], tag0_valid_q};
   end
 
-
-  logic signed [SpreadW+PhiW-1:0] spread_phi;
-
-  ubf_mult #(
-      .AW(SpreadW),
-      .BW(PhiW)
-  ) u_spread (
-      .clk(clk),
-      .a_i(spread_q),
-      .b_i(phi_q),
-      .product_o(spread_phi)
-  );
-
   // Rounded to 2^-27 at 2^-36 resolution, which is exact
   localparam int unsigned SumW = HalfW + 2;
   logic signed [SumW-1:0] midpoint_sum;
 
-  assign midpoint_sum = SumW'(half_q[2]) + SumW'(spread_phi);
+  assign midpoint_sum = SumW'(signed'(half_q[2])) + (SumW'(root_phi) <<< (TxFrac + 1));
 
   // ---------------------------------------------------------------------------
   // Per-channel terms: D_e = -512 dr sin(theta) x_e and the element position
   // ---------------------------------------------------------------------------
 
   logic load_valid;
-  // The fraction and the first-beam flag are used before this point.
-  /* verilator lint_off UNUSEDSIGNAL */
   pair_tag_t load_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign load_valid = back_valid_q[2];
   assign load_tag = tag_q[2];
@@ -591,7 +625,6 @@ module ubf_delay_init
   // Load
   // ---------------------------------------------------------------------------
 
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_o <= '0;
@@ -612,9 +645,12 @@ module ubf_delay_init
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == StIdle);
 
-  // The square root and the remainder fit their widths
+  // The remainder of the square root is at most twice the root
   assert property (@(posedge clk) disable iff (!rst_n)
       root_valid |-> root_remainder <= LastRemW'({root, 1'b0}));
+
+  // The back end counts the slots in the order they were issued
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !root_valid);
   // verilator lint_on SYNCASYNCNET
 `endif
 

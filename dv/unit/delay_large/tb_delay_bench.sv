@@ -22,8 +22,11 @@ module tb_delay_bench
   typedef logic signed [127:0] wide_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
+
+  // An edge on rst_n resets the flip-flops before the first clock edge
+  initial #0.2 rst_n = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Timebase and sequencer model
@@ -621,7 +624,7 @@ module tb_delay_bench
 
     // Capture delay plus output lag at the smallest legal value
     for (int period = lateness + 1; period < int'(init_periods(Cfg)); period++) begin
-      if (g.reset_at < 0 && period == lateness + 3) begin
+      if (g.reset_at < 0 && period == lateness + 3 + int'(Lanes) / 4) begin
         pulse_reset(g.name);
         return;
       end

@@ -1,4 +1,7 @@
 // Delay generator at the large build.
 module tb_delay_large;
-  tb_delay_bench #(.Cfg(ubf_pkg::UBF_LARGE)) u_bench ();
+  tb_delay_bench #(
+      .Cfg(ubf_pkg::UBF_LARGE),
+      .LongLine(2000)
+  ) u_bench ();
 endmodule
