@@ -6,8 +6,8 @@ channel ring for each output step. It has three parts. ``ubf_beam_geometry``
 broadcasts, slot by slot, the terms that depend on the beam and the step.
 ``ubf_delay_init`` computes the state of every pair at the start depth of a
 firing with one shared square-root pipeline. One ``ubf_delay_engine`` per lane
-then tracks the receive distance of its sixteen pairs with additions only, adds
-the transmit term and rounds the delay once to 1/16 sample.
+then tracks the tap position of its sixteen pairs, the delay rounded once to
+1/16 sample, with additions only.
 
 The delay of channel e and beam b at step j is defined in the Interface
 specification, section Timing of a firing. This document gives the number
@@ -17,163 +17,260 @@ apodization terms that the beam geometry broadcasts to the lanes.
 Number system
 -------------
 
-All distances are in sample units (c / fs). We write the programmed values as
-the integers the registers hold:
+All distances are in sample units (c / fs). The engine works in 1/16 sample,
+the unit of the tap position, and we write the programmed values as the
+integers the registers hold:
 
 =============================  ================  ==============================
 Quantity                       Format            Integer used below
 =============================  ================  ==============================
-Beam origin x0, spacing dx     signed Q11.8      X0, DX (x = X / 256)
-Element pitch                  unsigned Q4.8     P
-Receive steering sin(theta)    signed Q1.12      S (sin = S / 4096)
-Range step dr                  unsigned Q1.8     k (dr = k / 256)
+Beam origin x0, spacing dx     signed Q11.8      X0, DX (x = X / 2^8)
+Element pitch                  unsigned Q4.26    P
+Receive steering sin(theta)    signed Q1.12      S (sin = S / 2^12)
+Range step dr                  unsigned Q1.8     k (dr = k / 2^8)
 Start depth n0                 14-bit integer    n0
-T0, dT0, T1                    Q16.16, Q8.16,    T0, dT0, T1 (T = value / 2^16)
-                               Q4.16
+Transmit offset T0             signed Q13.19     T0
+Transmit beam offset dT0       signed Q6.22      dT0
+Transmit slope T1              signed Q1.32      t (T1 = t / 2^32)
 =============================  ================  ==============================
 
-With R = n k (so r = R / 256) and A = 256 a, the element to beam offset of
-channel e is ``A = (e - C/2) P - (X0 + b DX)``, which is exact. The squared
-receive distance scaled by 2^28 is then an integer:
+The transmit term of beam b at step j is exact in 2^-32 sample,
+``2^32 T_b(j) = 2^13 T0 + 2^10 b dT0 + j t``. The tap position of the pair is
+``K = floor(16 tau + 1/2)`` with tau = T_b(j) + d. Ties go up: a delay that
+lies exactly on a midpoint takes the later tap.
+
+The engine tracks three values per pair. With
 
 .. code-block:: text
 
-   Q(n) = 2^28 d^2 = 2^12 R^2 - 2 R A S + 2^12 A^2
+   Z = 16 T_b(j) + 1/2 - K          (Z = -Y)
+   h = 256 d^2 - Z^2
+   R = T1 K
 
-The 12 fraction bits of S force the factor 2^28, so we track the distance with
-F = 14 fraction bits, D = round(2^14 d). Because Q is exact, D is the exactly
-rounded distance, and no error accumulates over a line.
+K is correct exactly when ``-Z <= 16 d < 1 - Z``. The predicate
+``P(K) = (Z >= 0) or (h >= 0)`` is the same as 16 d >= -Z, so P holds for every
+K up to the correct one and fails above it, and the correct K is the largest K
+with P(K). Note that the Z >= 0 part matters. A line that starts on an element
+has d = 0, K = 0, Z = 1/2 and h = -1/4 at step 0, which is a correct state
+that a test on h alone would call too high.
 
-From one depth index to the next, Q changes by
+Formats
+~~~~~~~
+
+================  =====  ========  ==============================================
+Value             Bits   Fraction  Range kept
+================  =====  ========  ==============================================
+K                 21     0         modulo 2^21
+16 T_b(j)         49     28        modulo 2^49, exact
+Z                 49     28        signed, true value below 2^20
+h                 55     27        modulo 2^55, true value below 2^27
+R                 55     32        modulo 2^55, exact
+D_e               45     24        signed, below 2^20
+beam term         52     24        modulo 2^52
+================  =====  ========  ==============================================
+
+The true values fit for every descriptor the fields can hold. The range is
+below 2^15 samples (n0 + N is at most 2^14 and dr below 2), abs(x_b) is at most
+2^14 and abs(x_e) at most 2^10, so d stays below 50,200 samples. Then
+16 d + 64 < 2^20, and h stays below 64 (32 d + 64) < 2^27 in the search. Sums
+of h, R and the step terms are taken modulo 2^55, which is exact whenever the
+true result fits. With h in 2^-27 and R in 2^-32, 32 R has the same integer
+as R, so R is added to h without a shift.
+
+Step and move updates
+~~~~~~~~~~~~~~~~~~~~~
+
+A step from j - 1 to j (depth index n = n0 + j - 1 to n + 1) moves 16 T by
+16 T1 and 256 d^2 by its first difference, and leaves K alone. Then
 
 .. code-block:: text
 
-   Q(n+1) - Q(n) = [2^12 k^2 (2n + 1) + 2 k S (X0 + b DX)]  +  [-2 k S (e - C/2) P]
-                     per-beam term, broadcast per slot         per-channel term, held in the lane
+   h(j) = h(j-1) + 32 R + D_e + D_b(j) - B_b(j)
 
-The per-beam term itself grows by the constant 2^13 k^2 per step, so the beam
-geometry steps it with one addition per step and one per beam.
+   D_e    = -512 dr sin(theta) x_e                         per channel
+   D_b(j) = 256 (dr^2 (2 n + 1) + 2 dr sin(theta) x_b)     per beam and step
+   B_b(j) = 16 T1 + 512 T1 T_b(j-1) + 256 T1^2             per beam and step
 
-Widths
-~~~~~~
+where R = T1 K holds the K found at step j - 1. In integers,
+``2^24 D_b(j) = 2^16 k^2 (2 n + 1) + 2^5 k S (X0 + b DX)`` is exact, and so is
+``2^56 B_b(j) = 2^28 t + 2 t (2^32 T_b(j-1)) + t^2``. The broadcast carries
+their difference rounded once, and the initialization gives D_e rounded:
 
-Every legal descriptor keeps ``|x_b| < 16384`` and ``|x_e| <= 1024``, so
-``|a| < 2^15``, and with ``r < 2^14`` the distance stays below 2^16 samples.
-The widths below follow from these bounds. Intermediate sums are taken modulo
-their width, which is exact whenever the final value fits.
+.. code-block:: text
 
-====================================  =======  ========================================
-Quantity                              Bits     Bound
-====================================  =======  ========================================
-D                                     30       d < 2^16 samples
-Q                                     60       unsigned
-Per-channel term                      44       ``|2 k S A_e| < 2^39``
-Per-beam term, difference of Q        48       ``|dQ| < 2^28 (2d + 1) dr < 2^46``
-Midpoint term at the ring boundary    33       ``|g| < 2^32``
-Midpoint term in the search           33 + i   ``|g| < 2^(i+32)`` after the move of 2^i
-Transmit term                         36       signed Q20.16, ``|T| < 2^18``
-====================================  =======  ========================================
+   beam_term(b, j)  = floor((2^32 (2^24 D_b(j)) - 2^56 B_b(j) + 2^31) / 2^32)  modulo 2^52
+   channel_term(e)  = floor((-k S (e - C/2) P + 2^12) / 2^13)
+
+A move of K by delta changes Z by -delta, h by ``2 delta Z - delta^2`` and R by
+delta T1. With the offset o of the search from the K read and Z0 the Z of
+that K, the move adds ``2 delta Z0 - delta (2 o + delta)``. The first part is
+Z0 shifted, and the second is a small integer, so a move is one three-operand
+add. Z >= 0 holds exactly when o <= floor(Z0), which only needs the integer
+part of Z0.
 
 Error budget
 ~~~~~~~~~~~~
 
-The reference is the double-precision value of the formula on the programmed
-parameters, so the programming resolution of each parameter is not an error of
-the generator. The only quantizations inside it are these:
+The reference is the double-precision delay of the programmed image grid (x0,
+dx, sin(theta), dr and n0 as programmed) with the physical probe pitch and the
+physical transmit terms. The delay before the final rounding to 1/16 must stay
+within 2^-17 sample of it over the longest line of 32,767 steps. The fields that
+stand for physical values are rounded by software, and they take most of the
+budget:
 
-==================================  ==========================  ==============
-Step                                Rule                        Error (sample)
-==================================  ==========================  ==============
-Receive distance D                  nearest, exact from Q       <= 2^-15
-Transmit term                       exact sum of the inputs     0
-Delay before the final rounding     D + T                       <= 2^-15
-Final rounding to 1/16              nearest, half up            <= 1/32
-==================================  ==========================  ==============
+=========================================  ==================================
+Term                                       Bound (sample)
+=========================================  ==================================
+T0 rounded to 2^-20                        2^-20
+dT0 rounded to 2^-23, times b <= 7         7 x 2^-23 < 2^-20
+T1 rounded to 2^-33, times j <= 32,766     < 2^-18
+pitch rounded to 2^-27, times              2^-21
+abs(e - C/2) <= 64 (d changes at most
+as fast as a)
+Sum of the field terms                     13 x 2^-21
+h, accumulated over the line               2 x 2^-21, see below
+Initialization of h                        below 2^-24
+Total                                      below 2^-17
+=========================================  ==================================
 
-Every delay is therefore within 1/32 + 2^-15 sample. A delay can exceed 1/32
-only when its exact value lies within 2^-15 of a rounding midpoint, which
-happens for at most about 0.1 % of delays.
+Inside the engine 16 T, K, R and the moves are exact, and the search decides
+exactly on the h it holds. Only three roundings enter h, each to the nearest
+unit: the loaded h to 2^-27 once, and the channel term and the beam term to
+2^-24 at every step. After j steps h is therefore off by at most
+``E(j) = 2^-28 + j 2^-24`` in (1/16 sample)^2, which is below 2^-9 at the end
+of the longest line.
+
+An error e in h moves the decision as if the distance were d' with
+``256 d'^2 = 256 d^2 + e``, so the delay moves by ``|e| / (256 (d + d'))`` or
+less, about ``|e| / (512 d)`` sample. Along a line d >= r cos(theta) and
+r >= j dr, so for every step j >= 1
+
+.. code-block:: text
+
+   E(j) / (512 d) <= (2^-28 + j 2^-24) / (512 j dr cos(theta))
+                  <= 2^-32 / (dr cos(theta))
+
+For the smallest dr of 2^-8 this is 2^-24 / cos(theta), within 2 x 2^-21 for
+every steering angle up to abs(sin(theta)) = 0.998.
+
+The initialization rounds h to 2^-27 for the K it loads, which is the 2^-28
+in E(0). At step 0 this moves the delay by at most 2^-28 / (512 d), below
+2^-24 sample for d >= 2^-13 sample. Only a pair that starts within 2^-13
+sample of its element escapes this, and there the move is at most
+sqrt(2^-28) / 16 = 2^-18 sample. Every other loaded value is exact, and the K
+loaded only has to lie within reach of the first search.
+
+Search reach
+~~~~~~~~~~~~
+
+One step moves 16 tau by at most 16 (dr + abs(T1)), because d changes by at most
+dr. K therefore changes by less than 16 (dr + abs(T1)) + 1, and by one more when
+the engine's h error tips a decision near a midpoint at either step. The
+search covers changes from -64 to +63, so a descriptor must keep
+
+.. code-block:: text
+
+   16 (dr + |T1|) <= 62,  that is  dr + |T1| <= 3.875
+
+``ubf_delay_pkg::search_bound_ok(range_step, tx_slope)`` evaluates this in
+2^-32 sample, and the sequencer rejects a descriptor that fails it as
+DESCRIPTOR_ERROR. Every descriptor with dr <= 1 passes, because abs(T1) < 2 in its
+format, so the check only matters if the range-step limit is ever raised. The
+first search of a line starts from the loaded K, which must lie within 62 of
+the correct tap position at the start depth.
 
 Delay engine
 ------------
 
-A pair's state between updates is a candidate distance x and its midpoint term
-``g(x) = Q - x^2 + x - 1``. We use the predicate ``P(x) = (x <= 0) or
-(g(x) >= 0)``, which holds exactly for ``x <= round(sqrt(Q))``, so D is the
-largest x with P(x). Note that the x <= 0 part matters: for Q = 0 the midpoint
-test alone fails at x = 0, and a search near an element can step below zero.
+Each lane has one ``ubf_delay_engine``. It serves one pair per cycle in the
+slot order of the broadcast, so each pair comes round once per sample period.
+A pair's K, h and R live in a two-port register file. The pair is read in its
+slot, runs through a twelve-cycle pipeline that applies the step and searches
+the new K, and is written back before its slot comes round again. Only the
+pairs in flight are in flip-flops.
 
-The sixteen pair states circulate through a ring of exactly sixteen registers,
-one register per cycle, so a pair comes back to the same stage once per sample
-period. Every stage holds at most one carry-save layer and one carry-propagate
-add.
+We store h with 32 R already added (the fold), so the step needs no R, and R
+is only read near the end of the pipeline, where its new value is formed. The
+search is non-restoring: each of six moves of 32, 16, 8, 4, 2 and 1 goes up
+when P holds at the current K and down otherwise, and one final move of -1 is
+taken when P fails at the end. Each move decides on two sign bits (h, and Z
+against the clamped integer part of Z0), and every stage holds at most one
+wide carry-propagate add.
 
-==========  =================================================================
-Stage       Operation
-==========  =================================================================
-0           If P fails for the stored candidate, D = x - 1 and g gains
-            2x - 2 plus the difference, otherwise D = x and g gains the
-            difference alone. D leaves here for the tap position.
-1 to 15     Move of 2^i for i = 14 down to 0, starting from x = D. If P(x)
-            holds, x grows by 2^i and g loses ``2^i (2x + 2^i - 1)``,
-            otherwise x shrinks by 2^i and g gains ``2^i (2x - 2^i - 1)``.
-            Stage 15 also forms the final x, x - 1, and the difference of the
-            next step with and without 2 (x - 1), so that stage 0 only
-            selects before its add.
-==========  =================================================================
+Cycle c of a pass is counted from the cycle in which its broadcast reaches the
+engine (c = 0).
 
-The moves are non-restoring, so after the last one D is x or x - 1, and stage
-0 of the next pass decides which. The moves reach 2^15 - 1 either way, which
-covers the largest change of D in one step (2^14 + 1 at dr = 1.0).
+=====  =========================================================================
+Cycle  Operation
+=====  =========================================================================
+0      State file read at the broadcast slot. The broadcast transmit term and
+       the beam term (zero unless the slot steps beyond step 0) are
+       registered.
+1      h + 32 R + channel term + beam term in one carry-save layer and one
+       55-bit add. At step 0 and in idle periods both terms are zero, so h is
+       the stored value. ``floor(Z0) = floor(16 T) + (half bit) - K``, a 21-bit
+       add, and its value clamped to [-64, 64].
+2-7    Moves of 2^5 down to 2^0. The direction comes from the sign of h and
+       the flag Z >= 0, and the next flag is set by comparing the new offset
+       with the clamped floor(Z0). Each move is one carry-save layer and one
+       55-bit add. In idle periods nothing moves.
+8      Final correction decided. K + change + 16 x capture index gives the
+       tap. The change of K is ``2 B - 63 - c``, where B has one bit per
+       upward move and c is the correction, so T1 times the change is the sum
+       of the T1 shifted by each upward move, minus 64 T1, plus T1 unless
+       corrected. These eight terms are reduced to two in a carry-save tree.
+       The late part of R is read.
+9      R + T1 change in one carry-save layer and one 55-bit add. The
+       correction ``2 o - 1 - 2 Z0`` is added to h in carry-save form.
+10     h + 32 R, one 55-bit add (only in step periods).
+11     Write-back of K, h and R, or the load in its place.
+=====  =========================================================================
 
-A move of 2^j changes g by a multiple of 2^j, so before the move of 2^i the
-low i + 1 bits of g are still those left by stage 0. The search therefore
-carries ``K = g >> (i + 1)`` in 33 bits, together with those low bits. A move
-computes ``K' = 2K + M + g[i]``, where M is the change of g divided by 2^i
-(``-(2x + 2^i - 1)`` up, ``2x - 2^i - 1`` down) and the low bit g[i] enters
-as the carry in. The sign of K is the sign of g, and after the move of 1 the
-value K is g itself. Every search add is therefore 33 bits wide, whatever the
-move.
+The tap leaves in cycle 9 (``ubf_delay_pkg::DELAY_LATENCY``):
+``tap.index = capture_index + floor(K / 16)`` modulo 2^16 and
+``tap.phase = K mod 16``, valid only for active slots of step periods.
 
-We never form x itself inside the search. Before the move of 2^i the offset
-``x - D`` is ``2B - 2^15 + 2^(i+1)``, where B is the sum of the upward moves so
-far, one bit per move. Twice the offset is therefore B with the top bit
-inverted (for an upward move, the other bits inverted) followed by a constant,
-so the offset and the constants of a move make up a single operand without an
-adder. The other operand of M is 2D, inverted for an upward move. Whether
-x <= 0 matters only when D < 2^16, and it is decided one stage ahead by
-comparing the low 16 bits of D with 2^15 minus the reach of the moves, which is
-again plain wiring. In a period without a step the difference is zero, so the
-search finds the same D and the state is unchanged.
+For example, take the skin-line pair of the number system at step 1 with
+dr = 0.5 and T1 = 0.5 (so d = 0.5, 16 T = 8 and the correct K = 16). The
+stored K is 0, so Z0 = 8.5 and h = 64 - 72.25 = -8.25. P holds because
+Z0 >= 0, and the moves go up to 32 (Z = -23.5, h fails), down to 16
+(Z = -7.5, h = 7.75 passes), up to 24, down to 20, 18 and 17 (each failing),
+and the correction takes 16.
 
-For example, with D = 8192 (half a sample) and a new distance of 0.75 sample
-(D' = 12288), stage 1 finds P(8192) true and moves to 24576, stage 2 finds it
-false and moves to 16384, and stage 3 moves to 12288. Stage 4 finds P true
-and moves up to 14336, every later move goes down, and the last one leaves
-x = 12289 with P false. Stage 0 of the next pass then takes D = 12288.
+Register file
+~~~~~~~~~~~~~
 
-The tap position adds ``4 D`` (D in 2^-16 sample), the transmit term,
-``2^11`` for the rounding and ``capture_index * 2^16`` in one 32-bit sum, so
-that bits 31:12 hold ``capture_index * 16 + t16`` with ``t16 = round(16 tau)``.
-Then ``tap.index = capture_index + floor(t16 / 16)`` modulo 2^16 and
-``tap.phase = t16 mod 16``. A negative delay wraps the index like any other.
+The state of a lane is 16 words of 131 bits in two ``ubf_ram_1r1w``
+instances. The first holds K, h and the low 9 bits of R (85 bits), and is read
+in cycle 0. The second holds the upper 46 bits of R and is read in cycle 8, so
+that R does not travel through the search. Both are written in cycle 11. In
+the large build with ``UBF_ASAP7_MACROS`` they map onto three
+``fakeregfile_32x46`` macros (16 of 32 words used). The read of a slot and the
+write of the slot eleven cycles behind it never meet.
+
+The file has one writer. The initialization result replaces the write-back
+data of its pair in cycle 11 of a pass in a period without a step, and the
+loop stores it. A load for slot s is therefore taken in the cycle that comes
+``ubf_delay_pkg::LOAD_LAG`` (11) cycles after a broadcast of slot s with step
+low, and it must come before the broadcast of that slot at step 0. The load
+also writes the per-channel term into the register of its channel. In every
+other pass the loop writes back the state it computed, and an idle pass
+writes back what it read. Assertions check that every read returns the last
+word written for its slot, five cycles after that write, so the state read
+is always the one written back one period earlier or the load.
 
 ==================  ====================================================
 Port                Use
 ==================  ====================================================
 ``lane_index_i``    selects the loads addressed to this lane
-``lane_ctx_i``      only ``capture_index`` is used
-``delay_bcast_i``   slot, step flag, per-beam term and transmit term
+``lane_ctx_i``      ``capture_index`` and ``tx_slope``, used in cycle 8
+``delay_bcast_i``   slot, step flags, transmit term and beam term
 ``delay_load_i``    start-depth state and per-channel term of a pair
-``tap_o``           read position of the slot broadcast 4 cycles earlier
+``tap_o``           read position of the slot broadcast 9 cycles earlier
 ==================  ====================================================
 
-``ubf_delay_pkg::DELAY_LATENCY`` is 4: the tap of the slot broadcast in cycle
-t leaves in cycle t + 4. ``tap_o.valid`` is high only for active slots of step
-periods. A load for slot s must arrive in the cycle that broadcasts slot s,
-and an assertion checks this. The load replaces the pair's state at the ring
-boundary one cycle later, and its per-channel term is written into the
-register of the slot's channel.
+``lane_ctx_i`` must hold the firing's values in cycle 8 of every pass from
+step 0 to the last step.
 
 Initialization
 --------------
@@ -287,6 +384,10 @@ g = 0.0079994 against 1/125 = 0.008.
 Broadcast and load fields
 -------------------------
 
+The broadcast of slot s (channel e, beam b) in the period of step j describes
+that step. In periods without a step only ``valid``, ``step``, ``active`` and
+``slot`` are used.
+
 ``delay_bcast_t``:
 
 ===============  ====  ======================================================
@@ -294,13 +395,16 @@ Field            Bits  Meaning
 ===============  ====  ======================================================
 valid            1     the timebase runs and a slot is described
 step             1     the slot belongs to a step period
+first            1     the step is step 0, whose h is the loaded one
 active           1     the slot serves a pair (slot < pairs per lane)
 slot             4     slot number
-beam_term        48    per-beam part of the difference of Q
-tx_term          36    ``T0 + b dT0 + j T1``, signed Q20.16
+tx16             49    ``2^32 T_b(j)`` modulo 2^49, that is 16 T_b(j) in
+                       1/16 sample with 28 fraction bits
+beam_term        52    ``beam_term(b, j)`` of the number system, used for
+                       j >= 1
 ===============  ====  ======================================================
 
-``delay_load_t``:
+``delay_load_t`` gives the state of pair (e, b) for step 0 (depth n0):
 
 ===============  ====  ======================================================
 Field            Bits  Meaning
@@ -308,42 +412,45 @@ Field            Bits  Meaning
 valid            1     a pair is loaded
 lane             7     destination lane
 slot             4     destination slot
-distance         30    D at the start depth
-term             33    ``g = Q - D^2 + D - 1``
-channel_term     44    per-channel part of the difference of Q
+tap              21    K0 modulo 2^21, within 62 of the correct tap position
+term             55    ``h = 256 d^2 - Z^2`` for K0, rounded to the nearest
+                       2^-27 (ties up), modulo 2^55
+product          55    ``2^32 T1 K0`` modulo 2^55, exact
+channel_term     45    ``channel_term(e)`` of the number system
+element_pos      20    x_e in signed Q11.8, for the apodization
 ===============  ====  ======================================================
 
 Timing and area
 ---------------
 
-Every stage holds at most one carry-save layer and one carry-propagate add.
-The search adds are 33 bits wide. The widest adds are 47 bits: the difference
-in stage 0, the difference plus ``2 (x - 1)`` in stage 15, and the sum of the
-per-channel and per-beam terms ahead of the ring. The tap position is a
-four-operand 32-bit sum. The beam
-geometry and the initialization unit split every multiply into 12-bit slices
-over two stages, and the 62-bit sum of Q takes two cycles in 31-bit halves.
+The engine's adds are at most 55 bits, one per stage, and the narrow adds
+beside them (the 21-bit tap and floor(Z0), the 9-bit search offsets) are short.
+The reads of the register file start each pass, and the write takes its data
+from flip-flops.
 
-We synthesized each unit alone with Yosys and ABC on the slow ASAP7 corner
-(RVT, SS), sized the netlist with OpenROAD ``repair_timing`` at 1,667 ps
-without placement or wire parasitics, and counted cells after mapping. These
-figures are estimates, not results of ``make synth``.
+The engine was synthesized alone with ``make synth-unit UNIT=ubf_delay_engine``
+(large build, ``UBF_ASAP7_MACROS``, slow corner). The first two revisions ran
+the same recipe on a file list cut down to the engine, its package and the RAM
+wrapper, while the rest of the tree did not yet elaborate. Cells exclude the
+three register-file macros.
 
-=====================  ============  ===========  ========================
-Unit                   Cells         Flip-flops   Worst setup slack (ps)
-=====================  ============  ===========  ========================
-``ubf_delay_engine``   8,330         1,700        +3
-``ubf_delay_init``     22,505        3,452        +22
-``ubf_beam_geometry``  16,106        1,484        +15
-=====================  ============  ===========  ========================
+=============================================  ========  ==========  ===========
+Revision                                       Cells     Flip-flops  Worst slack
+=============================================  ========  ==========  ===========
+First trial, 54-bit h and R                    13,645    1,739       +337 ps
+Z in place of Y, correction folded into the    12,367    1,805       +432 ps
+write-back sum
+One bit wider for distances up to 65,000       12,823    1,846       +517 ps
+samples (current)
+=============================================  ========  ==========  ===========
 
-The 64 engines of the large build come to about 533 k cells against a budget
-of 220 k. Most of it is inherent to the ring: sixteen states of about 100 bits
-each, and fifteen 33-bit carry-propagate adds with their carry-save layers per
-lane. The engine meets 1,667 ps with 3 ps to spare in this estimate, so the
-full flow with wires may well show violations on the 47-bit adds. It has not
-been run.
-
+The engine misses its share of 5,500 cells per lane by more than a factor of
+two, and tuning stopped after the second revision. It holds nine 55-bit
+carry-propagate adds (the step, six moves, R and the fold), about a dozen
+carry-save layers and 1,850 flip-flops, and the flow maps each wide add to a
+Han-Carlson prefix adder of about 500 cells. With the slack above 400 ps, a
+smaller carry structure per adder is the largest remaining saving, and the
+next is the search width, which could shrink by one bit per move.
 Verification
 ------------
 
