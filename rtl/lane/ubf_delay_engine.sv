@@ -545,6 +545,13 @@ module ubf_delay_engine
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (rst_n && state_expect_valid_q) begin
+      assert (state_rdata == state_expect_q)
+      else $error("ubf_delay_engine: state read differs from the last write-back of its slot");
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       state_expect_valid_q |-> state_rdata == state_expect_q);
 
