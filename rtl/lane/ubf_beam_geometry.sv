@@ -192,6 +192,7 @@ module ubf_beam_geometry
   logic signed [CentreW-1:0] centre_acc_q;
   logic [ApertureW-1:0] aperture_acc_q;
   logic advance;
+  logic pending_step_q;
 
   assign wide_product = TermW'(product);
   assign advance = running && slot == SLOT_W'(AdvanceSlot) && pending_step_q;
@@ -333,7 +334,6 @@ module ubf_beam_geometry
   } broadcast_values_t;
 
   step_tag_t pending_q;
-  logic pending_step_q;
   broadcast_values_t current_q;
   logic current_step_q;
   broadcast_values_t source;

@@ -18,6 +18,7 @@ module tb_delay_bench
   localparam int Pairs = Cfg.channels * Cfg.beams;
   localparam real Pi = 3.14159265358979;
   localparam real SampleRate = 37.5e6;
+  localparam int TapW = SAMPLE_INDEX_W + PHASE_W;
 
   typedef logic signed [127:0] wide_t;
 
@@ -421,11 +422,11 @@ module tb_delay_bench
           transmit = field_transmit(lane_ctx, beam, index);
           exact_delay = field_delay(square, transmit);
 
-          // The tap position modulo 2^20, unwrapped next to the exact delay
+          // The tap position modulo 2^20 as index and phase, unwrapped next to the exact delay
           estimate = longint'($floor(16.0 * exact_delay + 0.5));
           tap_pos = 16 * longint'(16'(tap[lane].index - lane_ctx.capture_index)) +
               longint'(tap[lane].phase);
-          delta = sext((tap_pos - estimate) & ((64'd1 << TAP_POS_W) - 1), TAP_POS_W);
+          delta = sext((tap_pos - estimate) & ((64'd1 << TapW) - 1), TapW);
           tap_pos = estimate + delta;
           actual = real'(tap_pos) / 16.0;
 
