@@ -274,7 +274,59 @@ module ubf_sequencer
       // Shadow settings, one cycle after accept_o
       if (capture_q) begin
         init_ctx_q.settings <= lane_settings_i;
+        init_ctx_q.window_bank <= !lane_ctx_q.window_bank;
         line_ctx_q[firing_ctx_q].settings <= line_settings_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window stream to the lanes
+  // ---------------------------------------------------------------------------
+
+  // The lanes hold two copies of the window table and dead mask. A captured
+  // firing takes the copy that the running firing does not use, its table goes
+  // there one word per cycle right after the capture, and its step 0 switches
+  // the lanes over together with lane_ctx_q.
+  localparam int unsigned WeightDrop = WEIGHT_W - 1 - LANE_WEIGHT_FRAC;
+  localparam int unsigned LaneWeightMax = (1 << LANE_WEIGHT_W) - 1;
+
+  function automatic logic [LANE_WEIGHT_W-1:0] lane_weight(input logic [WEIGHT_W-1:0] code);
+    logic [WEIGHT_W:0] rounded;
+    rounded = ({1'b0, code} + (WEIGHT_W + 1)'(1 << (WeightDrop - 1))) >> WeightDrop;
+    return (rounded > (WEIGHT_W + 1)'(LaneWeightMax)) ? LANE_WEIGHT_W'(LaneWeightMax) :
+        LANE_WEIGHT_W'(rounded);
+  endfunction
+
+  logic stream_q;
+  logic [WINDOW_WORD_INDEX_W-1:0] stream_word_q;
+  ubf_window_load_t window_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_q <= 1'b0;
+      stream_word_q <= '0;
+      window_load_q <= '0;
+    end else begin
+      if (capture_q) begin
+        stream_q <= 1'b1;
+        stream_word_q <= '0;
+      end else if (stream_q) begin
+        stream_word_q <= stream_word_q + 1'b1;
+        if (stream_word_q == WINDOW_WORD_INDEX_W'(WINDOW_WORDS - 1)) stream_q <= 1'b0;
+      end
+
+      window_load_q <= '0;
+      if (stream_q) begin
+        window_load_q.valid <= 1'b1;
+        window_load_q.bank <= init_ctx_q.window_bank;
+        window_load_q.word <= stream_word_q;
+        window_load_q.dead <= init_ctx_q.settings.dead_mask[stream_word_q*WINDOW_DEAD_W+:WINDOW_DEAD_W];
+        for (int k = 0; k < WINDOW_WORD_WEIGHTS; k++) begin
+          window_load_q.weight[k] <= lane_weight(
+              init_ctx_q.settings.window[stream_word_q*WINDOW_WORD_WEIGHTS+k]
+          );
+        end
       end
     end
   end
@@ -367,7 +419,12 @@ module ubf_sequencer
   assign accept_o = accept_q;
   assign step_o = step_q;
   assign init_ctx_o = init_ctx_q;
-  assign lane_ctx_o = lane_ctx_q;
+
+  always_comb begin
+    lane_ctx_o = lane_ctx_q;
+    lane_ctx_o.window_load = window_load_q;
+  end
+
   assign line_ctx_o = line_ctx_q;
   assign events_o = events_q;
   assign busy_o = busy_q;

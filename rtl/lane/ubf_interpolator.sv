@@ -37,8 +37,8 @@ module ubf_interpolator
   } digit_t;
 
   // Three rows into two per level, until two are left
-  function automatic logic [1:0][SumW-1:0] carry_save(input rows_t rows);
-    rows_t level = rows;
+  function automatic logic [1:0][SumW-1:0] carry_save(input rows_t inputs);
+    rows_t level = inputs;
     int unsigned count = Rows;
     while (count > 2) begin
       rows_t next = '0;

@@ -57,17 +57,47 @@ module ubf_lane
   // Slot tag pipeline
   // ---------------------------------------------------------------------------
 
-  ubf_slot_tag_t [LaneLatency-1:0] tag_q;
+  // Only the valid bit and the slot change from slot to slot. The step fields
+  // change with slot 0 alone, and the lane latency is shorter than a period, so
+  // they wait in a two-entry hold instead of the full delay line: the fields
+  // of an incoming slot 0 are held, and pass to the output when that slot 0
+  // reaches the end of the line.
+  typedef struct packed {
+    logic                       first;
+    logic                       last;
+    logic [COUNT_W-1:0]         index;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+  } step_fields_t;
+
+  logic [LaneLatency-1:0] valid_q;
+  logic [LaneLatency-1:0][SLOT_W-1:0] slot_q;
+  step_fields_t incoming_q;
+  step_fields_t outgoing_q;
+  // Stages that reset emptied look like slot 0 until the line has refilled
+  logic [SLOT_W-1:0] refill_q;
   logic read_tag_valid;
   logic [SLOT_W-1:0] read_tag_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q <= '0;
+      valid_q <= '0;
+      slot_q <= '0;
+      incoming_q <= '0;
+      outgoing_q <= '0;
+      refill_q <= '0;
     end else begin
-      tag_q[0] <= slot_tag_i;
+      if (refill_q != SLOT_W'(LaneLatency - 1)) refill_q <= refill_q + 1'b1;
+      valid_q[0] <= slot_tag_i.valid;
+      slot_q[0]  <= slot_tag_i.slot;
       for (int stage = 1; stage < LaneLatency; stage++) begin
-        tag_q[stage] <= tag_q[stage-1];
+        valid_q[stage] <= valid_q[stage-1];
+        slot_q[stage]  <= slot_q[stage-1];
+      end
+      if (slot_tag_i.slot == '0) begin
+        incoming_q <= '{slot_tag_i.first, slot_tag_i.last, slot_tag_i.index, slot_tag_i.ctx};
+      end
+      if (slot_q[LaneLatency-2] == '0 && refill_q == SLOT_W'(LaneLatency - 1)) begin
+        outgoing_q <= incoming_q;
       end
     end
   end
@@ -76,11 +106,19 @@ module ubf_lane
     assign read_tag_valid = slot_tag_i.valid;
     assign read_tag_slot  = slot_tag_i.slot;
   end else begin : g_tag_at_read_delayed
-    assign read_tag_valid = tag_q[DelayLatency-1].valid;
-    assign read_tag_slot  = tag_q[DelayLatency-1].slot;
+    assign read_tag_valid = valid_q[DelayLatency-1];
+    assign read_tag_slot  = slot_q[DelayLatency-1];
   end
 
-  assign slot_tag_o = tag_q[LaneLatency-1];
+  always_comb begin
+    slot_tag_o = '0;
+    slot_tag_o.valid = valid_q[LaneLatency-1];
+    slot_tag_o.slot = slot_q[LaneLatency-1];
+    slot_tag_o.first = outgoing_q.first;
+    slot_tag_o.last = outgoing_q.last;
+    slot_tag_o.index = outgoing_q.index;
+    slot_tag_o.ctx = outgoing_q.ctx;
+  end
 
   // ---------------------------------------------------------------------------
   // Delay engine
@@ -167,6 +205,7 @@ module ubf_lane
       .rst_n         (rst_n),
       .lane_index_i  (lane_index_i),
       .lane_ctx_i    (lane_ctx_i),
+      .delay_load_i  (delay_load_i),
       .pair_valid_i  (slot_tag_i.valid),
       .channel_i     (channel_of_slot(slot_tag_i.slot)),
       .apod_bcast_i  (apod_bcast_i),
@@ -179,6 +218,15 @@ module ubf_lane
 `ifndef SYNTHESIS
   frames_need_timebase :
   assert property (@(posedge clk) disable iff (!rst_n) frame_valid_i |-> time_i.running);
+
+  step_fields_change_with_slot_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_tag_i.slot != '0 |-> $stable(
+      {slot_tag_i.first, slot_tag_i.last, slot_tag_i.index, slot_tag_i.ctx}
+  ));
+
+  lane_latency_within_period :
+  assert property (@(posedge clk) LaneLatency < SLOTS);
 
   tap_matches_tag :
   assert property (@(posedge clk) disable iff (!rst_n) tap.valid == read_tag_valid);

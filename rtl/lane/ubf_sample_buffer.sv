@@ -41,7 +41,7 @@ module ubf_sample_buffer
   localparam int unsigned RowW = RingWordW - 1;
   localparam int unsigned BankDepth = ChannelsPerLane * RingDepth / (2 * WordSamples);
   localparam int unsigned BankAddrW = $clog2(BankDepth);
-  localparam int unsigned FillW = RingW + 1;
+  localparam int unsigned FillW = $clog2(RingDepth + 2);
   localparam int unsigned AgeW = SAMPLE_INDEX_W + 1;
   localparam int unsigned Banks = 2;
 
@@ -120,21 +120,19 @@ module ubf_sample_buffer
   end
 
   // ---------------------------------------------------------------------------
-  // Ring state per channel
+  // Ring state
   // ---------------------------------------------------------------------------
 
-  logic [ChannelsPerLane-1:0][SAMPLE_INDEX_W-1:0] newest_q;
-  logic [ChannelsPerLane-1:0][FillW-1:0] fill_q;
+  // Every channel is written from the held frame within a few cycles, so the
+  // newest sample and the fill level of a channel follow from the held frame
+  // index, the frame count and whether the channel still waits for its write.
+  logic [FillW-1:0] frames_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      newest_q <= '0;
-      fill_q   <= '0;
-    end else if (write_valid) begin
-      newest_q[write_channel] <= hold_index_q;
-      if (fill_q[write_channel] != FillW'(RingDepth)) begin
-        fill_q[write_channel] <= fill_q[write_channel] + 1'b1;
-      end
+      frames_q <= '0;
+    end else if (frame_valid_i && frames_q != FillW'(RingDepth + 1)) begin
+      frames_q <= frames_q + 1'b1;
     end
   end
 
@@ -187,13 +185,17 @@ module ubf_sample_buffer
   // ---------------------------------------------------------------------------
 
   // The taps are inside the ring when q + 2 is not newer than the newest
-  // sample and q - 1 is among the fill_q newest samples.
+  // sample and q - 1 is among the newest min(written, ring_depth) samples.
+  logic read_pending;
   logic [SAMPLE_INDEX_W-1:0] age;
+  logic [FillW-1:0] written;
   logic window_ok;
 
-  assign age = newest_q[read_channel_i] - read_index_i;
-  assign window_ok = (age >= SAMPLE_INDEX_W'(2)) &&
-      (AgeW'(age) + AgeW'(2) <= AgeW'(fill_q[read_channel_i]));
+  assign read_pending = pending_q[read_channel_i];
+  assign age = hold_index_q - read_index_i - SAMPLE_INDEX_W'(read_pending);
+  assign written = frames_q - FillW'(read_pending);
+  assign window_ok = (age >= SAMPLE_INDEX_W'(2)) && (AgeW'(age) + AgeW'(2) <= AgeW'(written)) &&
+      (AgeW'(age) + AgeW'(2) <= AgeW'(RingDepth));
 
   // ---------------------------------------------------------------------------
   // Tap selection

@@ -83,7 +83,13 @@ package ubf_pkg;
   // Apodization formats
   localparam int unsigned WINDOW_ENTRIES = 64;
   localparam int unsigned WINDOW_INDEX_W = 6;
-  localparam int unsigned WEIGHT_W = 16;  // unsigned Q1.15
+  localparam int unsigned WEIGHT_W = 16;  // unsigned Q1.15, register format
+  localparam int unsigned LANE_WEIGHT_W = 11;  // unsigned Q1.10, as the lanes apply it
+  localparam int unsigned LANE_WEIGHT_FRAC = 10;
+  // Window words carried to the lanes, four weights each
+  localparam int unsigned WINDOW_WORD_WEIGHTS = 4;
+  localparam int unsigned WINDOW_WORDS = WINDOW_ENTRIES / WINDOW_WORD_WEIGHTS;
+  localparam int unsigned WINDOW_WORD_INDEX_W = 4;
   localparam int unsigned APERTURE_SLOPE_W = 16;  // unsigned Q0.16, 1 / (2 F#)
   localparam int unsigned APERTURE_MIN_W = 16;  // unsigned Q12.4
   localparam int unsigned APOD_GAIN_MANT_W = 12;  // unsigned Q1.11, normalized
@@ -100,6 +106,8 @@ package ubf_pkg;
   localparam int unsigned DECIM_W = 2;  // log2 of the decimation factor
 
   localparam int unsigned MAX_CHANNELS = 128;
+  // Dead-mask bits that travel with each window word
+  localparam int unsigned WINDOW_DEAD_W = MAX_CHANNELS / WINDOW_WORDS;
   localparam int unsigned SAT_COUNT_W = 16;
   localparam int unsigned DC_SHIFT_W = 4;
 
@@ -328,6 +336,16 @@ package ubf_pkg;
     logic [FILTER_COEFS-1:0][FILTER_COEF_W-1:0] filter_coef;
   } ubf_line_settings_t;
 
+  // One word of a firing's window table and dead mask on its way to the lanes.
+  // Weight k of word w is window entry 4 w + k, and dead bit k is channel 8 w + k.
+  typedef struct packed {
+    logic                                               valid;
+    logic                                               bank;
+    logic [WINDOW_WORD_INDEX_W-1:0]                     word;
+    logic [WINDOW_DEAD_W-1:0]                           dead;
+    logic [WINDOW_WORD_WEIGHTS-1:0][LANE_WEIGHT_W-1:0] weight;
+  } ubf_window_load_t;
+
   // ---------------------------------------------------------------------------
   // Firing contexts
   // ---------------------------------------------------------------------------
@@ -344,6 +362,9 @@ package ubf_pkg;
     logic [DEPTH_W-1:0]        start_depth;
     logic [SAMPLE_INDEX_W-1:0] capture_index;
     ubf_lane_settings_t        settings;
+    // Lane copy of the window table and dead mask that the firing uses, and the stream that fills it
+    logic                      window_bank;
+    ubf_window_load_t          window_load;
   } ubf_lane_ctx_t;
 
   // Everything the IQ demodulator and the output writer use for one line.

@@ -4,7 +4,7 @@ module apodization_bench
 #(
     parameter ubf_cfg_t Cfg = UBF_LARGE,
     parameter int unsigned Lane = 0,
-    parameter int unsigned SampleDelay = 8,
+    parameter int unsigned SampleDelay = 13,
     parameter int unsigned Seed = 1
 ) (
     input  logic clk,
@@ -23,6 +23,7 @@ module apodization_bench
 
   logic rst_n;
   ubf_lane_ctx_t lane_ctx;
+  ubf_delay_pkg::delay_load_t delay_load;
   logic pair_valid;
   logic [ChannelW-1:0] channel;
   ubf_apod_bcast_t apod_bcast;
@@ -39,6 +40,7 @@ module apodization_bench
       .rst_n         (rst_n),
       .lane_index_i  (LaneW'(Lane)),
       .lane_ctx_i    (lane_ctx),
+      .delay_load_i  (delay_load),
       .pair_valid_i  (pair_valid),
       .channel_i     (channel),
       .apod_bcast_i  (apod_bcast),
@@ -57,14 +59,20 @@ module apodization_bench
     int category;
   } pair_t;
 
-  pair_t pairs[$];
   int index_hits[int];
   int category_count[Categories];
   int dead_in_window;
+  int largest_weight_hits;
+  int extreme_sample_hits;
+
+  // Firing settings as the lane applies them: Q11.8 element positions, UQ1.10
+  // weights, dead flags
+  int element_position[ChannelsPerLane];
+  int window[WINDOW_ENTRIES];
+  bit dead_mask[MAX_CHANNELS];
 
   function automatic real element_x(input int channel_in_lane);
-    int element = Lane * ChannelsPerLane + channel_in_lane;
-    return real'(element - int'(Cfg.channels) / 2) * real'(lane_ctx.settings.element_pitch) / 256.0;
+    return real'(element_position[channel_in_lane]) / 256.0;
   endfunction
 
   // Window index from the normalized element position u = (x_e - centre) * g
@@ -81,18 +89,55 @@ module apodization_bench
     return int'($ceil(real'(target - 32) * scale));
   endfunction
 
+  // New settings: element positions through the pair loads, then the window
+  // table and dead mask into the bank that the last firing did not use, then
+  // the switch to that bank.
   task automatic new_context();
-    lane_ctx = '0;
-    lane_ctx.settings.element_pitch = ($urandom_range(3, 0) == 0) ? PITCH_W'(4095) :
-        PITCH_W'($urandom_range(4095, 64));
-    for (int word = 0; word < MAX_CHANNELS / 32; word++) begin
-      lane_ctx.settings.dead_mask[word*32+:32] = $urandom & $urandom;
+    int largest = int'(Cfg.channels) / 2 * 4095;
+    for (int c = 0; c < ChannelsPerLane; c++) begin
+      case ($urandom_range(3, 0))
+        0: element_position[c] = largest;
+        1: element_position[c] = -largest;
+        default: element_position[c] = int'($urandom_range(2 * largest, 0)) - largest;
+      endcase
     end
     for (int entry = 0; entry < WINDOW_ENTRIES; entry++) begin
-      lane_ctx.settings.window[entry] = WEIGHT_W'($urandom);
+      window[entry] = $urandom_range((1 << LANE_WEIGHT_W) - 1, 0);
     end
-    lane_ctx.settings.window[0] = WEIGHT_W'(16'hffff);
-    lane_ctx.settings.window[WINDOW_ENTRIES-1] = WEIGHT_W'(16'h0001);
+    window[0] = (1 << LANE_WEIGHT_W) - 1;
+    window[WINDOW_ENTRIES-1] = 1;
+    window[$urandom_range(WINDOW_ENTRIES - 2, 1)] = 0;
+    for (int channel = 0; channel < MAX_CHANNELS; channel++) dead_mask[channel] = ($urandom_range(3, 0) == 0);
+
+    // Loads of every pair slot, with loads for other lanes in between
+    for (int slot = 0; slot < int'(pairs_per_lane(Cfg)); slot++) begin
+      delay_load = '0;
+      delay_load.valid = 1'b1;
+      delay_load.lane = 7'(Lane);
+      delay_load.slot = SLOT_W'(slot);
+      delay_load.element_pos = POS_W'(element_position[slot/int'(Cfg.beams)]);
+      @(negedge clk);
+      delay_load.lane = 7'(Lane + 1 + $urandom_range(5, 0));
+      delay_load.element_pos = POS_W'($urandom);
+      @(negedge clk);
+    end
+    delay_load = '0;
+
+    for (int word = 0; word < WINDOW_WORDS; word++) begin
+      lane_ctx.window_load = '0;
+      lane_ctx.window_load.valid = 1'b1;
+      lane_ctx.window_load.bank = !lane_ctx.window_bank;
+      lane_ctx.window_load.word = WINDOW_WORD_INDEX_W'(word);
+      for (int k = 0; k < WINDOW_DEAD_W; k++) begin
+        lane_ctx.window_load.dead[k] = dead_mask[word*WINDOW_DEAD_W+k];
+      end
+      for (int k = 0; k < WINDOW_WORD_WEIGHTS; k++) begin
+        lane_ctx.window_load.weight[k] = LANE_WEIGHT_W'(window[word*WINDOW_WORD_WEIGHTS+k]);
+      end
+      @(negedge clk);
+    end
+    lane_ctx.window_load = '0;
+    lane_ctx.window_bank = !lane_ctx.window_bank;
   endtask
 
   task automatic drive_pair(output pair_t pair);
@@ -100,7 +145,7 @@ module apodization_bench
     int  shift;
     int  centre;
     int  distance;
-    int  element_position;
+    int  position;
     int  category;
     int  c;
     real x_e;
@@ -109,7 +154,7 @@ module apodization_bench
     mant = $urandom_range(4095, 2048);
     shift = (category == 4) ? $urandom_range(31, 14) : $urandom_range(3, 0);
     x_e = element_x(c);
-    element_position = int'(x_e * 256.0);
+    position = element_position[c];
     case (category)
       1: distance = edge_distance($urandom_range(1, 0) ? 0 : 64, mant, shift);
       2: distance = edge_distance($urandom_range(1, 0) ? 0 : 64, mant, shift) - 1;
@@ -118,7 +163,7 @@ module apodization_bench
       distance = $urandom_range(2 * edge_distance(64, mant, shift), 0) -
           edge_distance(64, mant, shift);
     endcase
-    centre = element_position - distance;
+    centre = position - distance;
     if (centre > 524287) centre = 524287;
     if (centre < -524288) centre = -524288;
 
@@ -133,12 +178,14 @@ module apodization_bench
     pair.index = model_index(x_e, centre, mant, shift);
     pair.weight = 0;
     if (pair.valid && pair.index >= 0 && pair.index < int'(WINDOW_ENTRIES)) begin
-      if (lane_ctx.settings.dead_mask[Lane*ChannelsPerLane+c]) dead_in_window++;
-      else pair.weight = int'(lane_ctx.settings.window[pair.index]);
+      if (dead_mask[Lane*ChannelsPerLane+c]) dead_in_window++;
+      else pair.weight = window[pair.index];
+      largest_weight_hits += int'(pair.weight == (1 << LANE_WEIGHT_W) - 1);
     end
     pair.ok = ($urandom_range(7, 0) != 0);
     if (!pair.ok) pair.sample = 0;
     else if ($urandom_range(9, 0) == 0) pair.sample = $urandom_range(1, 0) ? 65535 : -65536;
+    else if ($urandom_range(9, 0) == 0) pair.sample = $urandom_range(1, 0) ? 40960 : -40960;
     else pair.sample = longint'($urandom_range(81920, 0)) - 40960;
     if (pair.valid) begin
       category_count[category]++;
@@ -151,7 +198,9 @@ module apodization_bench
     longint expected_out;
     bit expected_error;
     // Weighted sample rounded half up to four fraction bits
-    expected_out   = longint'($floor((real'(pair.sample) * real'(pair.weight)) / 32768.0 + 0.5));
+    expected_out = longint'($floor(real'(pair.sample) * real'(pair.weight) / 1024.0 + 0.5));
+    extreme_sample_hits += int'(pair.weight == (1 << LANE_WEIGHT_W) - 1 &&
+                                (pair.sample == 65535 || pair.sample == -65536));
     expected_error = pair.valid && !pair.ok && pair.weight != 0;
     checks_o++;
     if (longint'(lane_out) != expected_out || window_error !== expected_error) begin
@@ -174,20 +223,22 @@ module apodization_bench
     errors_o = 0;
     checks_o = 0;
     dead_in_window = 0;
+    largest_weight_hits = 0;
+    extreme_sample_hits = 0;
+    lane_ctx = '0;
+    delay_load = '0;
     rst_n = 1'b0;
     pair_valid = 1'b0;
     channel = '0;
     apod_bcast = '0;
     sample = '0;
     sample_ok = 1'b0;
-    new_context();
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
     for (int segment = 0; segment < Segments; segment++) begin
       new_context();
-      @(negedge clk);
       for (int n = 0; n < PairsPerSegment + SampleDelay + 2; n++) begin
         // New pair in, sample of an older pair in, result of an older one out
         if (n < PairsPerSegment) begin
@@ -213,16 +264,15 @@ module apodization_bench
     foreach (category_count[category]) begin
       if (category_count[category] == 0) errors_o++;
     end
-    if (!index_hits.exists(
-            -1
-        ) || !index_hits.exists(
-            0
-        ) || !index_hits.exists(
-            63
-        ) || !index_hits.exists(
-            64
-        ) || dead_in_window == 0) begin
-      $display("apodization %0d/%0d lane %0d: an aperture edge or a dead element was missed",
+    for (int index = -1; index <= int'(WINDOW_ENTRIES); index++) begin
+      if (!index_hits.exists(index)) begin
+        $display("apodization %0d/%0d lane %0d: window index %0d never hit", Cfg.channels,
+                 Cfg.beams, Lane, index);
+        errors_o++;
+      end
+    end
+    if (dead_in_window == 0 || largest_weight_hits == 0 || extreme_sample_hits == 0) begin
+      $display("apodization %0d/%0d lane %0d: a dead element or the largest product was missed",
                Cfg.channels, Cfg.beams, Lane);
       errors_o++;
     end else begin

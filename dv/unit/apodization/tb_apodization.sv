@@ -15,7 +15,7 @@ module tb_apodization;
   apodization_bench #(
       .Cfg        (UBF_LARGE),
       .Lane       (0),
-      .SampleDelay(8),
+      .SampleDelay(13),
       .Seed       (3)
   ) u_large_first (
       .clk     (clk),

@@ -35,6 +35,7 @@ module lane_bench
   logic [ChannelsPerLane-1:0][SAMPLE_W-1:0] frame_sample;
   ubf_lane_ctx_t lane_ctx;
   ubf_delay_pkg::delay_bcast_t delay_bcast;
+  ubf_delay_pkg::delay_load_t delay_load;
   ubf_apod_bcast_t apod_bcast;
   ubf_slot_tag_t slot_tag;
   logic signed [LANE_OUT_W-1:0] lane_out;
@@ -53,7 +54,7 @@ module lane_bench
       .frame_sample_i(frame_sample),
       .lane_ctx_i    (lane_ctx),
       .delay_bcast_i (delay_bcast),
-      .delay_load_i  ('0),
+      .delay_load_i  (delay_load),
       .apod_bcast_i  (apod_bcast),
       .slot_tag_i    (slot_tag),
       .lane_out_o    (lane_out),
@@ -74,36 +75,84 @@ module lane_bench
   longint cycle;
   expect_t expected[longint];
   longint reset_end;
+  int step_index_now;
+  // Set from a reset of the lane to the end of that period, where tags carry no step fields
+  bit in_reset_period;
   localparam expect_t Idle = '{tag: '0, out: 0, error: 1'b0};
   int edge_valid;
   int edge_invalid;
+  int reloads;
+  // Settings as the lane applies them: Q11.8 element positions, UQ1.10 weights
+  int element_position[ChannelsPerLane];
+  int window[WINDOW_ENTRIES];
+  bit dead_mask[MAX_CHANNELS];
   int error_pairs;
   int nonzero_outputs;
 
+  // The read of a slot comes DELAY_LATENCY cycles after its tag, so a block can
+  // see frames that have not been presented yet. Frames come every 16 cycles.
   function automatic longint newest_seen(input int channel, input longint block_start);
-    for (longint k = last_frame; k >= first_frame; k--) begin
-      if (frame_cycle[k] + 1 + channel < block_start) return k;
+    for (longint k = last_frame + 2; k >= first_frame; k--) begin
+      longint presented = (k <= last_frame) ? frame_cycle[k] : frame_cycle[last_frame] + 16 * (k - last_frame);
+      if (presented + 1 + channel < block_start) return k;
     end
     return first_frame - 1;
   endfunction
 
+  // Samples are drawn when first needed, by a frame or by a read ahead of it
+  function automatic logic [SAMPLE_W-1:0] sample_of(input int channel, input longint frame);
+    if (!history[channel].exists(frame)) history[channel][frame] = SAMPLE_W'($urandom);
+    return history[channel][frame];
+  endfunction
+
   function automatic int window_index(input int channel, input int centre, input int mant,
                                       input int shift);
-    int  element = Lane * ChannelsPerLane + channel;
-    real x_e = real'(element - int'(Cfg.channels) / 2) * real'(lane_ctx.settings.element_pitch);
-    real u = (x_e - real'(centre)) / 256.0 * real'(mant) / (2.0 ** (11 + shift));
+    real u = real'(element_position[channel] - centre) / 256.0 * real'(mant) / (2.0 ** (11 + shift));
     return int'($floor(32.0 * (u + 1.0)));
   endfunction
 
-  task automatic new_context();
-    lane_ctx = '0;
-    lane_ctx.settings.element_pitch = PITCH_W'($urandom_range(1024, 64));
-    for (int word = 0; word < MAX_CHANNELS / 32; word++) begin
-      lane_ctx.settings.dead_mask[word*32+:32] = $urandom & $urandom & $urandom;
+  // New firing settings, driven in the first cycle of a period without a step:
+  // element positions with the pair loads, and the window table and dead mask
+  // into the bank that the lane does not use, which the lane takes at the end
+  // of the period. The period takes one frame and one tag per cycle as usual.
+  task automatic new_context(inout longint frame_number);
+    int pitch = $urandom_range(1024, 64);
+    for (int c = 0; c < ChannelsPerLane; c++) begin
+      int element = Lane * ChannelsPerLane + c;
+      element_position[c] = (element - int'(Cfg.channels) / 2) * pitch + $urandom_range(255, 0) - 128;
     end
     for (int entry = 0; entry < WINDOW_ENTRIES; entry++) begin
-      lane_ctx.settings.window[entry] = WEIGHT_W'($urandom_range(65535, 1));
+      window[entry] = $urandom_range((1 << LANE_WEIGHT_W) - 1, 1);
     end
+    for (int channel = 0; channel < MAX_CHANNELS; channel++) dead_mask[channel] = ($urandom_range(7, 0) == 0);
+
+    for (int slot = 0; slot < 16; slot++) begin
+      delay_load = '0;
+      if (slot < int'(Pairs)) begin
+        delay_load.valid = 1'b1;
+        delay_load.lane = 7'(Lane);
+        delay_load.slot = SLOT_W'(slot);
+        delay_load.element_pos = POS_W'(element_position[slot/int'(Cfg.beams)]);
+      end
+      lane_ctx.window_load = '0;
+      lane_ctx.window_load.valid = 1'b1;
+      lane_ctx.window_load.bank = !lane_ctx.window_bank;
+      lane_ctx.window_load.word = WINDOW_WORD_INDEX_W'(slot);
+      for (int k = 0; k < WINDOW_DEAD_W; k++) lane_ctx.window_load.dead[k] = dead_mask[slot*WINDOW_DEAD_W+k];
+      for (int k = 0; k < WINDOW_WORD_WEIGHTS; k++) begin
+        lane_ctx.window_load.weight[k] = LANE_WEIGHT_W'(window[slot*WINDOW_WORD_WEIGHTS+k]);
+      end
+      drive_frame(frame_number);
+      drive_slot(1'b0, slot, step_index_now);
+      check_output();
+      @(posedge clk);
+      cycle++;
+      @(negedge clk);
+    end
+    delay_load = '0;
+    lane_ctx.window_load = '0;
+    lane_ctx.window_bank = !lane_ctx.window_bank;
+    reloads++;
   endtask
 
   // One slot: tag, apodization terms, tap position, and the model's answer
@@ -130,6 +179,11 @@ module lane_bench
     slot_tag.index = COUNT_W'(step_index);
     slot_tag.first = (step_index == 0);
     slot_tag.ctx = CONTEXT_INDEX_W'(step_index);
+    if (in_reset_period) begin
+      slot_tag.index = '0;
+      slot_tag.first = 1'b0;
+      slot_tag.ctx = '0;
+    end
     apod_bcast = '0;
     tap = '0;
     entry.tag = slot_tag;
@@ -162,28 +216,26 @@ module lane_bench
 
       mant = $urandom_range(4095, 2048);
       shift = $urandom_range(2, 0);
-      centre = int'(real'(Lane * ChannelsPerLane + channel - int'(Cfg.channels) / 2) *
-                    real'(lane_ctx.settings.element_pitch)) +
-          int'($urandom_range(3 << (7 + shift), 0)) - (3 << (6 + shift));
+      centre = element_position[channel] + int'($urandom_range(3 << (7 + shift), 0)) -
+          (3 << (6 + shift));
       apod_bcast.centre = POS_W'(centre);
       apod_bcast.gain_mant = APOD_GAIN_MANT_W'(mant);
       apod_bcast.gain_shift = APOD_GAIN_SHIFT_W'(shift);
 
       index = window_index(channel, centre, mant, shift);
       weight = 0;
-      if (index >= 0 && index < int'(WINDOW_ENTRIES) &&
-          !lane_ctx.settings.dead_mask[Lane*ChannelsPerLane+channel]) begin
-        weight = int'(lane_ctx.settings.window[index]);
+      if (index >= 0 && index < int'(WINDOW_ENTRIES) && !dead_mask[Lane*ChannelsPerLane+channel]) begin
+        weight = window[index];
       end
 
       exact = 0.0;
       if (taps_ok) begin
         for (int k = 0; k < 4; k++) begin
-          exact += real'($signed(history[channel][q-1+k])) * real'(coef[tap.phase][k]);
+          exact += real'($signed(sample_of(channel, q - 1 + k))) * real'(coef[tap.phase][k]);
         end
       end
-      interpolated = longint'($floor(exact / 1024.0 + 0.5));
-      entry.out = longint'($floor(real'(interpolated) * real'(weight) / 32768.0 + 0.5));
+      interpolated = longint'($floor(exact / 64.0 + 0.5));
+      entry.out = longint'($floor(real'(interpolated) * real'(weight) / 1024.0 + 0.5));
       entry.error = !taps_ok && weight != 0;
       error_pairs += int'(entry.error);
     end
@@ -197,8 +249,7 @@ module lane_bench
       frame_valid = 1'b1;
       frame_index = SAMPLE_INDEX_W'(frame_number);
       for (int c = 0; c < ChannelsPerLane; c++) begin
-        frame_sample[c] = SAMPLE_W'($urandom);
-        history[c][frame_number] = frame_sample[c];
+        frame_sample[c] = sample_of(c, frame_number);
       end
       frame_cycle[frame_number] = cycle;
       last_frame = frame_number;
@@ -216,9 +267,9 @@ module lane_bench
         window_error !== expected[cycle].error) begin
       errors_o++;
       if (errors_o <= 10) begin
-        $display("lane %0d/%0d: cycle %0d slot %0d valid %0b: out %0d error %0b, expected %0d %0b",
-                 Cfg.channels, Cfg.beams, cycle, tag_out.slot, tag_out.valid, lane_out,
-                 window_error, expected[cycle].out, expected[cycle].error);
+        $display("lane %0d/%0d: cycle %0d tag %h: out %0d error %0b, expected tag %h, %0d %0b",
+                 Cfg.channels, Cfg.beams, cycle, tag_out, lane_out, window_error,
+                 expected[cycle].tag, expected[cycle].out, expected[cycle].error);
       end
     end
     expected.delete(cycle);
@@ -248,7 +299,10 @@ module lane_bench
     slot_tag = '0;
     apod_bcast = '0;
     delay_bcast = '0;
-    new_context();
+    delay_load = '0;
+    lane_ctx = '0;
+    reloads = 0;
+    step_index_now = 0;
     wait (coef_ready);
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -264,13 +318,17 @@ module lane_bench
       @(negedge clk);
     end
 
+    new_context(frame_number);
     step_index = 0;
     for (int period = 0; period < Periods; period++) begin
       bit step;
+      step_index_now = step_index;
+      if (period == Periods / 4 || period == 3 * Periods / 4) new_context(frame_number);
       step = ($urandom_range(4, 0) != 0);
       for (int slot = 0; slot < 16; slot++) begin
         // Reset of the lane alone in mid-traffic, with its pipeline full
         if (period == Periods / 2 && slot == ResetSlot) begin
+          in_reset_period = 1'b1;
           rst_n = 1'b0;
           reset_end = cycle + ResetCycles;
           first_frame = frame_number;
@@ -279,14 +337,16 @@ module lane_bench
         end
         if (!rst_n && cycle == reset_end) rst_n = 1'b1;
 
+        // Tags start again with slot 0 after a reset
         drive_frame(frame_number);
-        drive_slot(step && rst_n, slot, step_index);
+        drive_slot(step && rst_n && !in_reset_period, slot, step_index);
         if (!rst_n) expected[cycle+LaneLatency] = Idle;
         check_output();
         @(posedge clk);
         cycle++;
         @(negedge clk);
       end
+      in_reset_period = 1'b0;
       step_index += int'(step);
     end
 
@@ -304,7 +364,8 @@ module lane_bench
         "lane %0d/%0d lane %0d: %0d slots checked, %0d errors, %0d nonzero, %0d window errors, edges %0d valid %0d invalid",
         Cfg.channels, Cfg.beams, Lane, checks_o, errors_o, nonzero_outputs, error_pairs,
         edge_valid, edge_invalid);
-    if (edge_valid == 0 || edge_invalid == 0 || error_pairs == 0 || nonzero_outputs == 0) begin
+    if (edge_valid == 0 || edge_invalid == 0 || error_pairs == 0 || nonzero_outputs == 0 ||
+        reloads != 3) begin
       errors_o++;
     end
     done_o = 1'b1;
