@@ -306,6 +306,8 @@ package ubf_pkg;
     logic [31:0]                          tx_offset_low;
   } ubf_desc_t;
 
+  // Each accessor reads only its own split field.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [TX_T0_W-1:0] desc_tx_offset(input ubf_desc_t desc);
     return {desc.tx_offset_high, desc.tx_offset_low};
   endfunction
@@ -313,6 +315,7 @@ package ubf_pkg;
   function automatic logic [TX_T1_W-1:0] desc_tx_slope(input ubf_desc_t desc);
     return {desc.tx_slope_high, desc.tx_slope_low};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Shadowed settings, copied from the live set at trigger acceptance
