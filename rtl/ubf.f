@@ -6,6 +6,7 @@ rtl/common/ubf_sync.sv
 rtl/common/ubf_reset_sync.sv
 rtl/common/ubf_mult.sv
 rtl/front/ubf_timebase.sv
+rtl/front/ubf_test_pattern.sv
 rtl/front/ubf_ingress.sv
 rtl/ctrl/ubf_apb_bridge.sv
 rtl/ctrl/ubf_regs.sv
@@ -20,11 +21,13 @@ rtl/lane/ubf_interpolator.sv
 rtl/lane/ubf_apodization.sv
 rtl/lane/ubf_lane.sv
 rtl/back/ubf_sine_table.sv
+rtl/back/ubf_dot_product.sv
 rtl/back/ubf_channel_sum.sv
 rtl/back/ubf_iq_demod.sv
 rtl/output/ubf_flop_fifo.sv
 rtl/output/ubf_output_fifo.sv
 rtl/output/ubf_output_packer.sv
 rtl/output/ubf_output_writer.sv
+rtl/output/ubf_compound.sv
 rtl/output/ubf_axi_master.sv
 rtl/top/ubf_top.sv

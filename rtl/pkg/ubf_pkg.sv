@@ -111,6 +111,24 @@ package ubf_pkg;
   localparam int unsigned SAT_COUNT_W = 16;
   localparam int unsigned DC_SHIFT_W = 4;
 
+  // Ingress test pattern
+  localparam int unsigned TEST_MODE_W = 3;
+  localparam int unsigned TEST_INTERVAL_W = 16;
+
+  typedef enum logic [TEST_MODE_W-1:0] {
+    TEST_AFE      = 3'd0,
+    TEST_CONSTANT = 3'd1,
+    TEST_RAMP     = 3'd2,
+    TEST_PRBS     = 3'd3,
+    TEST_IMPULSE  = 3'd4
+  } ubf_test_mode_e;
+
+  typedef struct packed {
+    logic [TEST_MODE_W-1:0]     mode;
+    logic [SAMPLE_W-1:0]        value;
+    logic [TEST_INTERVAL_W-1:0] interval;
+  } ubf_test_pattern_t;
+
   localparam int unsigned CONTEXTS = 4;
   localparam int unsigned CONTEXT_INDEX_W = 2;
 
@@ -509,6 +527,43 @@ package ubf_pkg;
     logic                error;
     logic [WR_TAG_W-1:0] tag;
   } ubf_wr_resp_t;
+
+  // ---------------------------------------------------------------------------
+  // Output writer to compounding engine, compounding engine to AXI master reads
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LINE_BEATS_W = 16;
+  localparam int unsigned READ_BUFFER_BEATS = 256;
+
+  // The proof build keeps the read buffer as small as its output FIFO.
+  function automatic int unsigned read_buffer_beats(input ubf_cfg_t cfg);
+    return (cfg.fifo_beats < READ_BUFFER_BEATS) ? cfg.fifo_beats : READ_BUFFER_BEATS;
+  endfunction
+
+  typedef struct packed {
+    logic                       valid;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+    logic [AXI_ADDR_W-1:0]      address;
+    logic [LINE_BEATS_W-1:0]    beats;
+  } ubf_line_open_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+  } ubf_line_end_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [3:0]            len;
+    logic [WR_TAG_W-1:0]   tag;
+  } ubf_rd_cmd_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  error;
+    logic                  last;
+    logic [WR_TAG_W-1:0]   tag;
+  } ubf_rd_data_t;
 
   // ---------------------------------------------------------------------------
   // Events and status towards the register file
