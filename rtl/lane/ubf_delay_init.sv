@@ -43,7 +43,7 @@ module ubf_delay_init
   localparam int unsigned FracDrop = QFrac - FracW;
 
   localparam int unsigned MulAW = 37;
-  localparam int unsigned MulBW = 31;
+  localparam int unsigned MulBW = 24;
   localparam int unsigned MulPW = MulAW + MulBW;
 
   // 16 T + 1/2 in 2^-18 sample
@@ -173,6 +173,15 @@ module ubf_delay_init
   logic signed [MulAW-1:0] range_sin_q;  // n0 k S
   logic signed [KW-1:0] back_tap;
 
+  // The pitch enters the multiplier as b in two 15-bit halves
+  localparam int unsigned HalfPitchW = PITCH_W / 2;
+
+  logic signed [MulBW-1:0] pitch_low;
+  logic signed [MulBW-1:0] pitch_high;
+
+  assign pitch_low  = MulBW'(init_ctx_i.settings.element_pitch[HalfPitchW-1:0]);
+  assign pitch_high = MulBW'(init_ctx_i.settings.element_pitch[PITCH_W-1:HalfPitchW]);
+
   // Operands of setup cycle i; the product arrives in cycle i + 3
   always_comb begin
     mul_a = '0;
@@ -189,7 +198,7 @@ module ubf_delay_init
         end
         6'd2, 6'd3: begin
           mul_a = MulAW'(pitch);
-          mul_b = MulBW'(pitch);
+          mul_b = pitch_low;
         end
         6'd4: begin
           mul_a = MulAW'(range_q);
@@ -200,8 +209,8 @@ module ubf_delay_init
           mul_b = MulBW'(range_q);
         end
         6'd6: begin
-          mul_a = MulAW'(step_sin_q);
-          mul_b = MulBW'(pitch);
+          mul_a = MulAW'(pitch);
+          mul_b = MulBW'(step_sin_q);
         end
         6'd7: begin
           mul_a = MulAW'(pitch);
@@ -209,7 +218,7 @@ module ubf_delay_init
         end
         6'd8: begin
           mul_a = range_sin_q;
-          mul_b = MulBW'(pitch);
+          mul_b = pitch_low;
         end
         6'd9: begin
           mul_a = range_sin_q;
@@ -234,6 +243,14 @@ module ubf_delay_init
         6'd14: begin
           mul_a = MulAW'(spacing);
           mul_b = MulBW'(spacing);
+        end
+        6'd15, 6'd16: begin
+          mul_a = MulAW'(pitch);
+          mul_b = pitch_high;
+        end
+        6'd17: begin
+          mul_a = range_sin_q;
+          mul_b = pitch_high;
         end
         default: ;
       endcase
@@ -268,19 +285,25 @@ module ubf_delay_init
   // With A = m P - 2^18 (X0 + b DX) (m = e - C/2) and R0 = n0 k,
   // Q = 2^36 R0^2 - 2^7 R0 S A + A^2. Within a channel Q steps by G, which steps by
   // 2^37 DX^2. From channel to channel the first pair steps by E, which steps by
-  // 2 P^2, and the first G steps by -2^19 P DX.
+  // 2 P^2, and the first G steps by -2^19 P DX. G is a multiple of 2^19.
+  localparam int unsigned StepLow = 19;
+  localparam int unsigned StepW = WalkW - StepLow;
+  localparam int unsigned SquareW = 2 * POS_W - 1;
+  localparam int unsigned CrossW = PITCH_W + POS_W + 1;
+  localparam int unsigned PitchSquareW = 2 * PITCH_W + 2;
+
   logic [WalkW-1:0] pair_q;  // Q of the pair issued now
-  logic [WalkW-1:0] pair_step_q;  // G
+  logic [StepW-1:0] pair_step_q;  // G / 2^19
   logic [WalkW-1:0] row_q;  // Q of beam 0 of the channel
-  logic [WalkW-1:0] row_step_q;  // G of beam 0
+  logic [StepW-1:0] row_step_q;  // G of beam 0
   logic [WalkW-1:0] channel_step_q;  // E
-  logic [WalkW-1:0] beam_second_q;  // 2^37 DX^2
-  logic [WalkW-1:0] channel_second_q;  // 2 P^2
-  logic [WalkW-1:0] row_cross_q;  // 2^19 P DX
+  logic [SquareW-1:0] spacing_square_q;  // DX^2
+  logic [PitchSquareW-1:0] channel_second_q;  // 2 P^2
+  logic [CrossW-1:0] row_cross_q;  // P DX
 
   // Setup contributions, one per register and cycle
   logic [WalkW-1:0] row_add;
-  logic [WalkW-1:0] row_step_add;
+  logic [StepW-1:0] row_step_add;
   logic [WalkW-1:0] channel_step_add;
   logic channel_step_sub;
 
@@ -310,11 +333,24 @@ module ubf_delay_init
         channel_step_sub = 1'b1;
       end
       6'd9: row_add = wide_product << 25;
-      6'd10: row_step_add = wide_product << 25;
-      6'd11: row_step_add = wide_product << (19 + HalfShift);
+      6'd10: row_step_add = StepW'(wide_product << (25 - StepLow));
+      6'd11: row_step_add = StepW'(wide_product << HalfShift);
       6'd12: row_add = wide_product << 36;
-      6'd13: row_step_add = wide_product << 37;
-      6'd14: row_step_add = wide_product << 36;
+      6'd13: row_step_add = StepW'(wide_product << (37 - StepLow));
+      6'd14: row_step_add = StepW'(wide_product << (36 - StepLow));
+      6'd15: begin
+        row_add = wide_product << (2 * HalfShift + HalfPitchW);
+        channel_step_add = wide_product << HalfPitchW;
+      end
+      6'd16: begin
+        channel_step_add = wide_product << (HalfShift + 1 + HalfPitchW);
+        channel_step_sub = 1'b1;
+      end
+      6'd17: begin
+        row_add = wide_product << (7 + HalfShift + HalfPitchW);
+        channel_step_add = wide_product << (7 + HalfPitchW);
+        channel_step_sub = 1'b1;
+      end
       default: ;
     endcase
   end
@@ -323,7 +359,7 @@ module ubf_delay_init
   logic issue_last_beam;
   logic walk_channel;
   logic [WalkW-1:0] next_row;
-  logic [WalkW-1:0] next_row_step;
+  logic [StepW-1:0] next_row_step;
 
   typedef logic [SLOTS-1:0] slot_mask_t;
 
@@ -343,7 +379,8 @@ module ubf_delay_init
   assign walk_channel = issue && issue_active && issue_last_beam;
 
   assign next_row = setup ? row_q + row_add : row_q + channel_step_q;
-  assign next_row_step = setup ? row_step_q + row_step_add : row_step_q - row_cross_q;
+  assign next_row_step = setup ? row_step_q + row_step_add :
+      row_step_q - StepW'(signed'(row_cross_q));
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -357,18 +394,21 @@ module ubf_delay_init
       pair_step_q <= next_row_step;
       channel_step_q <= channel_step_sub ? channel_step_q - channel_step_add :
           channel_step_q + channel_step_add;
-      if (result_step == 6'd2) channel_second_q <= wide_product << 1;
-      if (result_step == 6'd11) row_cross_q <= wide_product << 19;
-      if (result_step == 6'd14) beam_second_q <= wide_product << 37;
+      if (result_step == 6'd2) channel_second_q <= PitchSquareW'(product) << 1;
+      if (result_step == 6'd15) begin
+        channel_second_q <= channel_second_q + (PitchSquareW'(product) << (HalfPitchW + 1));
+      end
+      if (result_step == 6'd11) row_cross_q <= CrossW'(product);
+      if (result_step == 6'd14) spacing_square_q <= SquareW'(product);
     end else if (walk_channel) begin
       row_q <= next_row;
       row_step_q <= next_row_step;
       pair_q <= next_row;
       pair_step_q <= next_row_step;
-      channel_step_q <= channel_step_q + channel_second_q;
+      channel_step_q <= channel_step_q + WalkW'(channel_second_q);
     end else if (issue && issue_active) begin
-      pair_q <= pair_q + pair_step_q;
-      pair_step_q <= pair_step_q + beam_second_q;
+      pair_q <= pair_q + {pair_step_q, StepLow'(0)};
+      pair_step_q <= pair_step_q + (StepW'(spacing_square_q) << (37 - StepLow));
     end
   end
 

@@ -40,7 +40,7 @@ package ubf_delay_pkg;
   // Cycles from the issue of a pair in the initialization unit to its load
   localparam int unsigned INIT_LATENCY = 26;
   // Cycles from init_start to the first possible issue
-  localparam int unsigned INIT_SETUP = 18;
+  localparam int unsigned INIT_SETUP = 21;
 
   // Smallest legal capture delay plus output lag, in sample periods. The count
   // allows the rising edge of init_start as late as the first cycle of period
