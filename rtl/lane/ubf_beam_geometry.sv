@@ -197,36 +197,64 @@ module ubf_beam_geometry
   assign wide_product = TermW'(product);
   assign advance = running && slot == SLOT_W'(AdvanceSlot) && pending_step_q;
 
+  // One adder per register: the setup products arrive shifted, and subtracted
+  // ones are inverted with a carry in
+  logic [TermW-1:0] term_operand;
+  logic term_negate;
+  logic [TermW-1:0] term_sum;
+  logic [TermW-1:0] term_step_operand;
+  logic [TermW-1:0] term_beam_operand;
+
+  always_comb begin
+    term_operand = '0;
+    term_negate = 1'b0;
+    term_step_operand = '0;
+    term_beam_operand = '0;
+    if (setup_q) begin
+      case (result_cycle)
+        5'd3: term_operand = wide_product << 48;
+        5'd6: term_operand = wide_product << 37;
+        5'd8: begin
+          term_operand = wide_product << 14;
+          term_negate  = 1'b1;
+        end
+        5'd9: begin
+          term_operand = wide_product << 31;
+          term_negate  = 1'b1;
+        end
+        5'd10: term_beam_operand = wide_product << 11;
+        5'd11: term_beam_operand = wide_product << 28;
+        5'd12: begin
+          term_operand = wide_product;
+          term_step_operand = wide_product << 1;
+        end
+        5'd13: begin
+          term_operand = wide_product << 17;
+          term_step_operand = wide_product << 18;
+        end
+        default: ;
+      endcase
+    end else begin
+      term_operand = term_step_q;
+    end
+  end
+
+  assign term_sum = term_q + (term_negate ? ~term_operand : term_operand) + TermW'(term_negate);
+
   always_ff @(posedge clk) begin
     if (setup_start) begin
       term_q <= TermW'(1 << (TermLowW - 1)) - (TermW'(tx_slope) << 28);
       tx_q <= TX16_W'(tx_offset) << 13;
     end else if (setup_q) begin
-      case (result_cycle)
-        5'd0: term_step_q <= wide_product << 49;
-        5'd1: step_slope_q <= KSlopeW'(product);
-        5'd2: step_sin_q <= KSinW'(product);
-        5'd3: term_q <= term_q + (wide_product << 48);
-        5'd4: aperture_acc_q <= ApertureW'(product);
-        5'd5: centre_acc_q <= CentreW'(product) + CentreW'(1 << 11);
-        5'd6: term_q <= term_q + (wide_product << 37);
-        5'd7: term_beam_q <= wide_product << 37;
-        5'd8: term_q <= term_q - (wide_product << 14);
-        5'd9: term_q <= term_q - (wide_product << 31);
-        5'd10: term_beam_q <= term_beam_q - (wide_product << 11);
-        5'd11: term_beam_q <= term_beam_q - (wide_product << 28);
-        5'd12: begin
-          term_q <= term_q + wide_product;
-          term_step_q <= term_step_q - (wide_product << 1);
-        end
-        5'd13: begin
-          term_q <= term_q + (wide_product << 17);
-          term_step_q <= term_step_q - (wide_product << 18);
-        end
-        default: ;
-      endcase
+      term_q <= term_sum;
+      term_step_q <= (result_cycle == 5'd0) ? wide_product << 49 : term_step_q - term_step_operand;
+      term_beam_q <= (result_cycle == 5'd7) ? wide_product << 37 : term_beam_q - term_beam_operand;
+      if (result_cycle == 5'd1) step_slope_q <= KSlopeW'(product);
+      if (result_cycle == 5'd2) step_sin_q <= KSinW'(product);
+      if (result_cycle == 5'd4) aperture_acc_q <= ApertureW'(product);
+      if (result_cycle == 5'd5) centre_acc_q <= CentreW'(product) + CentreW'(1 << 11);
     end else if (advance) begin
-      term_q <= term_q + term_step_q;
+      term_q <= term_sum;
       tx_q <= tx_q + TX16_W'(tx_slope);
       centre_acc_q <= centre_acc_q + CentreW'(step_sin_q);
       aperture_acc_q <= aperture_acc_q + ApertureW'(step_slope_q);

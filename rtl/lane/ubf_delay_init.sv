@@ -378,9 +378,9 @@ module ubf_delay_init
   assign issue_last_beam = LastBeamOfSlot[issue_slot_q];
   assign walk_channel = issue && issue_active && issue_last_beam;
 
-  assign next_row = setup ? row_q + row_add : row_q + channel_step_q;
-  assign next_row_step = setup ? row_step_q + row_step_add :
-      row_step_q - StepW'(signed'(row_cross_q));
+  assign next_row = row_q + (setup ? row_add : channel_step_q);
+  assign next_row_step = row_step_q + (setup ? row_step_add : ~StepW'(signed'(row_cross_q))) +
+      StepW'(!setup);
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -392,8 +392,8 @@ module ubf_delay_init
       row_step_q <= next_row_step;
       pair_q <= next_row;
       pair_step_q <= next_row_step;
-      channel_step_q <= channel_step_sub ? channel_step_q - channel_step_add :
-          channel_step_q + channel_step_add;
+      channel_step_q <= channel_step_q +
+          (channel_step_sub ? ~channel_step_add : channel_step_add) + WalkW'(channel_step_sub);
       if (result_step == 6'd2) channel_second_q <= PitchSquareW'(product) << 1;
       if (result_step == 6'd15) begin
         channel_second_q <= channel_second_q + (PitchSquareW'(product) << (HalfPitchW + 1));

@@ -623,12 +623,16 @@ module tb_delay_bench
     #0.1;
     step.init_start = 1'b0;
 
+    // Reset when half of the pairs are loaded
+    if (g.reset_at < 0) begin
+      wait (case_loads >= Pairs / 2);
+      @(posedge clk);
+      pulse_reset(g.name);
+      return;
+    end
+
     // Capture delay plus output lag at the smallest legal value
     for (int period = lateness + 1; period < int'(init_periods(Cfg)); period++) begin
-      if (g.reset_at < 0 && period == lateness + 3 + int'(Lanes) / 4) begin
-        pulse_reset(g.name);
-        return;
-      end
       wait_slot(15);
     end
 
