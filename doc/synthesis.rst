@@ -169,21 +169,33 @@ level would remove.
 Inside the lane
 ---------------
 
-The lane is measured with its sub-units kept apart, so its cells split as
-follows. The budget column is the planned share of the large build.
+The lane is measured with ``make synth-unit UNIT=ubf_lane``, which keeps its
+sub-units apart, so its cells split as follows. The budget column is the
+share of the large build that the design is measured against (per lane: delay
+engine 5,500, interpolator 2,500, apodization 1,800, sample buffer and lane
+logic together 700).
 
 =======================  ===========  ==========  ============  ===========
 Sub-unit                 Cells        Flip-flops  Large build   Budget
 =======================  ===========  ==========  ============  ===========
-``ubf_delay_engine``     13,433       1,700       859,712       220,000
-``ubf_apodization``      7,953        276         508,992       130,000
-``ubf_interpolator``     5,812        173         371,968       160,000
-``ubf_sample_buffer``    1,290        151         82,560        25,000
-``ubf_lane`` own logic   520          250         33,280        none
-Lane                     29,012       2,550       1,856,768     535,000
+``ubf_delay_engine``     12,753       1,846       816,192       352,000
+``ubf_apodization``      2,964        262         189,696       115,200
+``ubf_interpolator``     1,742        57          111,488       160,000
+``ubf_sample_buffer``    1,225        109         78,400        44,800 with
+``ubf_lane`` own logic   525          127         33,600        the line above
+Lane                     19,209       2,401       1,229,376     672,000
 =======================  ===========  ==========  ============  ===========
 
-The two sample-buffer banks map to one ``fakeregfile_128x64`` each, so a lane
-holds 2 macros and the large build 128. The worst lane path starts at the
-slot tag port, selects the element position by slot in ``u_apodization`` and
-subtracts the aperture centre into ``diff_q`` in the same cycle.
+Synthesized alone, ``ubf_interpolator`` takes 1,929 cells, ``ubf_apodization``
+2,989 and ``ubf_sample_buffer`` 1,142 (``make synth-unit UNIT=<module>``).
+The interpolator is within its share, and the apodization, the sample buffer
+and the lane logic are not.
+
+A lane holds 6 macros: one ``fakeregfile_128x64`` per sample-buffer bank, one
+``fakeregfile_32x46`` for the window table and three for the delay state, so
+the large build holds 128 of the first kind and 256 of the second. In the
+apodization the index product (about 1,350 cells) and the weight product
+(about 1,050) dominate, and in the sample buffer the tap selection (about
+350). The worst lane path (466 ps of slack) is inside the delay engine, and
+the worst path of the apodization (632 ps) starts at the slot tag port, selects
+the element position and subtracts the aperture centre into ``diff_q``.

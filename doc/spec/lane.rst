@@ -36,9 +36,9 @@ Port                  Dir    Type                                Use
 ``frame_valid_i``     in     1                                   One cycle per sample period, frame k present
 ``frame_index_i``     in     ``SAMPLE_INDEX_W``                  k, consecutive from one frame to the next
 ``frame_sample_i``    in     channels_per_lane x 12              Sample of every channel of the lane in frame k
-``lane_ctx_i``        in     ``ubf_lane_ctx_t``                  Firing context, including pitch, dead mask and window
+``lane_ctx_i``        in     ``ubf_lane_ctx_t``                  Firing context; the lane reads ``window_bank`` and ``window_load``
 ``delay_bcast_i``     in     ``ubf_delay_pkg::delay_bcast_t``    To the delay engine
-``delay_load_i``      in     ``ubf_delay_pkg::delay_load_t``     To the delay engine
+``delay_load_i``      in     ``ubf_delay_pkg::delay_load_t``     To the delay engine; ``element_pos`` to the apodization
 ``apod_bcast_i``      in     ``ubf_apod_bcast_t``                Aperture centre, gain_mant, gain_shift of the slot
 ``slot_tag_i``        in     ``ubf_slot_tag_t``                  Slot of this cycle's broadcast, valid for active slots of step periods
 ``lane_out_o``        out    signed ``LANE_OUT_W`` (18)          Weighted sample, 4 fraction bits below the sample LSB
@@ -51,35 +51,86 @@ Pipeline
 
 We count cycles from the cycle in which ``slot_tag_i``, ``apod_bcast_i`` and
 ``delay_bcast_i`` describe a slot (cycle 0). DL is
-``ubf_delay_pkg::DELAY_LATENCY``, which is 4. The window index path and the
+``ubf_delay_pkg::DELAY_LATENCY``, which is 9. The window index path and the
 tap path run side by side and meet in cycle DL + 4.
 
 ==========  ==========================================================================
 Cycle       Operation
 ==========  ==========================================================================
-0           element distance ``x_e - centre`` formed from the registered element positions
-1 to 3      distance times gain in two multiply stages, then scaling and window index
-4 to DL+2   window index waits
+0           element distance ``x_e - centre`` from the registered element position
+1           distance times gain in carry-save form, carry of the low 14 bits
+2           high sum, scaling and window index
+3 to DL+1   window index waits
 DL          tap position from the engine, ring addresses and window check, RAM read issued
 DL+1        RAM words out, four taps selected (zero when outside the ring)
-DL+2        interpolator partial products
-DL+3        interpolator sum and rounding, window table read
-DL+4        weight partial products
-DL+5        weighted sum and rounding
+DL+2        interpolator rows reduced to carry-save form, window word read issued
+DL+3        interpolator sum and rounding, weight taken from the window word
+DL+4        weight rows reduced to carry-save form, carry of the low 10 bits
+DL+5        weighted sum
 DL+6        ``lane_out_o``, ``window_error_o`` and ``slot_tag_o``
 ==========  ==========================================================================
 
-The lane latency is DL + 6 cycles (10 with DL = 4). The index, interpolator
-and weight multiplies are each split over two stages on the halves of one
-operand, and no stage chains two wide adders.
+The lane latency ``LaneLatency`` is DL + 6 cycles (15 with DL = 9). Each of
+the three multiplies (index, interpolator, weight) takes two stages: the first
+reduces the partial products to a sum and a carry row, the second adds them.
+Bits below the output only carry into it, so the first stage also forms the
+carry out of those low bits and only the high parts of the two rows are
+registered. The adders of the apodization are ripple-carry, because each has
+more than 400 ps of slack at the slow corner and a ripple chain takes far
+fewer cells than the flow's parallel-prefix adder.
 
-The lane samples ``lane_ctx_i`` in every cycle. The element positions and dead
-flags are registered copies, and the window table is read in cycle DL + 3, so
-``lane_ctx_i`` must hold the firing's values from one cycle before the first
-valid tag of the firing until DL + 3 cycles after its last one. The sequencer
-switches the context at the start of the period of step 0, 24 cycles before
-the first broadcast of that step, and the next switch is at least the
-initialization time later, so the condition holds with margin.
+Only the valid bit and the slot number of a tag change from slot to slot. The
+step fields (``first``, ``last``, ``index``, ``ctx``) must change only together
+with slot 0, which the beam geometry guarantees and an assertion checks, and
+after a reset tags start again with slot 0. The lane therefore delays the
+valid bit and the slot in a full line and holds the step fields in two
+registers: the fields of an incoming slot 0 are held, and they move to the
+output when that slot 0 reaches the end of the line. This works because the
+lane latency is shorter than a period.
+
+Firing settings
+~~~~~~~~~~~~~~~
+
+The lane needs three settings of a firing: the element position of each of its
+channels, the window table and the dead mask.
+
+Element positions are computed once per firing by ``ubf_delay_init`` (Delay
+generator specification) and arrive in the ``element_pos`` field of
+``delay_load_i`` with every pair load. The lane keeps one register per
+channel and writes it with each load whose ``lane`` matches and whose slot
+belongs to that channel. Loads come only during the initialization of a
+firing, which begins after the last broadcast of the previous firing, so a
+position never changes under a pair in flight.
+
+The window table and the dead mask reach the lanes as a narrow stream in
+``lane_ctx_i.window_load`` (``ubf_window_load_t``, 64 wires in the large
+build) instead of the 1,152-bit table and mask. One cycle after the sequencer
+captures the shadow settings of an accepted firing it sends 16 words, one per
+cycle. Word w carries window entries 4w to 4w + 3 as lane weights and dead-mask
+bits 8w to 8w + 7, and every lane writes the weights into a register file of
+two banks (``ubf_ram_1r1w``, 32 words of 44 bits, one ``fakeregfile_32x46`` in
+the large build) and keeps the dead bits of its own channels, also in two
+banks. The stream goes to the bank that the running firing does not use, and
+``init_ctx.window_bank`` records it. At step 0 the sequencer copies the firing
+context into ``lane_ctx_i``, so the lanes switch to the new bank together with
+the rest of the context. A trigger is accepted only after the last step of
+the previous firing, so the stream never writes the bank that any pair in
+flight reads.
+
+The weight that the lanes apply is rounded from the WINDOWk register (UQ1.15)
+in the stream, once for all lanes:
+
+.. code-block:: text
+
+   weight = min(floor((WINDOWk + 16) / 32), 2047)          unsigned Q1.10
+
+so a register value of 0x7FFF gives 1024 (1.0). The window index reads
+``lane_ctx_i.window_bank`` in cycle 0 for the dead flag and in cycle DL + 2 for
+the register file, so ``lane_ctx_i`` must hold the firing's bank from one cycle
+before the first valid tag of the firing until DL + 2 cycles after its last
+one. The sequencer switches the context at the start of the period of step 0,
+24 cycles before the first broadcast of that step, and the next switch is at
+least the initialization time later, so the condition holds with margin.
 
 Sample buffer
 -------------
@@ -142,9 +193,12 @@ written after reset. The four taps of a read are valid when
 
    q + 2 <= N    and    q - 1 >= N - R + 1    and    q - 1 >= k_first
 
-Indices are compared modulo 2^16 (``SAMPLE_INDEX_W``). The hardware keeps the
-newest index and a fill count (written samples, at most R) per channel and
-tests ``2 <= N - q <= fill - 2``. A sample from before the capture opening of
+Indices are compared modulo 2^16 (``SAMPLE_INDEX_W``). Every channel of a lane
+is written from the held frame within a few cycles, so the hardware keeps
+only the held frame index H, a count of frames since reset (held at R + 1) and
+the pending write flag of each channel. A channel's newest index is
+``H - pending``, its fill is ``min(frames - pending, R)``, and it tests
+``2 <= N - q <= fill - 2``. A sample from before the capture opening of
 a firing is a real sample, so only the ring contents decide validity. When
 any tap is invalid, all four taps are zero, so the pair's interpolated sample
 and lane output are zero.
@@ -160,69 +214,86 @@ In sample periods the rule reads as follows. If frame k is presented in cycle
 The ingress presents frame k in slot 15 of period k (F = 15, Ingress
 specification), and slot s of the step of period p is broadcast in cycle
 ``16 (p + 1) + 8 + s`` (Delay generator specification, Beam geometry), so
-G = 24 + DL = 28 and G - F - 1 = 12. That gives:
-
-=========  =====================  ==========================================
-Build      Channel c of the lane  N(p, c)
-=========  =====================  ==========================================
-Large      0                      p
-Large      1                      p + 1
-Small      0 and 1                p
-Small      2 and 3                p + 1
-Proof      0 and 1                p
-=========  =====================  ==========================================
+G = 24 + DL = 33 and G - F - 1 = 17. That gives N(p, c) = p + 1 for every
+channel of every build, because 17 + c * (beams - 1) stays between 17 and 32.
 
 Interpolator
 ------------
 
 The filter is cubic Lagrange interpolation at delay ``mu = p / 16`` over taps
 ``x[q-1], x[q], x[q+1], x[q+2]``, and its coefficients are the table
-``h[p][k]`` below. They are signed 16-bit with 14 fraction bits (Q2.14), every
-entry is exactly 16384 times the Lagrange weight, every row sums to 16384, and
-phase 0 passes x[q] unchanged. ``scripts/gen_interp_coef.py`` generates the
-table into ``ubf_interp_coef`` and into the text file that the reference model
-reads.
+``h[p][k]`` below. They are signed 12-bit with 10 fraction bits (Q2.10). Each
+entry is 1024 times the Lagrange weight rounded half away from zero, with the
+rounding residue of a row added to its largest tap, so every row sums to 1024
+and phase 0 passes x[q] unchanged. ``scripts/gen_interp_coef.py`` generates
+the table into ``ubf_interp_coef`` and into the text file that the reference
+model reads, whose title line states the format.
 
 =====  ======  ======  ======  ======
 p      k = 0   k = 1   k = 2   k = 3
 =====  ======  ======  ======  ======
-0      0       16384   0       0
-1      -310    15810   1054    -170
-2      -560    15120   2160    -336
-3      -754    14326   3306    -494
-4      -896    13440   4480    -640
-5      -990    12474   5670    -770
-6      -1040   11440   6864    -880
-7      -1050   10350   8050    -966
-8      -1024   9216    9216    -1024
-9      -966    8050    10350   -1050
-10     -880    6864    11440   -1040
-11     -770    5670    12474   -990
-12     -640    4480    13440   -896
-13     -494    3306    14326   -754
-14     -336    2160    15120   -560
-15     -170    1054    15810   -310
+0      0       1024    0       0
+1      -19     988     66      -11
+2      -35     945     135     -21
+3      -47     895     207     -31
+4      -56     840     280     -40
+5      -62     780     354     -48
+6      -65     715     429     -55
+7      -66     647     503     -60
+8      -64     576     576     -64
+9      -60     503     647     -66
+10     -55     429     715     -65
+11     -48     354     780     -62
+12     -40     280     840     -56
+13     -31     207     895     -47
+14     -21     135     945     -35
+15     -11     66      988     -19
 =====  ======  ======  ======  ======
+
+The width comes from the response. The largest error of the table against an
+ideal fractional delay, ``|sum_k h[p][k] exp(j 2 pi f (k - 1)) - exp(j 2 pi f p / 16)|``
+over every phase, is given below for the band from 0 to the stated frequency.
+The specified band is 0 to 0.2 fs (7.5 MHz at 37.5 MSPS), which holds a 5 MHz
+probe at 100 % fractional bandwidth. The generator prints these figures.
+
+===============  ==============  ===================
+Band             12-bit table    Unrounded Lagrange
+===============  ==============  ===================
+0 to 0.1 fs      -49.03 dB       -49.03 dB
+0 to 0.15 fs     -35.30 dB       -35.30 dB
+0 to 0.2 fs      -25.81 dB       -25.81 dB
+===============  ==============  ===================
+
+The error is that of cubic Lagrange itself. With 9 fraction bits the table
+would lose 0.9 dB at 0 to 0.1 fs, with 10 it loses nothing to 0.01 dB, so 10
+fraction bits is the smallest width that keeps the response of the filter.
+The reference model uses the same table, so the table does not enter the
+signal-to-error ratio.
 
 The interpolated sample keeps 4 fraction bits and is rounded half up:
 
 .. code-block:: text
 
-   y = floor((sum_k x[q-1+k] * h[p][k] + 2^9) / 2^10)        signed 17 bits
+   y = floor((sum_k x[q-1+k] * h[p][k] + 2^5) / 2^6)        signed 17 bits
 
 Its largest magnitude is 2048 * 1.25 * 16 = 40960, at phase 8. For example,
 taps (100, 200, 300, 400) at phase 8 give
-``(-102400 + 1843200 + 2764800 - 409600 + 512) / 1024``, so y = 4000 (250.0
-samples).
+``(-6400 + 115200 + 172800 - 25600 + 32) / 64``, so y = 4000 (250.0 samples).
+
+``ubf_interp_coef`` holds each coefficient as radix-4 Booth digits (four for
+taps q-1 and q+2, six for q and q+1) and a constant row per phase. The taps
+enter in offset binary ``u = x + 2048``, every digit adds one 13-bit row, and
+the constant row takes the offsets back out and adds the rounding half. The
+sum is exact modulo 2^23, so the result equals the formula above bit for bit.
 
 Apodization
 -----------
 
-The element position of channel e is ``x_e = (e - C/2) * P`` as a Q11.8
-integer, with P the ELEMENT_PITCH integer of the firing context (UQ4.8). The
-beam geometry defines ``centre``, ``gain_mant`` and ``gain_shift``
-(Delay generator specification, Apodization terms). The window index and the
-weight are
+The element position x_e of channel e is the ``element_pos`` integer of the
+pair loads (signed Q11.8, ``floor(((e - C/2) P + 2^17) / 2^18)`` with P the
+Q4.26 ELEMENT_PITCH integer). The beam geometry defines ``centre``,
+``gain_mant`` and ``gain_shift`` (Delay generator specification, Apodization
+terms). The window index and the weight are
 
 .. code-block:: text
 
@@ -230,20 +301,20 @@ weight are
    weight = window[idx]   when 0 <= idx <= 63 and dead_mask[e] = 0
             0             otherwise
 
-The floor is the arithmetic shift of the exact 33-bit product, and any
-gain_shift from 0 to 31 is accepted. window and dead_mask come from
-``lane_ctx_i.settings``, and a weight is UQ1.15. The weighted sample is rounded
-half up to 4 fraction bits:
+with window[] the lane weights of the firing (UQ1.10, section Firing
+settings) and dead_mask the firing's DEAD_MASK. The floor is the arithmetic
+shift of the exact 33-bit product, and any gain_shift from 0 to 31 is
+accepted. The weighted sample is rounded half up to 4 fraction bits:
 
 .. code-block:: text
 
-   lane_out = floor((y * weight + 2^14) / 2^15)                signed 18 bits
+   lane_out = floor((y * weight + 2^9) / 2^10)               signed 18 bits
 
-Its magnitude stays below 81920, so it never saturates. As an example with
-centre 0, gain_mant 2048 and gain_shift 0, element 70 of 128 at pitch 256 (one
-sample) sits at x_e = 1536, which gives idx = floor(1536 * 2048 / 2^14) + 32 =
-224, so the pair has weight zero. With gain_shift 3 the same pair gets
-idx = 24 + 32 = 56 and the weight window[56].
+Its magnitude stays below 40960 * 2047 / 1024 < 2^17, so it never saturates.
+As an example with centre 0, gain_mant 2048 and gain_shift 0, element 70 of
+128 at a pitch of one sample sits at x_e = 1536, which gives idx =
+floor(1536 * 2048 / 2^14) + 32 = 224, so the pair has weight zero. With
+gain_shift 3 the same pair gets idx = 24 + 32 = 56 and the weight window[56].
 
 A pair whose tag is not valid has weight zero, and ``lane_out_o`` is zero in
 every cycle where ``slot_tag_o.valid`` is low.
@@ -253,16 +324,43 @@ while its weight was nonzero. A pair outside the aperture or on a dead element
 never raises it, because pairs at shallow depth read outside the ring in normal
 use.
 
-Accuracy
-~~~~~~~~
+Both products use radix-4 Booth digits of the unsigned factor (gain_mant,
+weight). A digit row is the signed multiple of the other factor, complemented
+for a negative digit and with its sign bit inverted. The missing ones of the
+negative digits form one more row, and a constant row removes the inverted
+sign bits and adds the rounding half. Both sums are exact.
 
-Against a double-precision product of the same filter and window, a lane
-output is off by at most 1/32 * weight from the interpolator rounding plus
-1/32 from the final rounding, in sample LSB. The RMS error of one pair is
-about 0.04 LSB, so a 128-channel beam sum carries below 0.5 LSB RMS, and a
-beam sum above 450 LSB RMS meets 60 dB signal-to-error. Both roundings are
-exactly reproducible, so a model that follows the two formulas above matches
-bit for bit.
+Error budget
+~~~~~~~~~~~~
+
+The output target is 60 dB signal-to-error of the beamformed RF against a
+double-precision delay-and-sum with the same filter and the same window. The
+reference therefore uses the table above as real coefficients and the lane
+weights above as ``weight / 1024``, and the only lane errors are the two
+roundings to 1/16 sample LSB. Both are exactly reproducible.
+
+==========================  ======================  ==============================
+Term                        Bound per pair (LSB)    RMS per pair (LSB)
+==========================  ======================  ==============================
+Interpolator rounding       1/32 * weight           weight / (16 sqrt(12))
+Weighted-sample rounding    1/32                    1 / (16 sqrt(12)) = 0.018
+Index and products          0 (exact)               0
+==========================  ======================  ==============================
+
+The roundings are independent from pair to pair, so a beam of N weighted
+channels carries an error of ``sqrt(N (mean(weight^2) + 1)) * 0.018`` LSB RMS.
+For 128 channels with every weight at 1.0 that is 0.29 LSB, and a beam sum of
+290 LSB RMS or more meets 60 dB on the lane roundings alone. The cases of the
+testbench have beam sums well above that, and their ratio is set by the 1/16
+rounding of the delay.
+
+The widths follow from this budget. Keeping 4 fraction bits in y and in
+``lane_out`` costs about 6 dB less than keeping 3, and 18 bits hold the
+largest weighted sample, so LANE_OUT_W stays 18. The weight has 10 fraction
+bits. Its rounding from the register changes a weight by at most 2^-11, which
+the reference sees as well, and which is 35 dB below the first sidelobe of a
+Hann window, so the window shape is kept. The index is exact, so a pair never
+takes the neighbouring window entry of the reference.
 
 Reset
 -----
@@ -281,8 +379,8 @@ Module                      Property
 ==========================  ====================================================================
 ``ubf_sample_buffer``       no write to the channel being read, every frame written before the next, consecutive frame indices, invalid taps are zero
 ``ubf_ram_1r1w``            no read of the word written in the same cycle
-``ubf_apodization``         no weight without a pair, no output with a window error, normalized gain_mant on valid pairs
-``ubf_lane``                frames only while the timebase runs, ``tap_o.valid`` equal to the tag's valid bit at the read stage, no output and no window error without a valid tag
+``ubf_apodization``         no output with a window error, normalized gain_mant on valid pairs
+``ubf_lane``                frames only while the timebase runs, step fields of ``slot_tag_i`` change only with slot 0, lane latency below a period, ``tap_o.valid`` equal to the tag's valid bit at the read stage, no output and no window error without a valid tag
 ==========================  ====================================================================
 
 Verification
@@ -302,22 +400,31 @@ Test                What it covers                                              
                     beyond each; taps that wrap the ring; reads at the newest
                     word while it is written; the 16-bit index wrap; a reset in
                     mid-traffic
-``interpolator``    every phase with all 256 combinations of extreme tap values      68,096 samples, exact;
-                    and 4,000 random ones; the table against Lagrange; phase 0       largest error against
-                                                                                     Lagrange 1/32 LSB
+``interpolator``    every phase with all 256 combinations of the extreme tap         68,096 samples, exact;
+                    values -2048, 2047, 0, -1 and 4,000 random ones; the table       largest error against
+                    against Lagrange, its range, signs and row sums; phase 0         Lagrange 2.03 LSB, within
+                                                                                     the bound of the table
 ``apodization``     large build at lanes 0 and 63, small and proof builds, sample    144,000 pairs, exact
-                    delays 5 to 11; both sides of both aperture edges; gain
-                    shifts up to 31; dead elements; full-scale samples
-``lane``            two large-build lanes and one small-build lane at different      35,520 slots, exact
+                    delays 5 to 13; every window index and both sides of both
+                    aperture edges; gain shifts up to 31; element positions at
+                    both ends of the range; weights 0, 1 and 2047; samples
+                    of +-2^16 and +-40960 with the largest weight; dead
+                    elements; a new window table and dead mask in the other
+                    bank for every segment
+``lane``            two large-build lanes and one small-build lane at different      35,664 slots, exact
                     frame and tag phases, with a stand-in delay engine that
-                    passes a tap position chosen by the test; window errors; a
-                    reset of the lane alone with its pipeline full
+                    passes a tap position chosen by the test; element positions
+                    through the pair loads and three window streams with a bank
+                    switch; window errors; a reset of the lane alone with its
+                    pipeline full
 ==================  ===============================================================  ===========================
 
 Four faults put into a copy of the sample buffer (each window edge moved by
-one, the write hold-off removed, the even row not advanced) are each caught by
-``sample_buffer``.
+one, the write hold-off removed, the even row not advanced) were each caught
+by ``sample_buffer`` with the earlier ring-state logic. They have not been
+repeated on the current one.
 
-Not covered: the lane with the real delay engine (the ``lane`` test uses a
-stand-in), and synthesis, timing and area, which have not been run for the
-lane.
+Not covered: the window stream of the sequencer (its rounding and its bank
+choice) in a unit test, since the ``lane`` test drives the stream itself, and
+the lane with the real delay engine (the ``lane`` test uses a stand-in). Both
+are exercised only by the top-level cases.
