@@ -724,8 +724,9 @@ module tb_delay_bench
     cases[$].pitch_mm = 0.2;
     cases.push_back(geometry("focused n0 3000 c 1480", -9.7, spread, 0.0, 0.5, 3000, short_line));
     cases[$].sound = 1480.0;
-    // Largest start depth at the widest range step
-    g = geometry("largest depth dr max", 1.1, spread, 0.0, 511.0 / 256.0, 16383, short_line);
+    // Deepest line a descriptor allows (n0 + N = 16384) at the widest range step
+    g = geometry("largest depth dr max", 1.1, spread, 0.0, 511.0 / 256.0, 16384 - short_line,
+                 short_line);
     g.slope_sign = 0.94;
     cases.push_back(g);
     // Receive steering
