@@ -1,10 +1,10 @@
 // Focus delay engine of one lane.
 //
-// Each pair keeps its tap position K, the midpoint variable h = 256 d^2 - Y^2 with
-// Y = K - 1/2 - 16 T, and the pair term R = T1 K in a register file. In its slot a
+// Each pair keeps its tap position K, the midpoint variable h = 256 d^2 - Z^2 with
+// Z = 16 T + 1/2 - K, and the pair term R = T1 K in a register file. In its slot a
 // pair is read, h takes the step increment, six non-restoring moves of 32 down to 1
-// and a final correction find the largest K with Y <= 0 or h >= 0, and R and the
-// folded h + 32 R are written back a period later. Loads replace the write-back.
+// and a final correction find the largest K with Z >= 0 or h >= 0, and R and the
+// folded h + 32 R are written back within the period. Loads replace the write-back.
 module ubf_delay_engine
   import ubf_pkg::*;
 #(
@@ -35,10 +35,10 @@ module ubf_delay_engine
 
   localparam int unsigned KW = TAP_POS_W;
   localparam int unsigned HW = TERM_W;
-  localparam int unsigned YW = TX16_W;
-  localparam int unsigned YFrac = TX16_FRAC;
+  localparam int unsigned ZW = TX16_W;
+  localparam int unsigned ZFrac = TX16_FRAC;
   localparam int unsigned RW = PRODUCT_W;
-  // Offset of the search from the K read, and the clamped ceiling of Y
+  // Offset of the search from the K read, and the clamped integer part of Z
   localparam int unsigned OW = Moves + 2;
   // R is split so that its late part fills one word of 46 bits
   localparam int unsigned RLateW = 46;
@@ -53,7 +53,7 @@ module ubf_delay_engine
 
   if (WriteStage != LOAD_LAG || Moves + 3 != DELAY_LATENCY || TERM_FRAC + 5 != PRODUCT_FRAC)
   begin : g_timing_check
-    $error("ubf_delay_engine: pipeline does not match LOAD_LAG and DELAY_LATENCY");
+    $error("ubf_delay_engine: pipeline or formats do not match ubf_delay_pkg");
   end
 
   // Three-operand sum through one carry-save layer; the spare carry LSB takes cin
@@ -131,7 +131,7 @@ module ubf_delay_engine
   logic step_update;
   logic update_q;
   term_t beam_step_q;
-  logic [YW-1:0] tx_q;
+  logic [ZW-1:0] tx_q;
 
   assign step_update = delay_bcast_i.valid && delay_bcast_i.active && delay_bcast_i.step &&
       !delay_bcast_i.first;
@@ -163,7 +163,7 @@ module ubf_delay_engine
   end
 
   // ---------------------------------------------------------------------------
-  // c1: step increment and Z = 16 T + 1/2 - K = -Y of the K read
+  // c1: step increment and Z0 = 16 T + 1/2 - K of the K read
   // ---------------------------------------------------------------------------
 
   logic [KW-1:0] read_tap;
@@ -174,11 +174,11 @@ module ubf_delay_engine
 
   // Search registers, index k holds the state before the move of 2^(Moves-1-k)
   term_t search_term_q[Moves+1];
-  logic [YW-1:0] search_z_q[Moves+1];
+  logic [ZW-1:0] search_z_q[Moves+1];
   logic [KW-1:0] search_tap_q[Moves+1];
   logic signed [OW-1:0] search_offset_q[Moves+1];
   logic signed [OW-1:0] search_limit_q[Moves+1];
-  logic search_y_low_q[Moves+1];
+  logic search_z_nonneg_q[Moves+1];
   logic [REarlyW-1:0] search_product_q[Moves+1];
 
   term_t channel_step;
@@ -194,7 +194,7 @@ module ubf_delay_engine
       channel_step = term_t'(signed'(channel_term_q[ChannelOfSlot[pass_q[0].slot]])) <<
           (TERM_FRAC - CHANNEL_TERM_FRAC);
     end
-    z_int = tx_q[YW-1:YFrac] + KW'(tx_q[YFrac-1]) - read_tap;
+    z_int = tx_q[ZW-1:ZFrac] + KW'(tx_q[ZFrac-1]) - read_tap;
     if (z_int > LimitMax) limit = OW'(LimitMax);
     else if (z_int < -LimitMax) limit = -OW'(LimitMax);
     else limit = OW'(z_int);
@@ -202,11 +202,11 @@ module ubf_delay_engine
 
   always_ff @(posedge clk) begin
     search_term_q[0] <= add3(read_term, channel_step, beam_step_q, 1'b0);
-    search_z_q[0] <= {z_int, !tx_q[YFrac-1], tx_q[YFrac-2:0]};
+    search_z_q[0] <= {z_int, !tx_q[ZFrac-1], tx_q[ZFrac-2:0]};
     search_tap_q[0] <= read_tap;
     search_offset_q[0] <= '0;
     search_limit_q[0] <= limit;
-    search_y_low_q[0] <= limit >= 0;
+    search_z_nonneg_q[0] <= limit >= 0;
     search_product_q[0] <= read_product_early;
   end
 
@@ -214,9 +214,10 @@ module ubf_delay_engine
   // c2 to c7: non-restoring moves
   // ---------------------------------------------------------------------------
 
-  // With Y = offset - Z, a move by delta adds 2 delta Z - delta (2 offset + delta)
-  // to h. Y <= 0 exactly when offset <= floor(Z), so the test uses the integer
-  // part of Z clamped to the reach of the search.
+  // At K + offset, Z = Z0 - offset, and a move by delta adds
+  // 2 delta Z0 - delta (2 offset + delta) to h. Z >= 0 exactly when
+  // offset <= floor(Z0), so the test uses floor(Z0) clamped to the reach of the
+  // search.
   for (genvar k = 0; k < Moves; k++) begin : g_move
     localparam int unsigned Shift = Moves - 1 - k;
 
@@ -229,8 +230,8 @@ module ubf_delay_engine
 
     assign search = pass_q[k+1].search;
 
-    // The position passes when Y <= 0 or h >= 0, and then the search moves up
-    assign up = search_y_low_q[k] || !search_term_q[k][HW-1];
+    // The position passes when Z >= 0 or h >= 0, and then the search moves up
+    assign up = search_z_nonneg_q[k] || !search_term_q[k][HW-1];
 
     always_comb begin
       logic signed [2*Moves+2:0] offset_term;
@@ -260,7 +261,7 @@ module ubf_delay_engine
       search_tap_q[k+1] <= search_tap_q[k];
       search_offset_q[k+1] <= offset_next;
       search_limit_q[k+1] <= search_limit_q[k];
-      search_y_low_q[k+1] <= margin >= 0;
+      search_z_nonneg_q[k+1] <= margin >= 0;
       search_product_q[k+1] <= search_product_q[k];
     end
   end
@@ -275,7 +276,7 @@ module ubf_delay_engine
   logic signed [OW-1:0] change;
 
   assign final_search = pass_q[Moves+1].search;
-  assign correct = final_search && !search_y_low_q[Moves] && search_term_q[Moves][HW-1];
+  assign correct = final_search && !search_z_nonneg_q[Moves] && search_term_q[Moves][HW-1];
   assign change = search_offset_q[Moves] - OW'(correct);
 
   localparam int unsigned TapSumW = SAMPLE_INDEX_W + PHASE_W;
@@ -353,7 +354,7 @@ module ubf_delay_engine
   end
 
   term_t settled_term_q;
-  logic [YW-1:0] settled_z_q;
+  logic [ZW-1:0] settled_z_q;
   logic signed [OW-1:0] settled_offset_q;
   logic settled_correct_q;
   logic [KW-1:0] settled_tap_q;
@@ -422,7 +423,7 @@ module ubf_delay_engine
 
   assign product_read = {product_rdata, settled_product_q};
 
-  // One move down adds 2 Y - 1 = 2 offset - 1 - 2 Z to h
+  // One move down adds 2 offset - 1 - 2 Z0 to h
   logic signed [OW:0] correct_offset;
 
   assign correct_offset = ((OW + 1)'(settled_offset_q) <<< 1) - (OW + 1)'(1);
