@@ -447,10 +447,10 @@ samples (current)
 The engine misses its share of 5,500 cells per lane by more than a factor of
 two, and tuning stopped after the second revision. It holds nine 55-bit
 carry-propagate adds (the step, six moves, R and the fold), about a dozen
-carry-save layers and 1,850 flip-flops, and the flow maps each wide add to a
-Han-Carlson prefix adder of about 500 cells. With the slack above 400 ps, a
-smaller carry structure per adder is the largest remaining saving, and the
-next is the search width, which could shrink by one bit per move.
+carry-save layers and 1,850 flip-flops, and the flow builds every wide add as
+a Han-Carlson prefix adder by default. With the slack above 500 ps, a smaller
+carry structure per adder is the largest saving we expect, and the next is the
+search width, which could shrink by one bit per move.
 Verification
 ------------
 
