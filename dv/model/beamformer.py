@@ -7,13 +7,14 @@ from pathlib import Path
 import numpy as np
 
 from formats import (FILTER_COEF_FRAC, OUT_MAX, OUT_MIN, PITCH_FRAC, RATE_ONE, SAMPLE_MAX,
-                     SAMPLE_MIN, WEIGHT_FRAC, WINDOW_ENTRIES, element_pos, element_positions)
+                     SAMPLE_MIN, WEIGHT_FRAC, WINDOW_ENTRIES, element_pos, element_positions,
+                     lane_weight)
 
 REPO = Path(__file__).resolve().parents[2]
 INTERP_TABLE = REPO / "dv" / "common" / "interp_coef.txt"
 
 # Cycles from the presentation of a frame to the first read of a step, less one
-READ_DELAY = 12
+READ_DELAY = 17
 # Frame of period 0 is the first one written after reset
 FIRST_FRAME = 0
 
@@ -172,7 +173,7 @@ def window_index(element, centre, gain_mant, gain_shift):
 
 
 def apodization(build, firing, steps=None):
-    """Window weight codes (UQ1.15) of every pair, zero outside the aperture or for dead elements."""
+    """Lane weights (UQ1.10) of every pair, zero outside the aperture or for dead elements."""
     settings = firing.settings
     centre, gain_mant, gain_shift = aperture_terms(build, firing, steps)
     element = element_pos(build, settings.element_pitch)[None, None, :]
@@ -180,7 +181,7 @@ def apodization(build, firing, steps=None):
                          gain_shift[:, :, None])
 
     inside = (index >= 0) & (index < WINDOW_ENTRIES)
-    window = np.asarray(settings.window, dtype=np.int64)
+    window = lane_weight(settings.window)
     weight = np.where(inside, window[np.clip(index, 0, WINDOW_ENTRIES - 1)], 0)
 
     dead = np.array([(settings.dead_mask >> e) & 1 for e in range(build.channels)], dtype=bool)

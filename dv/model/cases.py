@@ -18,7 +18,7 @@ FIRST_TRIGGER = 640
 DRAIN_PERIODS = 400
 TAP_MARGIN = 6
 APB_SPACING = 4
-LONG_STEPS = 16000
+LONG_STEPS = 8192
 
 # Every case images with one probe: 0.2 mm pitch at 1540 m/s, 4.87 samples
 PROBE = Probe(pitch_mm=0.2)
@@ -566,11 +566,12 @@ def descriptor_bounds(build):
 
     The capture delay and output lag bound is the init_minimum case.
     """
-    settings = base_settings(rf_mode=1, gain_shift=3)
+    settings = base_settings(rf_mode=1, gain_shift=3, aperture_min=24.0)
     rng = np.random.default_rng(26)
     scatterers = Scatterers.speckle(rng, 4000, (-100.0, 100.0), (20.0, 500.0))
+    scatterers += Scatterers.speckle(rng, 1000, (-100.0, 100.0), (990.0, 1050.0))
     scatterers.amplitude *= 0.5
-    scatterers += Scatterers.points([(0.0, 20.0), (0.0, 160.0), (5.0, 240.0)])
+    scatterers += Scatterers.points([(0.0, 20.0), (0.0, 160.0), (5.0, 240.0), (-3.0, 1020.0)])
     transmit = FocusedTransmit(0.0, 250.0, fire=16.0)
     case = Case(build, seed=6)
     begin(case, settings)
@@ -586,18 +587,28 @@ def descriptor_bounds(build):
             descriptor.output_lag = fit_lag(build, settings, descriptor, trigger)
         return descriptor
 
+    # With dr at most 1.0 no legal descriptor reaches the search bound, so its pair is the
+    # steepest legal line next to one that fails the range step as well.
     largest_slope = SEARCH_BOUND_CODE - (256 << (TX_T1_FRAC - RANGE_STEP_FRAC))
     pairs = [
         ("sample_count", dict(count=1), dict(sample_count=0)),
-        ("start_depth", dict(n0=DEPTH_MAX - 16, count=16, dr=1 / 256),
-         dict(sample_count=17)),
+        ("start_depth", dict(n0=DEPTH_MAX - 128, count=128, dr=1 / 16),
+         dict(sample_count=129)),
         ("step_rate high", dict(), dict(step_rate=RATE_ONE + 1)),
         ("step_rate zero", dict(count=2, rate=1 / 64), dict(step_rate=0)),
         ("range_step zero", dict(n0=5000, dr=1 / 256), dict(range_step=0)),
-        ("range_step high", dict(dr=1.0, rate=0.5, slope=1 << (TX_T1_FRAC - 1)),
-         dict(range_step=257)),
+        ("range_step high", dict(n0=120, count=32, dr=1.0, rate=0.5,
+                                 slope=1 << (TX_T1_FRAC - 1)), dict(range_step=257)),
     ]
-    if largest_slope < (1 << (TX_T1_W - 1)):
+    if largest_slope >= (1 << (TX_T1_W - 1)):
+        steepest = (1 << (TX_T1_W - 1)) - 1
+        pairs += [
+            ("steepest rising line", dict(n0=120, count=32, dr=1.0, rate=0.25, slope=steepest),
+             dict(range_step=257)),
+            ("steepest falling line", dict(n0=120, count=32, dr=1.0, slope=-steepest - 1),
+             dict(range_step=257)),
+        ]
+    else:
         pairs += [
             ("search bound", dict(dr=1.0, rate=0.5, slope=largest_slope),
              dict(tx_slope=largest_slope + 1)),

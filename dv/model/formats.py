@@ -46,7 +46,9 @@ TX_T1_FRAC = 32
 RANGE_STEP_W = 9
 RANGE_STEP_FRAC = 8
 RATE_FRAC = 15
-WEIGHT_FRAC = 15
+WINDOW_FRAC = 15
+WEIGHT_FRAC = 10
+WEIGHT_MAX = (1 << (WEIGHT_FRAC + 1)) - 1
 FILTER_COEF_FRAC = 15
 APERTURE_SLOPE_FRAC = 16
 APERTURE_MIN_FRAC = 4
@@ -106,6 +108,13 @@ def to_unsigned(code, width):
 def to_signed(code, width):
     code &= (1 << width) - 1
     return code - (1 << width) if code >> (width - 1) else code
+
+
+def lane_weight(window):
+    """Weight that the lanes apply, UQ1.10 rounded half up from a UQ1.15 window entry."""
+    shift = WINDOW_FRAC - WEIGHT_FRAC
+    return np.minimum((np.asarray(window, dtype=np.int64) + (1 << (shift - 1))) >> shift,
+                      WEIGHT_MAX)
 
 
 def element_offsets(build):

@@ -19,8 +19,8 @@ from beamformer import (Firing, aperture_terms, apodization, beamform, dc_remova
                         quantize_delay, read_interp_codes, step_chunks, tap_valid, window_index)
 from cases import CASES, FIRST_TRIGGER, PROBE, PlaneWaveTransmit, pitch_code  # noqa: E402
 from fixed_point import exact_line, exact_position  # noqa: E402
-from formats import (BUILDS, REG_ELEMENT_PITCH, Descriptor, Settings, element_pos,  # noqa: E402
-                     element_positions)
+from formats import (BUILDS, REG_ELEMENT_PITCH, WEIGHT_FRAC, Descriptor,  # noqa: E402
+                     Settings, element_pos, element_positions, lane_weight)
 from make_case import attach_physical, generate  # noqa: E402
 from sequencer import RegisterModel, run_sequencer  # noqa: E402
 
@@ -142,6 +142,10 @@ def check_formats():
     ties = element_pos(build, 2 ** 26 + 2 ** 17)[[63, 64, 65, 67]]
     check(list(ties) == [-256, 0, 257, 770], "element positions round half up")
 
+    weights = lane_weight([0, 15, 16, 47, 48, 0x4000, 0x7FFF, 0xFFFF])
+    check(list(weights) == [0, 0, 1, 1, 2, 512, 1024, 2047],
+          "lane weights rounded from the window entries to UQ1.10")
+
 
 def check_exact_position(build):
     """Twin tap positions against a 100-digit evaluation of floor(16 tau + 1/2)."""
@@ -239,8 +243,8 @@ def check_window_rule():
     """Newest frame seen by each lane channel, as tabulated for the shipped builds."""
     large = newest_frame(BUILDS["large"], np.array([[[100]]]))[0, 0, :2] - 100
     small = newest_frame(BUILDS["small"], np.array([[[100]]]))[0, 0, :4] - 100
-    check(list(large) == [0, 1] and list(small) == [0, 0, 1, 1],
-          "newest frame per lane channel (large p, p + 1; small p, p, p + 1, p + 1)")
+    check(list(large) == [1, 1] and list(small) == [1, 1, 1, 1],
+          "newest frame p + 1 for every lane channel of both builds")
 
 
 def check_dc_removal():
@@ -279,7 +283,7 @@ def check_point_target(build, table):
 
     # Ideal: the noiseless echo evaluated at the exact delay of every pair.
     tau = delays(build, firing)
-    weight = apodization(build, firing) / 32768
+    weight = apodization(build, firing) / (1 << WEIGHT_FRAC)
     positions = element_positions(build, PROBE.pitch)
     shot = case.shots[0]
     pulse = case.pulse

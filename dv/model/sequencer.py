@@ -11,7 +11,7 @@ from formats import (CTRL_ENABLE, CTRL_SHADOW_COMMIT, DEPTH_MAX, RANGE_STEP_FRAC
 INIT_PERIODS = {"large": 71, "small": 23}
 
 # Largest dr + |T1| that the delay search can follow, in units of 2^-32 sample
-SEARCH_BOUND = 1.875
+SEARCH_BOUND = 3.875
 SEARCH_BOUND_CODE = int(SEARCH_BOUND * (1 << TX_T1_FRAC))
 
 

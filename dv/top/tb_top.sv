@@ -199,6 +199,7 @@ module tb_top;
   real sample_i[$];
   real sample_q[$];
   real ser_target_db = 60.0;
+  real lowest_ser_db = 999.0;
 
   function automatic logic [31:0] header_word(input logic [AXI_ADDR_W-1:0] addr,
                                               input int unsigned word);
@@ -299,6 +300,7 @@ module tb_top;
       return;
     end
     ser = (error == 0.0) ? 999.0 : 10.0 * $log10(signal / error);
+    if (ser < lowest_ser_db) lowest_ser_db = ser;
     $display(
         "firing %0d block %h: header matches, SER %0.1f dB over %0d samples, worst error %0.2f",
         block.firing, block.addr, ser, block.count, worst);
@@ -517,6 +519,8 @@ module tb_top;
     end
     check_no_stray_writes();
     check_status_file({dir, "/status.txt"});
+    if (blocks.size() > 0)
+      $display("case SER: lowest %0.1f dB over %0d blocks", lowest_ser_db, blocks.size());
   endtask
 
   // status.txt: "STATUS <value> <mask>", then "COUNT <name> <value>" lines

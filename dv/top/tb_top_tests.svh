@@ -193,7 +193,7 @@ task automatic test_register_map();
   read_write.push_back('{REG_OUTPUT_STRIDE, 32'hFFFF_FFF0});
   read_write.push_back('{REG_OUTPUT_MODE, 32'h0000_0F31});
   read_write.push_back('{REG_NCO_STEP, 32'hFFFF_FFFF});
-  read_write.push_back('{REG_ELEMENT_PITCH, 32'h0000_0FFF});
+  read_write.push_back('{REG_ELEMENT_PITCH, 32'h3FFF_FFFF});
   read_write.push_back('{REG_APERTURE_SLOPE, 32'h0000_FFFF});
   read_write.push_back('{REG_APERTURE_MIN, 32'h0000_FFFF});
   read_write.push_back('{REG_DC_CONTROL, 32'h0000_000F});
@@ -272,13 +272,60 @@ task automatic test_register_map();
   end
   $display("register_map: read-only, W1C and clear-on-write registers behave");
 
+  // Descriptor layout of the Interface specification, worked by hand
+  begin
+    ubf_desc_t desc;
+    logic [31:0] expected[DESC_WORDS];
+    desc = '0;
+    desc.tx_offset_low = 32'h2345_6789;
+    desc.tx_offset_high = 1'b1;
+    desc.tx_slope_low = 32'h8765_4321;
+    desc.tx_slope_high = 2'b10;
+    desc.tx_beam_offset = TX_DT0_W'(29'h1FFF_FFFD);
+    desc.beam_origin = POS_W'(20'hF_FF00);
+    desc.line_slot = LINE_SLOT_W'(10'h155);
+    desc.accumulate = 1'b1;
+    desc.beam_spacing = POS_W'(20'h0_1234);
+    desc.range_step = RANGE_STEP_W'(9'h180);
+    desc.start_depth = DEPTH_W'(14'h2ABC);
+    desc.sin_theta = SIN_W'(14'h3000);
+    desc.angle = ANGLE_W'(4'hA);
+    desc.capture_delay = WAIT_W'(16'h1111);
+    desc.output_lag = WAIT_W'(16'h2222);
+    desc.sample_count = COUNT_W'(15'h7FFF);
+    desc.step_rate = RATE_W'(16'h8000);
+    expected = '{
+        32'h2345_6789,
+        32'h8765_4321,
+        32'hBFFF_FFFD,
+        32'h555F_FF00,
+        32'h1800_1234,
+        32'hAC00_2ABC,
+        32'h2222_1111,
+        32'h8000_7FFF
+    };
+    for (int w = 0; w < DESC_WORDS; w++)
+    if (descriptor_word(desc, w) != expected[w])
+      fail($sformatf(
+           "descriptor word %0d packs as %h, expected %h", w, descriptor_word(desc, w), expected[w]
+           ));
+    if (desc_tx_offset(desc) != 33'h1_2345_6789 || desc_tx_slope(desc) != 34'h2_8765_4321)
+      fail("split transmit fields do not join");
+  end
+
   // Descriptor table, first and last entry
   for (int unsigned index = 0; index < Cfg.descriptors; index += Cfg.descriptors - 1) begin
     ubf_desc_t desc;
     desc = plain_descriptor(index % 1024, 3 * index, 100 + index, 20 + index, 150);
     desc.beam_origin = POS_W'(32'hF_1234 + index);
-    desc.tx_offset = 32'hDEAD_0000 + index;
+    desc.tx_offset_low = 32'hDEAD_0000 + index;
+    desc.tx_offset_high = 1'b1;
+    desc.tx_slope_low = 32'h8765_4321 ^ index;
+    desc.tx_slope_high = 2'b10;
+    desc.tx_beam_offset = TX_DT0_W'(32'h1ABC_DEF0 + index);
     desc.sin_theta = SIN_W'(14'h2ABC);
+    desc.angle = ANGLE_W'(index);
+    desc.frame_end = 1'b1;
     write_descriptor(index, desc);
     for (int w = 0; w < DESC_WORDS; w++)
     u_apb.expect_read(descriptor_address(index, w), descriptor_word(desc, w));
