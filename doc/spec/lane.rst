@@ -80,13 +80,15 @@ more than 400 ps of slack at the slow corner and a ripple chain takes far
 fewer cells than the flow's parallel-prefix adder.
 
 Only the valid bit and the slot number of a tag change from slot to slot. The
-step fields (``first``, ``last``, ``index``, ``ctx``) must change only together
-with slot 0, which the beam geometry guarantees and an assertion checks, and
-after a reset tags start again with slot 0. The lane therefore delays the
-valid bit and the slot in a full line and holds the step fields in two
-registers: the fields of an incoming slot 0 are held, and they move to the
-output when that slot 0 reaches the end of the line. This works because the
-lane latency is shorter than a period.
+step fields (``first``, ``last``, ``index``, ``ctx``) of a valid tag are those
+of slot 0 of its step, which the beam geometry guarantees and an assertion
+checks. The lane therefore delays the valid bit and the slot in a full line
+and holds the step fields in two registers: the fields of an incoming slot 0
+are held, and they move to the output when that slot 0 reaches the end of the
+line. This works because the lane latency is shorter than a period. The step
+fields of a valid ``slot_tag_o`` are exactly those of ``slot_tag_i`` LaneLatency
+cycles earlier. Those of an invalid tag are not defined, and no unit reads
+them. After a reset the fields read zero until a slot 0 has passed the line.
 
 Firing settings
 ~~~~~~~~~~~~~~~

@@ -221,7 +221,7 @@ module ubf_lane
 
   step_fields_change_with_slot_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_tag_i.slot != '0 |-> $stable(
+      slot_tag_i.valid && slot_tag_i.slot != '0 |-> $stable(
       {slot_tag_i.first, slot_tag_i.last, slot_tag_i.index, slot_tag_i.ctx}
   ));
 
