@@ -275,40 +275,95 @@ step 0 to the last step.
 Initialization
 --------------
 
-``ubf_delay_init`` starts on the rising edge of ``step_i.init_start``, so a
-one-cycle pulse and a level held for a period behave the same. It waits 6
-cycles for the firing constants (n0 k, k S, R^2, R S and k S P, each a
-two-stage multiply), then issues the pairs lane by lane and slot by slot, one
-per cycle. Issue starts at time slot 3, so that each pair leaves 37 cycles
-later in the cycle that broadcasts its slot. Idle slots are issued but not
-loaded.
+``ubf_delay_init`` gives every pair its engine state at the start depth, one
+pair per cycle in the order of the slot map (lane by lane, slot by slot). It
+works on integers throughout. With m = e - C/2, R0 = n0 k and the element to
+beam offset ``A = m P - 2^18 (X0 + b DX)`` in 2^-26 sample, the squared
+distance scaled by 2^52 is
 
-Per pair, the element and beam offsets are stepped by additions, a^2 and
-(R S) a are two-stage multiplies, and Q is summed in two 31-bit halves. A
-thirty-stage restoring square root, two bits of Q per stage, gives
-``s = floor(sqrt(Q))`` and ``rem = Q - s^2``. The rounding stage loads
-``D = s + 1`` and ``g = rem - s - 1`` when ``rem > s``, and otherwise ``D = s``
-and ``g = rem + s - 1``. The per-channel term starts at ``k S P C`` and loses
-``2 k S P`` after the last beam of each channel.
+.. code-block:: text
 
-==================  ====================================================
-Port                Use
-==================  ====================================================
-``time_i``          ``running`` and ``slot`` time the issue of the pairs
-``step_i``          only ``init_start`` is used
-``init_ctx_i``      geometry of the new firing and ``element_pitch``
-``load_o``          one pair per cycle, in the cycle that broadcasts its slot
-``busy_o``          high from the rising edge of ``init_start`` until the
-                    cycle of the last load
-==================  ====================================================
+   Q(e, b) = 2^52 d^2 = 2^36 R0^2 - 2^7 R0 S A + A^2
 
-``init_ctx_i`` must hold from the rising edge of ``init_start`` until the last
-load.
+so that ``256 d^2 = Q / 2^44``. Q is a quadratic in e and b, so we walk it
+over the pairs with additions only. Within a channel Q steps by G, and G steps
+by ``2^37 DX^2``. From one channel to the next the first pair steps by E,
+which steps by ``2 P^2``, and the first G steps by ``-2^19 P DX``. The walk is
+held modulo 2^84, which is exact because d < 2^16 at every start depth.
 
-``ubf_delay_pkg::init_periods(Cfg)`` is the smallest legal W + L. It allows the
-rising edge of ``init_start`` as late as the first cycle of period T + 3,
-6 setup cycles, up to 16 cycles of issue alignment, 16 cycles per lane and the
-37-cycle latency, and it ends with ``busy_o`` low before the period of step 0.
+The firing constants of the walk come from one shared multiplier (37 x 24
+bits, two stages) that takes one product per cycle: n0 k, k S, P^2, R0 S,
+R0^2, k S P, P X0, R0 S P, R0 S X0, R0 S DX, P DX, X0^2, X0 DX and DX^2. The
+pitch enters as the second operand in two 15-bit halves, so P^2 and R0 S P
+take two issues each, and the two terms of E in P^2 take one issue each. Each
+product is added, shifted, into one or more walk registers three cycles after
+its issue, so the walk is ready 21 cycles after init_start. During issue the
+same multiplier forms R.
+
+Per pair the unit loads the following values:
+
+==================  ===========================================================
+Field               Value
+==================  ===========================================================
+``tap``             ``K = s + floor(t / 2^18)`` modulo 2^21, with
+                    ``s = floor(sqrt(floor(Q / 2^44)))`` and
+                    ``t = 8 T0 + 2^17 + b dT0``, which is 16 T_b(0) + 1/2 in
+                    2^-18 sample
+``term``            ``h = floor((Q - 2^8 Y^2 + 2^16) / 2^17)`` with
+                    ``Y = 2^18 K - t``, so h = 256 d^2 - Y^2 rounded to the
+                    nearest 2^-27 (ties up), exact for the K loaded
+``product``         ``R = T1 K`` in 2^-32, exact
+``channel_term``    ``D_e = floor((-k S m P + 2^12) / 2^13)``, which is
+                    -512 dr sin(theta) x_e rounded to the nearest 2^-24
+``element_pos``     ``floor((m P + 2^17) / 2^18)``, x_e in signed Q11.8
+==================  ===========================================================
+
+Because floor(16 d) + floor(t) is at most one below floor(16 d + t), the
+loaded K is the correct tap position or one below it. The engine searches at
+step 0 and repairs this, so the square root only needs the integer part of
+256 d^2. A twenty-stage restoring square root, two bits of floor(Q / 2^44) per
+stage, gives s and its exact remainder ``N - s^2``. With ``phi = t mod 2^18``
+we have Y = s - phi, so
+
+.. code-block:: text
+
+   h = (N - s^2) + frac(256 d^2) + phi (2 s - phi)
+
+The first two terms need no multiply. ``2 s phi`` is one 21 x 19 multiply
+per pair, and phi^2 depends on the beam alone, so the same multiplier fills a
+table of phi_b^2 during setup. The remainder stays exact whatever s is, so h
+is exact for the K loaded and does not depend on the precision of the root.
+Only 36 fraction bits of 256 d^2 travel through the root pipeline, together
+with the issue strobe. The lower bits cannot change the rounding to 2^-27,
+because every other term of h is a multiple of 2^-36. The slot and lane of
+each pair are counted again behind the root, since the pairs leave in issue
+order.
+
+The transmit offset t, D_e and the element position are walked behind the
+root with one addition per beam or per channel. R is T1 times K on the shared
+multiplier.
+
+For example, the small build at n0 = 0 with a pitch of 7.5 samples has
+m = -32 and a = -240 samples for channel 0 and beam 0 when x0 = 0, so
+256 d^2 = 14,745,600 exactly and s = 3840. With T0 = 2.5 and dT0 = 0 we get
+t = 40.5 in 1/16 sample, K = 3880, phi = 1/2 and h = 256 d^2 - 3839.5^2 =
+3839.75.
+
+Timing
+~~~~~~
+
+The unit starts on the rising edge of ``step_i.init_start``, so a one-cycle
+pulse and a level held for a period behave the same. After 21 setup cycles it
+waits for time slot 9 and then issues the pairs, one per cycle, 16 cycles per
+lane with idle slots issued but not loaded. A pair leaves 26 cycles after its
+issue (``INIT_LATENCY``), which puts the load of slot s in the cycle that
+broadcasts slot (s + ``LOAD_LAG``) mod 16, as the engine requires.
+``ubf_delay_pkg::INIT_SETUP`` and ``INIT_LATENCY`` hold these two counts.
+
+``ubf_delay_pkg::init_periods(Cfg)`` is the smallest legal W + L. It allows
+the rising edge of ``init_start`` as late as the first cycle of period T + 3,
+the setup, up to 16 cycles of issue alignment, 16 cycles per lane and the
+latency, and it ends with ``busy_o`` low before the period of step 0.
 
 ===========  ============  =========================
 Build        Lanes         Smallest W + L (periods)
@@ -318,31 +373,126 @@ Small        16            23
 Proof        2             9
 ===========  ============  =========================
 
+==================  ====================================================
+Port                Use
+==================  ====================================================
+``time_i``          ``running`` and ``slot`` time the issue of the pairs
+``step_i``          only ``init_start`` is used
+``init_ctx_i``      geometry and transmit terms of the new firing and
+                    ``element_pitch``
+``load_o``          one pair per cycle, timed to the engine's load slot
+``busy_o``          high from the rising edge of ``init_start`` until the
+                    cycle of the last load
+==================  ====================================================
+
+``init_ctx_i`` must hold from the rising edge of ``init_start`` until the last
+load.
+
+==========================  =======  ==========================================
+Quantity                    Bits     Note
+==========================  =======  ==========================================
+Walk registers Q, E         84       modulo 2^84, Q < 2^84 at the start depth
+Walk register G             65       G / 2^19, since G is a multiple of 2^19
+Root input floor(Q / 2^44)  40       256 d^2 < 2^40
+Root s, remainder           20, 22   remainder at most 2 s
+Carried fraction            36       2^-36 of 256 d^2
+t                           37       signed, 2^-18
+s phi, phi_b^2              40, 36   2^-18 and 2^-36
+==========================  =======  ==========================================
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+The two units share the budget of 45,000 cells in the large build. Measured
+with ``make synth-unit UNIT=ubf_delay_init`` and
+``make synth-unit UNIT=ubf_beam_geometry`` (large build, slow corner, cells
+without macros, slack of the worst setup path before placement):
+
+=====================  ========  ==========  ===========  =====================
+Unit                   Cells     Flip-flops  Worst slack  Multipliers (cells)
+=====================  ========  ==========  ===========  =====================
+``ubf_delay_init``     24,092    3,666       +75 ps       5,691 and 2,814
+``ubf_beam_geometry``  14,591    1,270       +219 ps      4,796
+Sum                    38,683
+=====================  ========  ==========  ===========  =====================
+
+The first version of this design measured 27,670 and 17,894 cells (45,564 in
+all). Three changes brought it under the budget: phi^2 moved from a per-pair
+multiply into the per-beam table, the shared multiplier of the initialization
+lost seven bits of its second operand by splitting the pitch, and every
+accumulator got one adder with its operand selected ahead of it instead of one
+adder per setup product. The root pipeline holds about 1,600 of the
+initialization's flip-flops, 720 of them for the carried fraction.
+
+Every wide add has a stage of its own. The adds of 84 bits in the walk of Q
+and in the step of the update term are the widest, and they close with the margins above. The
+worst path of the initialization runs from the pitch at the port into the
+element position, and that of the beam geometry from the beam spacing at the
+port through the centre walk and its saturation.
+
 Beam geometry
 -------------
 
-The beam geometry works on a fixed schedule inside each step period p, counted
-in time slots of ``time_i``:
+``ubf_beam_geometry`` describes one slot per cycle to the delay engines and
+the apodization units. For the delay engines it gives the exact transmit term
+and the per-beam part of the update of h. With the transmit term in 2^-32
+sample,
 
-==========================  ===================================================
-When                        What
-==========================  ===================================================
-Slot 0 of step 0            the new lane context is present, products start
-Slot 4 of step 0            depth accumulators loaded for n0
-Slots 5 and 6               aperture half-width H formed and normalized
-Slot 7                      reciprocal started, one quotient bit per cycle
-Slot 2 of period p + 1      reciprocal latched
-Slot 15                     step values latched, accumulators advanced
-Slot 7 of period p + 1      broadcast copy taken
-==========================  ===================================================
+.. code-block:: text
 
-Slot s of the step issued in period p leaves in time slot ``(s + 8) mod 16``,
-so slots 0 to 7 leave in period p + 1 and slots 8 to 15 in period p + 2. All
+   tx(j, b) = 2^13 T0 + 2^10 b dT0 + j T1          (fields as integers)
+   tx16     = tx(j, b) modulo 2^49                  16 T_b(j), 28 fraction bits
+
+and the update term in 2^-56,
+
+.. code-block:: text
+
+   V(j, b)   = 2^48 k^2 (2 (n0 + j) - 1) + 2^37 k S (X0 + b DX)
+               - 2^28 T1 - 2 T1 tx(j, b) + T1^2
+   beam_term = floor((V + 2^31) / 2^32) modulo 2^52    rounded to 2^-24
+
+V is 2^56 (D_b(j) - B_b(j)) with n = n0 + j - 1 in D_b and T_b(j - 1) in B_b,
+so the beam term of step j takes h from step j - 1 to step j. At step 0 the
+same formula holds, and ``first`` tells the engine not to add it. Each
+broadcast is rounded once from the exact value, so the rounding does not
+accumulate along the line.
+
+Both terms are stepped, never multiplied per step. From one step to the next
+V grows by ``2^49 k^2 - 2 T1^2`` and tx by T1. From one beam to the next V
+grows by ``2^37 k S DX - 2^11 T1 dT0`` and tx by ``2^10 dT0``. V is kept
+modulo 2^84, which holds every bit that reaches the broadcast. In the slot
+walk the low 32 bits of V, which only carry into the broadcast bits, are added
+one cycle ahead of the high 52 bits, so no stage of the walk holds an add wider
+than 52 bits.
+
+The firing constants come from one shared multiplier (35 x 21 bits, two
+stages) in the period of step 0: k^2, k slope, k S, k^2 (2 n0 - 1), n0 k slope,
+n0 k S, k S X0, k S DX, and T1 times T0, dT0 and T1 in two 17-bit halves
+each. One product is issued per cycle from time slot 0, and each lands in its
+register three cycles later.
+
+The unit works on a fixed schedule inside each period, counted in time slots:
+
+===============================  ==============================================
+When                             What
+===============================  ==============================================
+Slots 0 to 13 of step 0          products of the new lane context issued
+Slot 7 of step 0                 aperture accumulator loaded for n0
+Slot 0 of the next period        last product in place
+Slot 6 after a step period       transmit and update terms copied
+Slot 7 after a step period       centre, gain and slot tag copied
+Slot 8 after a step period       step values advanced to the next step
+Slot 11 of a step period         reciprocal started, one quotient bit per cycle
+Slot 6 of the next period        reciprocal latched
+===============================  ==============================================
+
+Slot s of the step issued in period p leaves in time slot (s + 8) mod 16, so
+slots 0 to 7 leave in period p + 1 and slots 8 to 15 in period p + 2. All
 three outputs of one cycle describe the same slot. Broadcasts run in every
 period once the timebase runs, with ``step`` low in idle periods, so the
 engines and the initialization always see the slot sequence. As the slots walk
-through the beams, the per-beam term, the transmit term and the centre gain
-one per-beam increment per slot and return to their beam-0 value at each new
+through the beams, the update term, the transmit term and the centre gain one
+per-beam increment per slot and return to their beam-0 value at each new
 channel.
 
 ==================  ====================================================
@@ -351,7 +501,8 @@ Port                Use
 ``time_i``          ``running`` and ``slot`` pace the schedule
 ``step_i``          ``step``, ``first``, ``last``, ``index`` and ``ctx``
 ``lane_ctx_i``      geometry, transmit terms and aperture settings
-``delay_bcast_o``   per-slot terms for the delay engines
+``delay_bcast_o``   ``tx16`` and ``beam_term`` of the slot, with ``first``
+                    set in the broadcasts of step 0
 ``apod_bcast_o``    aperture centre and gain of the slot's beam
 ``slot_tag_o``      valid only for active slots of step periods
 ==================  ====================================================
@@ -451,58 +602,99 @@ carry-save layers and 1,850 flip-flops, and the flow builds every wide add as
 a Han-Carlson prefix adder by default. With the slack above 500 ps, a smaller
 carry structure per adder is the largest saving we expect, and the next is the
 search width, which could shrink by one bit per move.
+
 Verification
 ------------
 
-The unit tests ``delay_large``, ``delay_small`` and ``delay_proof`` connect the
-beam geometry, the initialization unit and one engine per lane, and check
-every tap of every pair against a delay computed in ``real`` arithmetic from
-the formula of the Interface specification. Behind every tap they also compare the engine's D
-with ``round(sqrt(Q))`` taken exactly in 64-bit integers, because a D that is
-one unit off would still pass the 1/32 target. They check each broadcast
-centre and gain against an integer model of the definitions above, and the
-gain against 1 / h within 2^-10. Each firing runs at the smallest legal
-W + L, with ``init_start`` as a pulse in various slots of period T or as a
-level in the whole of period T + 2 or T + 3. A test fails when any delay is
-more than 1/16 sample off, when fewer than 99 % are within 1/32, when any D
-differs from its exact value, or when a tap, load or step-0 period comes at
-the wrong time.
+The unit tests ``delay_large``, ``delay_small`` and ``delay_proof`` connect
+the beam geometry, the initialization unit and one engine per lane of each
+build to a model of the timebase and the sequencer. Each firing runs at the
+smallest legal W + L, with ``init_start`` as a pulse in various slots of period
+T or as a level in the whole of period T + 2 or T + 3, and steps are paced by S
+as the sequencer paces them.
 
-We check 100 to 400 steps per geometry rather than full lines, so that a run
-takes a few seconds after a compile of about a minute.
+The reference is the double-precision delay of the programmed image grid
+(x0, dx, sin theta, dr and n0 as programmed) with the physical probe and
+transmit. Every geometry is derived from physical values, namely a probe pitch
+in millimetres (0.2 mm, 0.3 mm, and 0.3003 mm for the skin-line cases, which
+is 7.3125 samples), a speed of sound (1540 m/s or 1480 m/s), the sample rate
+of 37.5 MHz, receive steering and plane-wave angles, and a focal depth of
+40 mm. The bench rounds them into the fields to the nearest value as software
+would, and the reference keeps the physical pitch and the physical T0, dT0
+and T1. Capture opens at a multiple of 64 samples before the transmit reaches
+the start depth, so T0 is the programmed lag plus less than 64 samples. The
+lag is negative in the plane-wave cases.
+
+Every tap of every pair at every step is compared. The bench reads K back from
+the tap's index and phase and checks it exactly against the programmed fields,
+``Y <= 16 d < Y + 1`` through squares in 128-bit integers (Q = 2^52 d^2 and
+Y 2^29 against sqrt(2^14 Q)), which is independent of the RTL. The error after
+the 1/16 rounding is K / 16 against the reference. Because every K is exact,
+the delay before that rounding is the exact delay of the programmed fields,
+and its error is that delay, taken in double precision, against the
+reference. The bench also checks every load against an integer model of the
+rules in section Initialization, every broadcast's ``tx16`` and ``beam_term``
+against the closed forms in section Beam geometry, and the centre and gain
+against the definitions in section Apodization terms.
+
+A test fails when any of the following happens:
+
+- a delay is more than 1/16 sample from the reference, or fewer than 99 % of
+  the delays are within 1/32;
+- any K differs from floor(16 tau + 1/2) of the programmed fields;
+- a tap is valid in a cycle other than ``DELAY_LATENCY`` after its slot tag;
+- a load falls outside the initialization window, beside the wrong broadcast
+  slot, or after a broadcast of its slot in a step period, or a firing does not
+  load every pair exactly once before step 0;
+- a step-0 period arrives while the initialization is busy;
+- a load, broadcast or apodization term differs from its model.
 
 =====================================  ====================================================
 Geometry                               Purpose
 =====================================  ====================================================
-Focused, n0 = 0, 40, 3000              start depth 0 and shallow depths
-Focused, n0 = 15000, dr = 1.0          deepest lines and the widest search
-Steered +45 and -45 degrees            receive steering limits, dr = 0.5 and 1.0
-Steered +20 degrees, dr = 0.1          small range step
-Plane waves +30 and -30 degrees        matched dr and S below 1
-Beams on elements, n0 = 0              a = 0 and Q = 0 at step 0
-Beams 1/256 beside elements, n0 = 1    a close to 0, S = 0.5
-Beams 1/256 beside elements, n0 = 0    dr = 1/256 and 45 degrees, so D falls to about 50
-                                       and the search passes below zero
-Reset during initialization            the next line starts clean
-Reset after 60 steps of a line         the next line starts clean
+Focused, n0 = 0, 40 and 3000           start depths, pitch 0.2 mm, c = 1480 m/s
+Focused, n0 + N = 16384, dr = 511/256  deepest legal line at the largest range step,
+                                       T1 = 0.94 dr
+Steered +-20 and +-45 degrees          receive steering, dr from 1/256 to 1
+Plane waves 0, +-30 and +-45 degrees   matched dr and S, negative transmit lag,
+                                       steered receive under the -30 and -45 degree waves
+Plane wave +30 degrees, long           the longest line of the build
+T1 = +1.875 and -1.875, dr = 1.875     T1 at the ends of its range inside the search bound
+Beams on elements, n0 = 0              skin line under a plane wave without lag, so
+                                       d = 0, K = 0, Y = -1/2 and h = -1/4 at step 0
+Beams 3 LSB beside elements            d close to 0 at step 0
+Beams 2 LSB beside, 45 deg, dr 1/256   the search near Y = 0 for many steps
+Reset during initialization            reset in the middle of the loads, then a clean line
+Reset after 60 steps of a line         then a clean line
 Paced, S = 0.3                         idle periods between steps
-Four random lines (fixed seed)         random origin, spacing, angles, dr, n0 and S
+Three random lines (fixed seed)        origin, spacing, angles, dr, n0, S, lag, focus
 =====================================  ====================================================
 
+Most lines have 400 steps (100 to 200 for the reset, paced and random cases).
+The long plane-wave line has 2,000 steps in the large build and 32,767 steps,
+the longest line of the error budget, in the small and proof builds. That line
+runs past the descriptor limit n0 + N <= 16,384, which the bench does not
+apply, so that the error budget is checked over its full length.
+
 Run with ``make unit UNIT=delay_large BUILD=<folder>``, and likewise for
-``delay_small`` and ``delay_proof``.
+``delay_small`` and ``delay_proof``. The figures below are from those targets.
+The run time is the CPU time of the simulation after the compile.
 
-=========  ==========  ====================  ==================
-Build      Delays      Largest error         Within 1/32
-=========  ==========  ====================  ==================
-Large      4,822,016   0.03128 sample        99.97 %
-Small      1,205,504   0.03128 sample        99.97 %
-Proof      37,672      0.03128 sample        99.95 %
-=========  ==========  ====================  ==================
+=====  ==========  ==================  =================  ===========  ================  ========
+Build  Taps        Largest error       Largest error      Within 1/32  Differ from the   Run time
+                   before rounding     after rounding                  rounded reference
+=====  ==========  ==================  =================  ===========  ================  ========
+Large  10,146,752  1.5 x 10^-6 sample  0.03125 sample     99.9995 %    0.0005 %          52 s
+Small  10,413,040  1.1 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %          52 s
+Proof  325,408     1.0 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %          4 s
+=====  ==========  ==================  =================  ===========  ================  ========
 
-The small test also fails, as it should, when the x <= 0 rule, its limit,
-the correction of stage 0, a move constant or the carry in of the search is
-changed by one line in the engine.
+Every K equals floor(16 tau + 1/2) of the programmed fields in all three runs,
+and every load and broadcast matches its model (26,112, 6,528 and 204 loads,
+158,544, 650,816 and 162,704 broadcasts). The largest error before rounding
+stays below 2^-19 sample, well inside the budget of 2^-17, so the taps that
+differ from the rounded reference are those whose reference lies within about
+10^-6 sample of a rounding midpoint.
 
-Not covered: a change of ``init_ctx_i`` during initialization is not tested,
-and timing and area have not been measured in the full flow.
+Defining ``DELAY_BENCH_NO_ENGINE`` builds the bench without the engines. It
+then checks the loads and broadcasts alone and fails for want of taps.

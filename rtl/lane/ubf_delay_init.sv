@@ -38,7 +38,7 @@ module ubf_delay_init
   localparam int unsigned RadicandW = WalkW - QFrac;
   localparam int unsigned Digits = RadicandW / 2;
   localparam int unsigned RootW = Digits;
-  // Bits of 256 d^2 below 2^-36 never change the rounding of h to 2^-24
+  // Bits of 256 d^2 below 2^-36 never change the rounding of h to 2^-27
   localparam int unsigned FracW = 36;
   localparam int unsigned FracDrop = QFrac - FracW;
 

@@ -759,8 +759,10 @@ module tb_delay_bench
     g.tx_lag = 200.0;
     cases.push_back(g);
     // Skin line: beams on elements (pitch 7.3125 samples), and a few LSBs beside them
+    // (plane wave at 0 degrees without lag, so K = 0, Y = -1/2 and h = -1/4 at step 0)
     g = geometry("beams on elements n0 0", -1.0, 1.0, 0.0, 0.5, 0, short_line);
     g.pitch_mm = 7.3125 * 1540.0 / SampleRate * 1.0e3;
+    g.plane = 1'b1;
     g.tx_lag = 0.0;
     cases.push_back(g);
     g.name = "beams 3 LSB beside elements";
