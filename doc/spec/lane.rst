@@ -421,10 +421,14 @@ Test                What it covers                                              
                     pipeline full
 ==================  ===============================================================  ===========================
 
-Four faults put into a copy of the sample buffer (each window edge moved by
-one, the write hold-off removed, the even row not advanced) were each caught
-by ``sample_buffer`` with the earlier ring-state logic. They have not been
-repeated on the current one.
+Faults put into copies of the units were each caught: in the apodization the
+dead flag read from the other bank (``apodization``, over 4,000 mismatches
+per bench) and the aperture edge moved by one index step (over 4,000), in the
+interpolator the complement of negative digits left out (``interpolator``,
+63,840 mismatches). Four faults in the sample buffer (each window edge moved
+by one, the write hold-off removed, the even row not advanced) were caught
+with the earlier ring-state logic and have not been repeated on the current
+one.
 
 Not covered: the window stream of the sequencer (its rounding and its bank
 choice) in a unit test, since the ``lane`` test drives the stream itself, and
