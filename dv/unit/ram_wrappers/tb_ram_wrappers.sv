@@ -1,4 +1,4 @@
-// Checks the macro tiling of the RAM wrappers against a plain array model.
+// Checks the macro mapping of the RAM wrappers against plain array models.
 module tb_ram_wrappers;
 
   localparam int unsigned Depth1r1w = 768;
@@ -51,6 +51,111 @@ module tb_ram_wrappers;
       .wdata_i(sp_wdata),
       .rdata_o(sp_rdata)
   );
+
+  // Small two-port RAMs on fakeregfile_32x46: a full macro depth over three
+  // padded columns, and a half depth whose address is widened to the macro's
+  localparam int unsigned SmallShapes = 2;
+  localparam int unsigned SmallMaxW = 100;
+  localparam int unsigned SmallDepth[SmallShapes] = '{32, 16};
+  localparam int unsigned SmallWidth[SmallShapes] = '{100, 46 + 24};
+  localparam int unsigned SmallColumns[SmallShapes] = '{3, 2};
+
+  int small_errors[SmallShapes];
+  int small_checks[SmallShapes];
+  bit small_done[SmallShapes];
+
+  for (genvar shape = 0; shape < SmallShapes; shape++) begin : g_small
+    localparam int unsigned Depth = SmallDepth[shape];
+    localparam int unsigned Width = SmallWidth[shape];
+    localparam int unsigned AddrW = $clog2(Depth);
+
+    logic we;
+    logic [AddrW-1:0] waddr;
+    logic [Width-1:0] wdata;
+    logic [Width-1:0] wmask;
+    logic re;
+    logic [AddrW-1:0] raddr;
+    logic [Width-1:0] rdata;
+
+    ubf_ram_1r1w #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_ram (
+        .clk    (clk),
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata),
+        .wmask_i(wmask),
+        .re_i   (re),
+        .raddr_i(raddr),
+        .rdata_o(rdata)
+    );
+
+    // The test is only meaningful on the macro mapping, so its last column must exist
+    localparam int unsigned MacroW = 46;
+    localparam int unsigned LastColumn = SmallColumns[shape] - 1;
+
+    logic [MacroW-1:0] last_column_rdata;
+
+    assign last_column_rdata = u_ram.g_macros.g_row[0].g_column[LastColumn].g_small.u_macro.rdata_out;
+
+    function automatic logic [Width-1:0] random_word();
+      logic [SmallMaxW+31:0] value;
+      for (int word = 0; word <= SmallMaxW / 32; word++) value[word*32+:32] = $urandom();
+      return Width'(value);
+    endfunction
+
+    logic [Width-1:0] model[Depth];
+    bit written[Depth];
+
+    initial begin
+      logic [Width-1:0] expected;
+      bit check;
+
+      if (Width > MacroW * SmallColumns[shape] ||
+          Width <= MacroW * (SmallColumns[shape] - 1)) begin
+        $display("fakeregfile_32x46 shape %0d: %0d columns of %0d bits for %0d bits", shape,
+                 SmallColumns[shape], MacroW, Width);
+        small_errors[shape]++;
+      end
+
+      {we, re} = '0;
+      waddr = '0;
+      raddr = '0;
+      wdata = '0;
+      wmask = '0;
+      check = 1'b0;
+
+      for (int cycle = 0; cycle < Cycles; cycle++) begin
+        @(negedge clk);
+        if (check) begin
+          small_checks[shape]++;
+          if (rdata !== expected) begin
+            small_errors[shape]++;
+            $display("fakeregfile_32x46 shape %0d mismatch at cycle %0d", shape, cycle);
+          end
+        end
+
+        // The read data is held until the next read, whatever is written meanwhile
+        we = $urandom_range(0, 1) == 1;
+        waddr = AddrW'($urandom_range(0, Depth - 1));
+        wdata = random_word();
+        wmask = (written[waddr] && $urandom_range(0, 2) != 0) ? random_word() : '1;
+        re = $urandom_range(0, 2) == 0;
+        raddr = AddrW'($urandom_range(0, Depth - 1));
+        if (we && re && raddr == waddr) re = 1'b0;
+        if (re) begin
+          check = written[raddr];
+          if (check) expected = model[raddr];
+        end
+        if (we) begin
+          model[waddr] = (model[waddr] & ~wmask) | (wdata & wmask);
+          written[waddr] = 1'b1;
+        end
+      end
+      small_done[shape] = 1'b1;
+    end
+  end
 
   function automatic logic [Width1r1w-1:0] random_wide1();
     logic [Width1r1w-1:0] value;
@@ -130,6 +235,14 @@ module tb_ram_wrappers;
         model2[addr] = sp_wdata;
         written2[addr] = 1'b1;
       end
+    end
+
+    wait (small_done.and() == 1'b1);
+    for (int shape = 0; shape < SmallShapes; shape++) begin
+      $display("fakeregfile_32x46 shape %0d: %0d outputs checked, %0d mismatches", shape,
+               small_checks[shape], small_errors[shape]);
+      errors += small_errors[shape];
+      if (small_checks[shape] < Cycles / 2) errors++;
     end
 
     if (errors != 0 || checks < Cycles / 2) begin
