@@ -334,11 +334,25 @@ module ubf_formal_sample_buffer
       (read_q[1].watch_seen && taps[read_q[1].watch_tap] == read_q[1].watch_sample);
 
   // Ring state of the unit against the harness, proved alongside so that
-  // induction can close
+  // induction can close. The unit keeps one frame count for the lane, and a
+  // channel whose write is pending has one frame fewer in its ring.
+  localparam int unsigned FramesW = $clog2(RingDepth + 2);
+
+  logic [ChannelsPerLane-1:0][CountW-1:0] unit_written;
   logic state_linked;
 
   always_comb begin
+    for (int channel = 0; channel < ChannelsPerLane; channel++) begin
+      logic [FramesW-1:0] frames;
+      frames = u_dut.frames_q - FramesW'(u_dut.pending_q[channel]);
+      unit_written[channel] = (frames > FramesW'(RingDepth)) ? CountW'(RingDepth) : CountW'(frames);
+    end
+  end
+
+  always_comb begin
     state_linked = u_dut.frame_seen_q == frame_seen_q &&
+        u_dut.frames_q <= FramesW'(RingDepth + 1) &&
+        (u_dut.frames_q == '0) == !frame_seen_q &&
         (!frame_seen_q || (u_dut.hold_index_q == newest_q &&
                            u_dut.hold_sample_q == newest_sample_q)) &&
         (!frame_seen_q || u_dut.since_frame_q == '1 ||
@@ -349,10 +363,9 @@ module ubf_formal_sample_buffer
           (!frame_seen_q && written_count_q[channel] != '0) ||
           (written_count_q[channel] != '0 && written_index_q[channel] != newest_q &&
            written_index_q[channel] != newest_q - 1'b1) ||
-          u_dut.newest_q[channel] != written_index_q[channel] ||
-          u_dut.fill_q[channel] != written_count_q[channel] ||
           u_dut.pending_q[channel] != (frame_seen_q && (written_count_q[channel] == '0 ||
-                                        written_index_q[channel] != newest_q))) begin
+                                        written_index_q[channel] != newest_q)) ||
+          unit_written[channel] != written_count_q[channel]) begin
         state_linked = 1'b0;
       end
     end
