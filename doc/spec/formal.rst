@@ -20,8 +20,8 @@ any point.
 How the proofs are run
 ----------------------
 
-``make formal BUILD=<folder>`` runs every ``dv/formal/*.sby`` in name order
-from the repository root and fails if any of them does not pass. Paths in the
+``make formal BUILD=<folder>`` runs every ``dv/formal/*.sby`` in parallel from
+the repository root and fails if any of them does not pass. Paths in the
 ``[files]`` section are relative to the repository root, because the installed
 sby resolves them from the working directory and not from the ``.sby`` file.
 
@@ -31,12 +31,21 @@ clocked ``assert property`` of one expression, and the units carry concurrent
 assertions with implications. The units' own assertions are therefore not
 part of the proofs, and the harness states again what a proof depends on.
 
+A proof in prove mode is unbounded. With smtbmc it is a k-induction, and the
+depth given for it is k. Where induction needs to know how the unit's state
+relates to the harness, the harness states that relation as one more
+assertion (a helper), which is proved like the others. A proof in bmc mode is
+bounded and holds for the given number of cycles from reset only.
+
 Each property has a concurrent SVA twin in the harness under
 ``ifndef FORMAL``. ``tb_formal_twins`` instantiates the harnesses of the slot
-coverage, sample buffer and shadow set proofs with random stimulus on a fixed seed and runs them in Verilator, with
-the units' own assertions on. It counts the events that the properties
-check and fails if too few of them happen. It is built and run from the
-repository root by ``make formal-sim``.
+coverage, sample buffer, shadow set and delay state proofs with random
+stimulus on a fixed seed and runs them in Verilator, with the units' own
+assertions on. It counts the events that the properties check and fails if
+too few of them happen. It is built and run from the repository root by
+``make formal-sim``. The output path harness runs in Verilator in the unit
+test ``output_formal``, and the accumulator assertion of the channel sum in
+the unit test ``channel_sum``.
 
 Slot coverage
 -------------
@@ -62,6 +71,10 @@ Assertion                   Meaning
 ``tag_fields_of_step``      Every valid tag falls in a window and carries the first, last,
                             index and context fields of its step.
 ==========================  =================================================================
+
+The rewritten beam geometry keeps the ports and the broadcast timing of the
+earlier one (``ubf_delay_pkg::BCAST_SLOT_OFFSET`` is still 8), so the harness
+did not change and the proof passes on the new RTL as stated.
 
 As a check that the proof can fail, a copy of the unit with slot 9 marked
 active was run through the same harness, and PDR found the counterexample at
@@ -98,10 +111,20 @@ Assertion                   Meaning
                             q + 2 in the words that the banks returned, and they are zero when
                             the taps are not valid.
 ``ram_read_write_apart``    No bank is read and written at the same address in one cycle.
-``ring_state_linked``       The unit's newest index, fill count, pending writes, frame hold
-                            and write timer agree with the harness. This is an inductive
-                            helper, proved like the others.
+``ring_state_linked``       The unit's held frame, frame count, pending writes and write timer
+                            agree with the harness. This is an inductive helper, proved like
+                            the others.
 ==========================  =================================================================
+
+The redesigned unit no longer keeps a newest index and a fill count per
+channel. It keeps one frame count for the lane (saturating at the ring depth
+plus one) and a pending flag per channel, and a channel whose write is still
+pending has one frame fewer in its ring. Only ``ring_state_linked`` changed
+with it. For every channel it now requires that the smaller of the ring depth
+and (frame count - pending flag) equals the harness's written count, that the
+frame count is zero exactly before the first frame, and that it never exceeds
+the ring depth plus one. The other assertions speak of the RAM ports and the
+taps only, so their meaning is unchanged.
 
 Together these show that a valid tap carries the samples of frames q - 1 to
 q + 2, given that the behavioural RAM of ``ubf_ram_1r1w`` returns what was
@@ -127,7 +150,8 @@ Two faults were run as a check that these proofs can fail. With the lower
 window edge of the unit moved from ``N - q >= 2`` to ``N - q >= 1``,
 ``sample_buffer.sby`` no longer closes (``ring_state_linked`` fails in the
 induction step). With the harness recording the sample of the other channel,
-``watch_held_in_ram`` fails at cycle 4.
+``watch_held_in_ram`` fails at cycle 4. Both were run on the earlier unit and
+have not been repeated on the redesigned one.
 
 Shadow set
 ----------
@@ -151,7 +175,15 @@ Assertion                      Meaning
                                outstanding.
 ``commit_pending_matches``     SHADOW_COMMIT is pending when, and only when, such a write is
                                outstanding (``shadow_commit.sby``).
+``access_linked``              Helper of ``shadow_commit.sby``: a descriptor access of the unit
+                               belongs to a held request to the descriptor space, and a ready
+                               pulse to a held request.
 =============================  ==============================================================
+
+``shadow_commit.sby`` used to be a 20-cycle bounded check, because its
+induction fails without a helper. With ``access_linked`` added it is now an
+unbounded proof (k-induction, 6). It also runs in seconds, where the bounded
+check took about 15 minutes on the loaded machine.
 
 With the unit changed to copy the live set on every acceptance,
 ``shadow_only_on_commit`` fails at cycle 3, which shows that the proof can
@@ -167,74 +199,164 @@ counterexample had a commit pending and a second CTRL write of 0x2 taken in
 cycle 5 together with ``accept_i``. The register file now gives the CTRL write
 priority over the clear, and the proof passes.
 
+Delay state
+-----------
+
+Every pair's tap position, midpoint variable and pair term live in the two
+register files of ``ubf_delay_engine``, and each pass reads its slot's words
+and writes them back eleven cycles later. The Delay generator specification,
+section Register file, requires that the state read for a slot is the one
+written back for it one period earlier, or the initialization load.
+``delay_state.sby`` proves this on the engine of the proof build.
+
+The harness drives the broadcast as the beam geometry does. Once a free
+start input rises, one broadcast leaves every cycle with the slots counting 0
+to 15, slots 0 to 3 active, and the step and first flags taken at slot 0 and
+held for the period. Loads are free for other lanes. For the engine's own lane
+a load can come only in the write-back cycle of a pass without a step
+(``ubf_delay_pkg::LOAD_LAG`` cycles after its broadcast) and carries that
+pass's slot, with free data. The harness keeps its own copy of the pass
+pipeline and watches one pair, chosen while reset is held. For that pair it
+records the words written at the register file ports and their age.
+
+================================  ==========================================================
+Assertion                         Meaning
+================================  ==========================================================
+``ram_ports_of_pass``             Both files are read only by passes, at their own slot (the
+                                  state file in the broadcast cycle, the late part of R in
+                                  stage 8), and written only in stage 11 of a pass, at that
+                                  pass's slot.
+``load_replaces_write_back``      A load for the lane writes its tap position, midpoint term
+                                  and pair term into its pair's words.
+``read_one_period_after_write``   Every read of the watched pair after its first one follows
+                                  a write-back of that pair, and the write-back came exactly
+                                  one period earlier (five cycles before the read).
+``state_read_is_last_write``      The state word read for the watched pair is the last word
+                                  written for it.
+``product_read_is_last_write``    Likewise for the late part of R, read in stage 8.
+``delay_state_linked``            Helper: the engine's pass pipeline matches the harness's,
+                                  the watched words in both arrays hold what was last written,
+                                  and a pair read but not yet written has its write-back in
+                                  flight.
+================================  ==========================================================
+
+The write-back data registers of the engine are cut to free values in this
+proof, so it holds whatever the loop computes and induction does not have to
+look through the 55-bit search datapath. A first run without the cut (and
+without the in-flight part of the helper) had not finished its induction after
+six minutes.
+
+``delay_idle.sby`` proves one more property of the same harness, with the
+register file read data cut to free values instead.
+
+=============================  ===============================================================
+Assertion                      Meaning
+=============================  ===============================================================
+``idle_pass_keeps_state``      A pass of the watched pair without a step and without a load
+                               writes back exactly the words it read.
+=============================  ===============================================================
+
+The engine carries the same rule as its own immediate and concurrent
+assertions, which run in every simulation of the engine. Those compare each
+read with a shadow copy of the last write-back of its slot and check the age
+of that write. The harness states the rule again because the units' own
+assertions are outside the proofs.
+
+As a check that the proof can fail, a copy of the engine that writes back to
+the next slot was run in bmc mode, and ``ram_ports_of_pass`` failed at cycle
+14.
+
 Results
 -------
 
-The table gives the results of ``make formal`` runs from an empty build
-folder, with wall-clock times on the shared build machine.
+The table gives the results of one ``make formal`` run from the repository
+root, with wall-clock times on the shared build machine while it was heavily
+loaded (load average about 25 on 8 cores). Every proof ran on the proof
+build. The twins are the concurrent SVA forms run in Verilator.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
-     - Unit
-     - Engine
-     - Depth
-     - Result
-     - Concurrent twin
-   * - Slots and pairs once per step
-     - ``ubf_beam_geometry``
-     - abc pdr
-     - unbounded
-     - proved, 12 s
-     - ``g_slot_twin``, ``pairs_once_sva``, ``tag_fields_sva``
-   * - Valid taps inside the ring, no read and write of one RAM word
-     - ``ubf_sample_buffer``
-     - smtbmc yices
-     - unbounded (k-induction, 20)
-     - proved, 33 s
-     - ``valid_tap_in_ring_sva``, ``write_of_newest_frame_sva``, ``read_of_tap_words_sva``, ``taps_from_read_words_sva``, ``ram_read_write_apart_sva``
-   * - Watched sample returned
-     - ``ubf_sample_buffer``
-     - smtbmc yices
-     - unbounded (k-induction, 20)
-     - proved, 101 s
-     - ``watch_held_in_ram_sva``, ``valid_tap_data_sva``
-   * - Shadow set only after an acceptance with a commit
-     - ``ubf_regs``
-     - smtbmc yices
-     - unbounded (k-induction, 4)
-     - proved, 10 s
-     - ``shadow_only_after_accept_sva``, ``shadow_only_on_commit_sva``, ``commit_pending_requested_sva``
+     - Harness
+     - Mode
+     - Time
+     - Concurrent twin (Verilator)
+   * - Every channel-beam pair served exactly once per sample period
+     - ``ubf_formal_beam_geometry`` (``beam_geometry.sby``, abc pdr)
+     - proved, unbounded
+     - 57 s
+     - ``g_slot_twin``, ``pairs_once_sva``, ``tag_fields_sva`` (``make formal-sim``)
+   * - A buffer read never overtakes the write pointer nor reaches an overwritten sample
+     - ``ubf_formal_sample_buffer`` (``sample_buffer.sby``, smtbmc yices)
+     - proved, k-induction 20
+     - 117 s
+     - ``valid_tap_in_ring_sva``, ``write_of_newest_frame_sva``, ``read_of_tap_words_sva``,
+       ``taps_from_read_words_sva``, ``ram_read_write_apart_sva`` (``make formal-sim``)
+   * - A valid tap returns the watched sample
+     - ``ubf_formal_sample_buffer`` (``sample_buffer_data.sby``, smtbmc yices)
+     - proved, k-induction 20
+     - 294 s
+     - ``watch_held_in_ram_sva``, ``valid_tap_data_sva`` (``make formal-sim``)
+   * - No output word lost or duplicated under backpressure
+     - ``ubf_formal_output_path`` (``output_path.sby``, smtbmc bitwuzla)
+     - bounded, 24 cycles
+     - 436 s
+     - ``marker_once``, ``marker_caused``, ``marker_delivered``, ``aw_stable``, ``w_stable``
+       (``make unit UNIT=output_formal``)
+   * - A compounding read of a line never passes its outstanding write
+     - not in this tree
+     - not run
+     - not run
+     - none
+   * - The accumulators cannot overflow
+     - ``channel_sum_formal`` (``channel_sum.sby``, abc pdr)
+     - proved, unbounded
+     - 6 s
+     - ``accumulator_no_overflow`` in ``ubf_channel_sum`` (``make unit UNIT=channel_sum``)
+   * - Shadow registers change only at firing boundaries
+     - ``ubf_formal_regs`` (``regs.sby``, smtbmc yices)
+     - proved, k-induction 4
+     - 62 s
+     - ``shadow_only_after_accept_sva``, ``shadow_only_on_commit_sva``,
+       ``commit_pending_requested_sva`` (``make formal-sim``)
    * - SHADOW_COMMIT pending as specified
-     - ``ubf_regs``
-     - smtbmc yices
-     - 20 cycles
-     - no failure
-     - ``commit_pending_matches_sva``
-   * - Accumulators cannot overflow
-     - ``ubf_channel_sum``
-     - abc pdr
-     - unbounded
-     - proved, 1 s
-     - ``accumulator_no_overflow`` in the unit (Summation and IQ demodulator specification)
-   * - No output word lost or duplicated
-     - ``ubf_output_writer``, ``ubf_axi_master``
-     - smtbmc bitwuzla
-     - 24 cycles
-     - no failure, 212 s
-     - in its harness (Output path specification)
+     - ``ubf_formal_regs`` (``shadow_commit.sby``, smtbmc yices)
+     - proved, k-induction 6
+     - 63 s
+     - ``commit_pending_matches_sva``, ``access_linked_sva`` (``make formal-sim``)
+   * - The delay state read for a slot is its write-back of one period earlier or its load
+     - ``ubf_formal_delay_state`` (``delay_state.sby``, smtbmc yices)
+     - proved, k-induction 14
+     - 141 s
+     - ``ram_ports_of_pass_sva``, ``load_replaces_write_back_sva``,
+       ``read_one_period_after_write_sva``, ``state_read_is_last_write_sva``,
+       ``product_read_is_last_write_sva`` (``make formal-sim``)
+   * - A delay pass without a step or load keeps the state
+     - ``ubf_formal_delay_state`` (``delay_idle.sby``, smtbmc yices)
+     - proved, k-induction 14
+     - 312 s
+     - ``idle_pass_keeps_state_sva`` (``make formal-sim``)
+
+The whole ``make formal`` run took 7 minutes 18 s of wall-clock time with every
+proof in parallel.
 
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
 every 5,000, and fails if fewer than its minimum number of tag windows, valid
-taps and shadow changes were checked.
+taps, shadow changes, watched delay-state reads, idle passes and loads were
+checked. The last run checked 1,633 tag windows with a step, 5,596 valid
+taps (40 of the watched sample), 150 shadow changes, 2,479 reads of the
+watched delay pair, 574 idle passes and 789 loads.
 
 Not covered
 -----------
 
-The proofs do not cover the compounding read ordering, because the
-compounding engine is not built. The slot coverage proof takes the step
-sequence as given and does not include the sequencer. The sample buffer proofs
-run on the behavioural array of ``ubf_ram_1r1w``, not on the macro mapping
-used for synthesis. The units' own concurrent assertions run in simulation
-only.
+The compounding read ordering is proved in a harness that is not yet part of
+this tree. The slot coverage proof takes the step sequence as given and does
+not include the sequencer. The output path proof is bounded at 24 cycles from
+reset. The sample buffer and delay state proofs run on the behavioural array
+of ``ubf_ram_1r1w``, not on the macro mapping used for synthesis, which the
+unit test ``ram_wrappers`` compares against an array model instead. The
+delay state proofs do not check the values the search computes, which the
+delay testbenches compare against their model. The units' own concurrent
+assertions run in simulation only.

@@ -1,7 +1,7 @@
-# SHADOW_COMMIT stays pending exactly as its reference says, bounded (proof build)
+# SHADOW_COMMIT stays pending exactly as its reference says (proof build)
 [options]
-mode bmc
-depth 20
+mode prove
+depth 6
 
 [engines]
 smtbmc yices

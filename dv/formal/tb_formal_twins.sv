@@ -2,7 +2,7 @@
 module tb_formal_twins;
   import ubf_pkg::*;
 
-  // Compare SHADOW_COMMIT with its reference, which the register file fails
+  // Also compare SHADOW_COMMIT with its reference
   parameter bit CheckPending = 1'b1;
 
   localparam int unsigned Cycles = 40000;
@@ -55,6 +55,45 @@ module tb_formal_twins;
       .read_index_i   (read_index),
       .watch_channel_i(watch_channel),
       .watch_index_i  (watch_index)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Delay engine state
+  // ---------------------------------------------------------------------------
+
+  logic delay_running;
+  logic delay_step;
+  logic delay_first;
+  logic [ubf_delay_pkg::TX16_W-1:0] delay_tx16;
+  logic [ubf_delay_pkg::BEAM_TERM_W-1:0] delay_beam_term;
+  logic load_go;
+  logic [6:0] load_lane;
+  logic [SLOT_W-1:0] load_slot;
+  logic [ubf_delay_pkg::TAP_POS_W-1:0] load_tap;
+  logic [ubf_delay_pkg::TERM_W-1:0] load_term;
+  logic [ubf_delay_pkg::PRODUCT_W-1:0] load_product;
+  logic [ubf_delay_pkg::CHANNEL_TERM_W-1:0] load_channel_term;
+  logic [lane_w(UBF_PROOF)-1:0] delay_lane_index;
+  logic [1:0] delay_watch_slot;
+
+  ubf_formal_delay_state u_delay_state (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .running_i          (delay_running),
+      .step_i             (delay_step),
+      .first_i            (delay_first),
+      .tx16_i             (delay_tx16),
+      .beam_term_i        (delay_beam_term),
+      .lane_ctx_i         (lane_ctx),
+      .load_go_i          (load_go),
+      .load_lane_i        (load_lane),
+      .load_slot_i        (load_slot),
+      .load_tap_i         (load_tap),
+      .load_term_i        (load_term),
+      .load_product_i     (load_product),
+      .load_channel_term_i(load_channel_term),
+      .lane_index_i       (delay_lane_index),
+      .watch_slot_i       (delay_watch_slot)
   );
 
   // ---------------------------------------------------------------------------
@@ -133,6 +172,23 @@ module tb_formal_twins;
       watch_index   = first_index + SAMPLE_INDEX_W'($urandom_range(40, 0));
     end
 
+    delay_running = ($urandom_range(19, 0) == 0);
+    delay_step = ($urandom_range(2, 0) != 0);
+    delay_first = ($urandom_range(7, 0) == 0);
+    delay_tx16 = ubf_delay_pkg::TX16_W'({$urandom, $urandom});
+    delay_beam_term = ubf_delay_pkg::BEAM_TERM_W'({$urandom, $urandom});
+    load_go = ($urandom_range(1, 0) == 0);
+    load_lane = 7'($urandom_range(1, 0));
+    load_slot = SLOT_W'($urandom);
+    load_tap = ubf_delay_pkg::TAP_POS_W'($urandom);
+    load_term = ubf_delay_pkg::TERM_W'({$urandom, $urandom});
+    load_product = ubf_delay_pkg::PRODUCT_W'({$urandom, $urandom});
+    load_channel_term = ubf_delay_pkg::CHANNEL_TERM_W'({$urandom, $urandom});
+    if (!rst_n) begin
+      delay_lane_index = 1'($urandom);
+      delay_watch_slot = 2'($urandom);
+    end
+
     reg_req.valid = ($urandom_range(3, 0) == 0);
     reg_req.write = ($urandom_range(3, 0) != 0);
     reg_req.addr = Addresses[$urandom_range(7, 0)];
@@ -162,6 +218,9 @@ module tb_formal_twins;
   int unsigned watched_taps = 0;
   int unsigned shadow_moves = 0;
   int unsigned commit_meets_accept = 0;
+  int unsigned state_reads = 0;
+  int unsigned idle_passes = 0;
+  int unsigned loads_written = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -171,6 +230,9 @@ module tb_formal_twins;
       if (u_sample_buffer.taps_valid) taps_checked++;
       if (u_sample_buffer.taps_valid && u_sample_buffer.read_q[1].watch_hit) watched_taps++;
       if (u_regs.out_of_reset_q && !u_regs.shadow_stable) shadow_moves++;
+      if (u_delay_state.watch_read && u_delay_state.written_q) state_reads++;
+      if (u_delay_state.idle_pass) idle_passes++;
+      if (u_delay_state.load_hit) loads_written++;
       if (accept && u_regs.u_dut.commit_pending_q && u_regs.u_dut.local_write &&
           u_regs.u_dut.hit_ctrl && u_regs.reg_req_q.strb[0] && u_regs.reg_req_q.wdata[1]) begin
         commit_meets_accept++;
@@ -192,7 +254,10 @@ module tb_formal_twins;
              windows_checked, taps_checked, watched_taps, shadow_moves);
     $display("SHADOW_COMMIT writes taken in an acceptance with a commit pending: %0d",
              commit_meets_accept);
-    if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10) begin
+    $display("delay state reads of the watched pair: %0d, idle passes: %0d, loads: %0d",
+             state_reads, idle_passes, loads_written);
+    if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10 ||
+        state_reads < 1000 || idle_passes < 200 || loads_written < 300) begin
       $display("TEST FAILED: too few checked events");
       $fatal(1);
     end

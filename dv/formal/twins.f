@@ -5,8 +5,10 @@ rtl/front/ubf_timebase.sv
 rtl/common/ubf_mult.sv
 rtl/lane/ubf_beam_geometry.sv
 rtl/lane/ubf_sample_buffer.sv
+rtl/lane/ubf_delay_engine.sv
 rtl/ctrl/ubf_regs.sv
 dv/formal/ubf_formal_beam_geometry.sv
 dv/formal/ubf_formal_sample_buffer.sv
 dv/formal/ubf_formal_regs.sv
+dv/formal/ubf_formal_delay_state.sv
 dv/formal/tb_formal_twins.sv

@@ -81,6 +81,7 @@ module ubf_formal_regs
       .desc_rsp_i           (desc_rsp),
       .enable_o             (enable),
       .dc_shift_o           (dc_shift),
+      .test_pattern_o       (),
       .lane_settings_o      (lane_settings),
       .line_settings_o      (line_settings),
       .accept_i             (accept_i),
@@ -145,6 +146,14 @@ module ubf_formal_regs
 
   assign shadow_stable = lane_settings == lane_settings_q && line_settings == line_settings_q;
 
+  // A descriptor access or a ready pulse belongs to the held request, which
+  // lets induction close on the pending flag. State 0 is the idle state.
+  logic access_consistent;
+
+  assign access_consistent = (u_dut.access_state_q == '0 ||
+                              (reg_req_q.valid && reg_req_q.addr[APB_ADDR_W-1])) &&
+      (!reg_rsp.ready || reg_req_q.valid);
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -156,6 +165,7 @@ module ubf_formal_regs
       commit_pending_requested : assert (!u_dut.commit_pending_q || commit_requested);
       if (CheckPending) begin
         commit_pending_matches : assert (u_dut.commit_pending_q == commit_requested);
+        access_linked : assert (access_consistent);
       end
     end
   end
@@ -181,6 +191,12 @@ module ubf_formal_regs
   if (CheckPending) begin : g_pending_twin
     commit_pending_matches_sva :
     assert property (@(posedge clk) disable iff (!rst_n) u_dut.commit_pending_q == commit_requested);
+
+    // The expression is repeated because Verilator 5.052 drops the named net from the sampled values
+    access_linked_sva :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (u_dut.access_state_q == '0 || (reg_req_q.valid && reg_req_q.addr[APB_ADDR_W-1])) &&
+        (!reg_rsp.ready || reg_req_q.valid));
   end
 `endif
 
