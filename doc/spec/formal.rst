@@ -150,8 +150,10 @@ Two faults were run as a check that these proofs can fail. With the lower
 window edge of the unit moved from ``N - q >= 2`` to ``N - q >= 1``,
 ``sample_buffer.sby`` no longer closes (``ring_state_linked`` fails in the
 induction step). With the harness recording the sample of the other channel,
-``watch_held_in_ram`` fails at cycle 4. Both were run on the earlier unit and
-have not been repeated on the redesigned one.
+``watch_held_in_ram`` fails at cycle 4. The window fault was run again on the
+redesigned unit with the same result. Its base case passes, because the first
+read that the fault lets through needs three frames, which is more than 20
+cycles after reset.
 
 Shadow set
 ----------
