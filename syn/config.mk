@@ -17,6 +17,7 @@ export SYNTH_KEEP_MODULES = ubf_lane
 
 # RAM macros, one per line
 UBF_MACROS = fakeregfile_128x64
+UBF_MACROS += fakeregfile_32x46
 UBF_MACROS += fakeram7_256x256
 export ADDITIONAL_LEFS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

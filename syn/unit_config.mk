@@ -11,6 +11,7 @@ export SDC_FILE = $(UBF_ROOT)/syn/unit_constraint.sdc
 
 # RAM macros, one per line
 UBF_MACROS = fakeregfile_128x64
+UBF_MACROS += fakeregfile_32x46
 UBF_MACROS += fakeram7_256x256
 export ADDITIONAL_LEFS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -1,26 +1,44 @@
 """Double-precision delay-and-sum and IQ back end of Unau-BF."""
 
+import re
 from dataclasses import dataclass
 from pathlib import Path
 
 import numpy as np
 
-from formats import (FILTER_COEF_FRAC, OUT_MAX, OUT_MIN, RATE_ONE, SAMPLE_MAX, SAMPLE_MIN,
-                     WEIGHT_FRAC, WINDOW_ENTRIES, element_positions)
+from formats import (FILTER_COEF_FRAC, OUT_MAX, OUT_MIN, PITCH_FRAC, RATE_ONE, SAMPLE_MAX,
+                     SAMPLE_MIN, WEIGHT_FRAC, WINDOW_ENTRIES, element_pos, element_positions,
+                     lane_weight)
 
 REPO = Path(__file__).resolve().parents[2]
 INTERP_TABLE = REPO / "dv" / "common" / "interp_coef.txt"
 
 # Cycles from the presentation of a frame to the first read of a step, less one
-READ_DELAY = 12
+READ_DELAY = 17
 # Frame of period 0 is the first one written after reset
 FIRST_FRAME = 0
 
-INTERP_FRAC = 14
 NCO_ENTRIES = 1024
 
 # Lane output and beam sum carry this many bits below the sample LSB
 LANE_FRACTION = 4
+
+# Long lines are worked in blocks of steps to bound the memory of the pair arrays
+CHUNK_STEPS = 2048
+
+
+def step_chunks(count, size=CHUNK_STEPS):
+    """Step indices of a line in blocks of at most `size`."""
+    return [np.arange(start, min(start + size, count)) for start in range(0, count, size)]
+
+
+def interp_fraction(path=INTERP_TABLE):
+    """Fraction bits of the coefficient table, from the Qm.n format in its title line."""
+    for line in Path(path).read_text().splitlines():
+        match = re.search(r"Q(\d+)\.(\d+)", line) if line.lstrip().startswith("#") else None
+        if match:
+            return int(match.group(2))
+    raise ValueError(f"{path}: no Qm.n format in the title line")
 
 
 def read_interp_codes(path=INTERP_TABLE):
@@ -33,8 +51,8 @@ def read_interp_codes(path=INTERP_TABLE):
 
 
 def load_interp_table(path=INTERP_TABLE):
-    """The interpolation table as real coefficients (signed Q2.14 in the file)."""
-    return read_interp_codes(path) / (1 << INTERP_FRAC)
+    """The interpolation table as real coefficients."""
+    return read_interp_codes(path) / (1 << interp_fraction(path))
 
 
 @dataclass
@@ -46,6 +64,13 @@ class Firing:
     settings: object
     trigger_period: int
     frame: int = 0
+    probe_pitch: float = None  # physical pitch in samples, else the programmed one
+
+    @property
+    def pitch(self):
+        if self.probe_pitch is not None:
+            return self.probe_pitch
+        return self.settings.element_pitch / (1 << PITCH_FRAC)
 
     @property
     def capture_index(self):
@@ -86,24 +111,29 @@ def dc_removal(samples, shift):
     return corrected
 
 
-def geometry(build, firing):
-    """Range, beam origin and element positions of a firing, as broadcastable arrays."""
+def geometry(build, firing, steps=None):
+    """Range, beam origin and physical element positions of a firing, as broadcastable arrays."""
     desc = firing.descriptor
-    steps = np.arange(desc.sample_count)
+    steps = np.arange(desc.sample_count) if steps is None else steps
     r = ((desc.start_depth + steps) * desc.dr)[:, None, None]
     beams = np.arange(build.beams)
     x_beam = (desc.x0 + beams * desc.dx)[None, :, None]
-    x_element = element_positions(build, firing.settings.element_pitch)[None, None, :]
+    x_element = element_positions(build, firing.pitch)[None, None, :]
     return steps, beams, r, x_beam, x_element
 
 
-def delays(build, firing):
-    """Delay tau in samples from capture opening, shape (steps, beams, channels)."""
+def delays(build, firing, steps=None):
+    """Reference delay tau in samples from capture opening, shape (steps, beams, channels).
+
+    The image grid (x0, dx, sin theta, dr, n0) is taken as programmed, the probe pitch and the
+    transmit terms at their physical values.
+    """
     desc = firing.descriptor
-    steps, beams, r, x_beam, x_element = geometry(build, firing)
+    t0, dt0, t1 = desc.transmit_terms()
+    steps, beams, r, x_beam, x_element = geometry(build, firing, steps)
     a = x_element - x_beam
     receive = np.sqrt(r * r - 2.0 * r * a * desc.sin + a * a)
-    transmit = (desc.t0 + beams * desc.dt0)[None, :, None] + (steps * desc.t1)[:, None, None]
+    transmit = (t0 + beams * dt0)[None, :, None] + (steps * t1)[:, None, None]
     return transmit + receive
 
 
@@ -113,11 +143,12 @@ def quantize_delay(tau):
     return t16 >> 4, t16 & 15
 
 
-def aperture_terms(build, firing):
+def aperture_terms(build, firing, steps=None):
     """Integer aperture centre (Q11.8), gain mantissa and gain shift per step and beam."""
     desc = firing.descriptor
     settings = firing.settings
-    depth = (desc.start_depth + np.arange(desc.sample_count, dtype=np.int64))[:, None]
+    steps = np.arange(desc.sample_count) if steps is None else steps
+    depth = (desc.start_depth + steps.astype(np.int64))[:, None]
     beams = np.arange(build.beams, dtype=np.int64)[None, :]
     k = desc.range_step
 
@@ -141,17 +172,16 @@ def window_index(element, centre, gain_mant, gain_shift):
     return (((element - centre) * gain_mant) >> (14 + gain_shift)) + 32
 
 
-def apodization(build, firing):
-    """Window weight codes (UQ1.15) of every pair, zero outside the aperture or for dead elements."""
+def apodization(build, firing, steps=None):
+    """Lane weights (UQ1.10) of every pair, zero outside the aperture or for dead elements."""
     settings = firing.settings
-    centre, gain_mant, gain_shift = aperture_terms(build, firing)
-    element = (np.arange(build.channels, dtype=np.int64) - build.channels // 2)
-    element = (element * settings.element_pitch)[None, None, :]
+    centre, gain_mant, gain_shift = aperture_terms(build, firing, steps)
+    element = element_pos(build, settings.element_pitch)[None, None, :]
     index = window_index(element, centre[:, :, None], gain_mant[:, :, None],
                          gain_shift[:, :, None])
 
     inside = (index >= 0) & (index < WINDOW_ENTRIES)
-    window = np.asarray(settings.window, dtype=np.int64)
+    window = lane_weight(settings.window)
     weight = np.where(inside, window[np.clip(index, 0, WINDOW_ENTRIES - 1)], 0)
 
     dead = np.array([(settings.dead_mask >> e) & 1 for e in range(build.channels)], dtype=bool)
@@ -197,25 +227,34 @@ class BeamSum:
 
 
 def beamform(build, firing, samples, table):
-    """Interpolate, weight and sum every channel of every beam for each step."""
-    tau = delays(build, firing)
-    read, phase = quantize_delay(tau)
-    weight = apodization(build, firing)
-    first_tap = firing.capture_index + read - 1
+    """Interpolate, weight and sum every channel of every beam for each step.
 
-    step_period = firing.step_periods()[:, None, None]
-    valid = tap_valid(build, first_tap, step_period)
-    if (first_tap + 3 >= samples.shape[1]).any():
-        raise ValueError("the AFE record ends before the last tap of the line")
-
+    The delays and weights of every pair are kept in the result only for lines of one block.
+    """
+    periods = firing.step_periods()
     channel = np.arange(build.channels)[None, None, :]
-    value = interpolate(samples, channel, np.where(valid, first_tap, 0), phase, table)
-    value = np.where(valid, value, 0.0)
+    chunks = step_chunks(firing.descriptor.sample_count)
+    rf = []
+    error_pairs = 0
+    for steps in chunks:
+        tau = delays(build, firing, steps)
+        read, phase = quantize_delay(tau)
+        weight = apodization(build, firing, steps)
+        first_tap = firing.capture_index + read - 1
 
-    contribution = value * weight / (1 << WEIGHT_FRAC)
-    errors = (~valid) & (weight != 0)
-    return BeamSum(rf=contribution.sum(axis=2), window_error=bool(errors.any()),
-                   window_error_pairs=int(errors.sum()), tau=tau, weight=weight)
+        valid = tap_valid(build, first_tap, periods[steps][:, None, None])
+        if (first_tap + 3 >= samples.shape[1]).any():
+            raise ValueError("the AFE record ends before the last tap of the line")
+
+        value = interpolate(samples, channel, np.where(valid, first_tap, 0), phase, table)
+        value = np.where(valid, value, 0.0)
+        rf.append((value * weight / (1 << WEIGHT_FRAC)).sum(axis=2))
+        error_pairs += int(((~valid) & (weight != 0)).sum())
+
+    whole = len(chunks) == 1
+    return BeamSum(rf=np.concatenate(rf), window_error=error_pairs > 0,
+                   window_error_pairs=error_pairs, tau=tau if whole else None,
+                   weight=weight if whole else None)
 
 
 def output_count(firing):

@@ -119,6 +119,7 @@ module ubf_sequencer
   logic [WaitSumW-1:0] wait_total;
   logic rate_bad;
   logic range_bad;
+  logic search_bad;
 
   always_comb begin
     zero_count = fetched_desc.sample_count == '0;
@@ -127,6 +128,8 @@ module ubf_sequencer
     wait_total = WaitSumW'(fetched_desc.capture_delay) + WaitSumW'(fetched_desc.output_lag);
     rate_bad = fetched_desc.step_rate == '0 || fetched_desc.step_rate > RateOne;
     range_bad = fetched_desc.range_step == '0 || fetched_desc.range_step > RangeStepOne;
+    search_bad = !ubf_delay_pkg::search_bound_ok(fetched_desc.range_step,
+                                                desc_tx_slope(fetched_desc));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,7 +157,8 @@ module ubf_sequencer
       trigger2_q <= advance(trigger1_q, accept_now, slot15);
       trigger3_q <= advance(trigger2_q, accept_now, slot15);
 
-      invalid3_q <= zero_count || depth_over || wait_total < InitPeriods || rate_bad || range_bad;
+      invalid3_q <= zero_count || depth_over || wait_total < InitPeriods || rate_bad || range_bad ||
+          search_bad;
       wait_total3_q <= wait_total;
       capture_index3_q <= trigger2_q.period + SAMPLE_INDEX_W'(fetched_desc.capture_delay);
       last_index3_q <= fetched_desc.sample_count - 1'b1;
@@ -250,9 +254,9 @@ module ubf_sequencer
         init_ctx_q.beam_origin <= desc3_q.beam_origin;
         init_ctx_q.beam_spacing <= desc3_q.beam_spacing;
         init_ctx_q.sin_theta <= desc3_q.sin_theta;
-        init_ctx_q.tx_offset <= desc3_q.tx_offset;
+        init_ctx_q.tx_offset <= desc_tx_offset(desc3_q);
         init_ctx_q.tx_beam_offset <= desc3_q.tx_beam_offset;
-        init_ctx_q.tx_slope <= desc3_q.tx_slope;
+        init_ctx_q.tx_slope <= desc_tx_slope(desc3_q);
         init_ctx_q.range_step <= desc3_q.range_step;
         init_ctx_q.start_depth <= desc3_q.start_depth;
         init_ctx_q.capture_index <= capture_index3_q;
@@ -270,7 +274,59 @@ module ubf_sequencer
       // Shadow settings, one cycle after accept_o
       if (capture_q) begin
         init_ctx_q.settings <= lane_settings_i;
+        init_ctx_q.window_bank <= !lane_ctx_q.window_bank;
         line_ctx_q[firing_ctx_q].settings <= line_settings_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window stream to the lanes
+  // ---------------------------------------------------------------------------
+
+  // The lanes hold two copies of the window table and dead mask. A captured
+  // firing takes the copy that the running firing does not use, its table goes
+  // there one word per cycle right after the capture, and its step 0 switches
+  // the lanes over together with lane_ctx_q.
+  localparam int unsigned WeightDrop = WEIGHT_W - 1 - LANE_WEIGHT_FRAC;
+  localparam int unsigned LaneWeightMax = (1 << LANE_WEIGHT_W) - 1;
+
+  function automatic logic [LANE_WEIGHT_W-1:0] lane_weight(input logic [WEIGHT_W-1:0] code);
+    logic [WEIGHT_W:0] rounded;
+    rounded = ({1'b0, code} + (WEIGHT_W + 1)'(1 << (WeightDrop - 1))) >> WeightDrop;
+    return (rounded > (WEIGHT_W + 1)'(LaneWeightMax)) ? LANE_WEIGHT_W'(LaneWeightMax) :
+        LANE_WEIGHT_W'(rounded);
+  endfunction
+
+  logic stream_q;
+  logic [WINDOW_WORD_INDEX_W-1:0] stream_word_q;
+  ubf_window_load_t window_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_q <= 1'b0;
+      stream_word_q <= '0;
+      window_load_q <= '0;
+    end else begin
+      if (capture_q) begin
+        stream_q <= 1'b1;
+        stream_word_q <= '0;
+      end else if (stream_q) begin
+        stream_word_q <= stream_word_q + 1'b1;
+        if (stream_word_q == WINDOW_WORD_INDEX_W'(WINDOW_WORDS - 1)) stream_q <= 1'b0;
+      end
+
+      window_load_q <= '0;
+      if (stream_q) begin
+        window_load_q.valid <= 1'b1;
+        window_load_q.bank <= init_ctx_q.window_bank;
+        window_load_q.word <= stream_word_q;
+        window_load_q.dead <= init_ctx_q.settings.dead_mask[stream_word_q*WINDOW_DEAD_W+:WINDOW_DEAD_W];
+        for (int k = 0; k < WINDOW_WORD_WEIGHTS; k++) begin
+          window_load_q.weight[k] <= lane_weight(
+              init_ctx_q.settings.window[stream_word_q*WINDOW_WORD_WEIGHTS+k]
+          );
+        end
       end
     end
   end
@@ -363,7 +419,12 @@ module ubf_sequencer
   assign accept_o = accept_q;
   assign step_o = step_q;
   assign init_ctx_o = init_ctx_q;
-  assign lane_ctx_o = lane_ctx_q;
+
+  always_comb begin
+    lane_ctx_o = lane_ctx_q;
+    lane_ctx_o.window_load = window_load_q;
+  end
+
   assign line_ctx_o = line_ctx_q;
   assign events_o = events_q;
   assign busy_o = busy_q;

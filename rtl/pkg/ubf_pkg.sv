@@ -57,15 +57,19 @@ package ubf_pkg;
   // Geometry formats (distances in sample units c / fs)
   localparam int unsigned POS_W = 20;  // signed Q11.8
   localparam int unsigned POS_FRAC = 8;
-  localparam int unsigned PITCH_W = 12;  // unsigned Q4.8
+  localparam int unsigned PITCH_W = 30;  // unsigned Q4.26
+  localparam int unsigned PITCH_FRAC = 26;
   localparam int unsigned SIN_W = 14;  // signed Q1.12
   localparam int unsigned SIN_FRAC = 12;
   localparam int unsigned RANGE_STEP_W = 9;  // unsigned Q1.8
   localparam int unsigned RANGE_STEP_FRAC = 8;
-  localparam int unsigned TX_FRAC = 16;
-  localparam int unsigned TX_T0_W = 32;  // signed Q16.16
-  localparam int unsigned TX_DT0_W = 24;  // signed Q8.16
-  localparam int unsigned TX_T1_W = 20;  // signed Q4.16
+  // Transmit terms, sized from the error budget of the Delay generator specification
+  localparam int unsigned TX_T0_W = 33;  // signed Q13.19
+  localparam int unsigned TX_T0_FRAC = 19;
+  localparam int unsigned TX_DT0_W = 29;  // signed Q6.22
+  localparam int unsigned TX_DT0_FRAC = 22;
+  localparam int unsigned TX_T1_W = 34;  // signed Q1.32
+  localparam int unsigned TX_T1_FRAC = 32;
   localparam int unsigned DEPTH_W = 14;
   localparam int unsigned DEPTH_MAX = 1 << DEPTH_W;
   localparam int unsigned COUNT_W = 15;
@@ -79,7 +83,13 @@ package ubf_pkg;
   // Apodization formats
   localparam int unsigned WINDOW_ENTRIES = 64;
   localparam int unsigned WINDOW_INDEX_W = 6;
-  localparam int unsigned WEIGHT_W = 16;  // unsigned Q1.15
+  localparam int unsigned WEIGHT_W = 16;  // unsigned Q1.15, register format
+  localparam int unsigned LANE_WEIGHT_W = 11;  // unsigned Q1.10, as the lanes apply it
+  localparam int unsigned LANE_WEIGHT_FRAC = 10;
+  // Window words carried to the lanes, four weights each
+  localparam int unsigned WINDOW_WORD_WEIGHTS = 4;
+  localparam int unsigned WINDOW_WORDS = WINDOW_ENTRIES / WINDOW_WORD_WEIGHTS;
+  localparam int unsigned WINDOW_WORD_INDEX_W = 4;
   localparam int unsigned APERTURE_SLOPE_W = 16;  // unsigned Q0.16, 1 / (2 F#)
   localparam int unsigned APERTURE_MIN_W = 16;  // unsigned Q12.4
   localparam int unsigned APOD_GAIN_MANT_W = 12;  // unsigned Q1.11, normalized
@@ -96,6 +106,8 @@ package ubf_pkg;
   localparam int unsigned DECIM_W = 2;  // log2 of the decimation factor
 
   localparam int unsigned MAX_CHANNELS = 128;
+  // Dead-mask bits that travel with each window word
+  localparam int unsigned WINDOW_DEAD_W = MAX_CHANNELS / WINDOW_WORDS;
   localparam int unsigned SAT_COUNT_W = 16;
   localparam int unsigned DC_SHIFT_W = 4;
 
@@ -283,37 +295,45 @@ package ubf_pkg;
 
   typedef struct packed {
     // word 7
-    logic [RATE_W-1:0]               step_rate;
-    logic [15-SIN_W:0]               reserved_7;
-    logic [SIN_W-1:0]                sin_theta;
+    logic [RATE_W-1:0]                    step_rate;
+    logic [15-COUNT_W:0]                  reserved_7;
+    logic [COUNT_W-1:0]                   sample_count;
     // word 6
-    logic [WAIT_W-1:0]               output_lag;
-    logic [WAIT_W-1:0]               capture_delay;
+    logic [WAIT_W-1:0]                    output_lag;
+    logic [WAIT_W-1:0]                    capture_delay;
     // word 5
-    logic [15-COUNT_W:0]             reserved_5a;
-    logic [COUNT_W-1:0]              sample_count;
-    logic [15-DEPTH_W:0]             reserved_5b;
-    logic [DEPTH_W-1:0]              start_depth;
+    logic [ANGLE_W-1:0]                   angle;
+    logic [SIN_W-1:0]                     sin_theta;
+    logic [DEPTH_W-1:0]                   start_depth;
     // word 4
-    logic [31-TX_T1_W-RANGE_STEP_W:0] reserved_4;
-    logic [RANGE_STEP_W-1:0]         range_step;
-    logic [TX_T1_W-1:0]              tx_slope;
+    logic [31-RANGE_STEP_W-POS_W:0]       reserved_4;
+    logic [RANGE_STEP_W-1:0]              range_step;
+    logic [POS_W-1:0]                     beam_spacing;
     // word 3
-    logic [31-TX_DT0_W:0]            reserved_3;
-    logic [TX_DT0_W-1:0]             tx_beam_offset;
+    logic                                 frame_end;
+    logic                                 accumulate;
+    logic [LINE_SLOT_W-1:0]               line_slot;
+    logic [POS_W-1:0]                     beam_origin;
     // word 2
-    logic [TX_T0_W-1:0]              tx_offset;
+    logic [TX_T1_W-33:0]                  tx_slope_high;
+    logic [TX_T0_W-33:0]                  tx_offset_high;
+    logic [TX_DT0_W-1:0]                  tx_beam_offset;
     // word 1
-    logic [31-POS_W-LINE_SLOT_W:0]   reserved_1;
-    logic [LINE_SLOT_W-1:0]          line_slot;
-    logic [POS_W-1:0]                beam_spacing;
+    logic [31:0]                          tx_slope_low;
     // word 0
-    logic [31-POS_W-ANGLE_W-2:0]     reserved_0;
-    logic                            frame_end;
-    logic                            accumulate;
-    logic [ANGLE_W-1:0]              angle;
-    logic [POS_W-1:0]                beam_origin;
+    logic [31:0]                          tx_offset_low;
   } ubf_desc_t;
+
+  // Each accessor reads only its own split field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TX_T0_W-1:0] desc_tx_offset(input ubf_desc_t desc);
+    return {desc.tx_offset_high, desc.tx_offset_low};
+  endfunction
+
+  function automatic logic [TX_T1_W-1:0] desc_tx_slope(input ubf_desc_t desc);
+    return {desc.tx_slope_high, desc.tx_slope_low};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Shadowed settings, copied from the live set at trigger acceptance
@@ -337,6 +357,16 @@ package ubf_pkg;
     logic [FILTER_COEFS-1:0][FILTER_COEF_W-1:0] filter_coef;
   } ubf_line_settings_t;
 
+  // One word of a firing's window table and dead mask on its way to the lanes.
+  // Weight k of word w is window entry 4 w + k, and dead bit k is channel 8 w + k.
+  typedef struct packed {
+    logic                                               valid;
+    logic                                               bank;
+    logic [WINDOW_WORD_INDEX_W-1:0]                     word;
+    logic [WINDOW_DEAD_W-1:0]                           dead;
+    logic [WINDOW_WORD_WEIGHTS-1:0][LANE_WEIGHT_W-1:0] weight;
+  } ubf_window_load_t;
+
   // ---------------------------------------------------------------------------
   // Firing contexts
   // ---------------------------------------------------------------------------
@@ -353,6 +383,9 @@ package ubf_pkg;
     logic [DEPTH_W-1:0]        start_depth;
     logic [SAMPLE_INDEX_W-1:0] capture_index;
     ubf_lane_settings_t        settings;
+    // Lane copy of the window table and dead mask that the firing uses, and the stream that fills it
+    logic                      window_bank;
+    ubf_window_load_t          window_load;
   } ubf_lane_ctx_t;
 
   // Everything the IQ demodulator and the output writer use for one line.
