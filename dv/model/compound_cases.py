@@ -3,8 +3,8 @@
 import numpy as np
 
 from beamformer import Firing
-from cases import (FIRST_TRIGGER, Scatterers, _finish, base_settings, beam_line, begin, enable,
-                   fit_lag, focused_descriptor)
+from cases import (FIRST_TRIGGER, PROBE, Scatterers, _finish, base_settings, beam_line, begin,
+                   enable, fit_lag, focused_descriptor)
 from compound import ANGLES, CompoundCase, LineFaults, data_burst
 from echo import PlaneWaveTransmit
 from formats import BEAT_BYTES, CTRL_ENABLE, REG_CTRL, Descriptor
@@ -27,7 +27,7 @@ class Frame:
     def __init__(self, case, settings, angles, n0, count, line_slot=0, first_index=FRAME_INDEX,
                  wait=100, minimum=False, trigger=FIRST_TRIGGER, ends_frame=True):
         build = case.build
-        spacing = settings.element_pitch / 512
+        spacing = PROBE.pitch / 2
         x0 = beam_line(build, 0.0, spacing)
         self.transmits = [PlaneWaveTransmit(angle, reference=0.0, fire=8.0) for angle in angles]
         self.indices = [first_index + k for k in range(len(angles))]
@@ -55,7 +55,7 @@ class Frame:
 
 
 def _points(build, settings):
-    spacing = settings.element_pitch / 512
+    spacing = PROBE.pitch / 2
     x0 = beam_line(build, 0.0, spacing)
     beams = [0, 2, build.beams // 2, build.beams - 1, 1, build.beams - 2, 3, build.beams // 2]
     depths = [70, 95, 120, 150, 82, 108, 140, 160]

@@ -102,8 +102,8 @@ def pattern_impulse(build):
     transmit = FocusedTransmit(0.0, 300.0, fire=16.0)
     line, _ = _single(build, settings, transmit, scatterers, 300, 384)
     case = PatternCase(build, seed=61, mode=MODE_IMPULSE, value=-1500, interval=48)
-    case.__dict__.update({name: getattr(line, name) for name in
-                          ("setup", "timeline", "shots", "scatterers", "periods", "pitch")})
+    case.__dict__.update({name: value for name, value in line.__dict__.items()
+                          if name != "seed"})
     # The pattern goes in before ENABLE, the last setup write
     enable_write = case.setup.pop()
     case.program_pattern()
