@@ -340,16 +340,15 @@ Stored header                                               Partial sums
 ==========================================================  ==============================================
 Same frame number, angle index one below the line's         Used, up to the stored valid length
 Any other frame or angle (also an accumulating angle 0)     Zero, ANGLE_SEQUENCE in the header and STATUS
-Slot not written by any line since ``rst_n``                Zero, ANGLE_SEQUENCE in the header and STATUS
 Read with an error response                                 Zero, READ_ERROR
 ==========================================================  ==============================================
 
 A first angle that was dropped, skipped or reset away therefore never has a
-later angle added to it, and neither has the previous frame. The engine keeps
-one bit per line slot, cleared by ``rst_n`` and set when a line of that slot
-has its header response, because the frame number restarts at 0 after
-``rst_n`` and a block of zeros or a block written before the reset could
-otherwise pass the check. Because the
+later angle added to it, and neither has the previous frame. The check cannot
+tell a block that no line wrote, or one written before ``rst_n`` restarted
+the frame number at 0, from a real angle. Software must therefore write the
+first angle of every slot it compounds onto after ``rst_n`` (and before the
+first frame) before an accumulating angle of that slot is triggered. Because the
 frame number advances on the frame-end flag of every trigger, accepted or
 not, a frame that lost any firing to an ignored trigger is never joined by
 the next frame's angles.

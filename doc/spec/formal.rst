@@ -367,7 +367,7 @@ build. The twins are the concurrent SVA forms run in Verilator.
      - ``ubf_compound``
      - smtbmc bitwuzla
      - 16 cycles
-     - no failure, 144 s
+     - no failure, 182 s
      - ``read_never_passes_write_sva``, ``read_only_accumulating_sva``
 
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset

@@ -279,9 +279,8 @@ accumulating line goes through four steps.
    the first one, which holds the header, because the rest of the line will
    not be written.
 3. Partial sums. R beats come back in order. The header beat is checked
-   against the line's frame and angle, and against a table of 1,024 bits
-   that records which line slots have been written since reset, and its
-   valid length and flags are kept in the table. Each data beat is written into the read buffer, or zero
+   against the line's frame and angle, and its valid length and flags are
+   kept in the table. Each data beat is written into the read buffer, or zero
    in its place when the line does not continue, when the beat index is at
    or beyond the stored valid length, or when the beat had an error
    response. ``sums_ready_o[ctx]`` counts the data beats of the line that
@@ -441,24 +440,24 @@ sums and header. At every AR it checks that the reading line is the oldest
 open line of its block. The phases are: frames of one to four angles over one
 to three interleaved slots in every mode and decimation with error responses
 on R (data and header beats) and B; a lost first angle, an accumulating angle
-0, a block of zeros and sixteen angles on one slot; lines three times longer
+0 and sixteen angles on one slot; lines three times longer
 than the read buffer under 1,200-cycle read latency; a first angle cut by
 overflow followed by two angles; the sizing case (large build); and ``rst_n``
-in the middle of a read-add-write, followed by an angle onto the block from
-before the reset. It is run with ``make unit UNIT=compound BUILD=<folder>``.
+in the middle of a read-add-write, followed by an angle of a new frame onto
+the block from before the reset. It is run with ``make unit UNIT=compound BUILD=<folder>``.
 
 =========================================================  ========  ========
 Result                                                     Large     Small
 =========================================================  ========  ========
-Lines checked (accumulating)                               117 (69)  163 (105)
+Lines checked (accumulating)                               116 (68)  162 (104)
 Lines that continued their frame                           63        96
-Lines flagged ANGLE_SEQUENCE                               4         4
-Lines with a saturated sum                                 27        35
+Lines flagged ANGLE_SEQUENCE                               3         3
+Lines with a saturated sum                                 31        28
 Angles that kept a shorter stored valid length             2         2
-Reads checked against earlier writes                       903       759
+Reads checked against earlier writes                       898       756
 Lines whose read was held by the hazard                    55        67
 R error beats (on headers)                                 4 (2)     10 (5)
-Cycles with a read waiting for read-buffer room            57,960    80,746
+Cycles with a read waiting for read-buffer room            57,966    80,821
 Most reads outstanding                                     16        16
 Sizing phase peak FIFO occupancy (beats), no overflow      483       not run
 =========================================================  ========  ========
@@ -477,10 +476,10 @@ by four contexts. The property is that no read command leaves for a line while
 an earlier line of its slot is open, that is, has a write queued or
 outstanding or its header unanswered, and that reads leave only for
 accumulating lines. Data never steers a read, so the proof holds the data at
-zero. It is a bounded proof of 16 cycles, and it passed in 144 s. The shortest
+zero. It is a bounded proof of 16 cycles, and it passed in 182 s. The shortest
 trace in which a read waits for an earlier line of its slot and then leaves is
 about 12 cycles. The same properties run as concurrent assertions with random
-data in ``make formal-sim``, which counted 223 reads, 177 of them after a hold.
+data in ``make formal-sim``, which counted 250 reads, 196 of them after a hold.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros):

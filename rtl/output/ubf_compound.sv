@@ -3,8 +3,7 @@
 // ahead into the read buffer, once no write to its line slot from an earlier
 // firing is left, and add them to the writer's beats on their way to AXI. The
 // stored header decides whether the sums count, and it is merged into the new
-// header as that goes out. A slot that no line has written since reset never
-// continues, because memory may hold zeros or a block from before the reset.
+// header as that goes out.
 module ubf_compound
   import ubf_pkg::*;
 #(
@@ -71,7 +70,6 @@ module ubf_compound
   localparam int unsigned FlagSaturated = 5;
   localparam int unsigned FrameLow = 16;
   localparam int unsigned AngleLow = 42;
-  localparam int unsigned LineSlots = 1 << LINE_SLOT_W;
 
   typedef struct packed {
     logic [2:0]                 reserved;
@@ -114,10 +112,7 @@ module ubf_compound
   logic [CONTEXTS-1:0] context_opens;
   logic [CONTEXTS-1:0] context_releases;
   logic [CONTEXTS-1:0] context_ends;
-  logic [CONTEXTS-1:0] slot_match;
   logic [CONTEXTS-1:0] same_slot;
-  logic [LineSlots-1:0] slot_written_q;
-  logic [CONTEXTS-1:0] written_before_q;
   // Only the header bit and the context of a tag are looked at here
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t response_tag;
@@ -222,9 +217,8 @@ module ubf_compound
       context_releases[ctx] = wr_resp_valid_i && response_tag.header &&
           response_tag.ctx == CONTEXT_INDEX_W'(ctx);
       context_ends[ctx] = line_end_i.valid && line_end_i.ctx == CONTEXT_INDEX_W'(ctx);
-      slot_match[ctx] = open_q[ctx] &&
+      same_slot[ctx] = open_q[ctx] && !context_releases[ctx] &&
           line_ctx_i[ctx].line_slot == line_ctx_i[line_open_i.ctx].line_slot;
-      same_slot[ctx] = slot_match[ctx] && !context_releases[ctx];
     end
   end
 
@@ -254,23 +248,6 @@ module ubf_compound
     if (line_open_i.valid) begin
       address_q[line_open_i.ctx] <= line_open_i.address;
       beats_q[line_open_i.ctx] <= line_open_i.beats;
-    end
-  end
-
-  // Slots written since reset. A line that opens behind an earlier line of its
-  // slot counts that line as written, because its read waits for that header.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_written_q <= '0;
-      written_before_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        if (context_releases[ctx]) slot_written_q[line_ctx_i[ctx].line_slot] <= 1'b1;
-      end
-      if (line_open_i.valid) begin
-        written_before_q[line_open_i.ctx] <=
-            slot_written_q[line_ctx_i[line_open_i.ctx].line_slot] || slot_match != '0;
-      end
     end
   end
 
@@ -412,7 +389,7 @@ module ubf_compound
 
   // The stored header continues the frame when it is the same frame at the
   // previous angle. An accumulating angle 0 never continues.
-  assign header_matches = !rd_data_i.error && written_before_q[return_ctx] &&
+  assign header_matches = !rd_data_i.error &&
       rd_data_i.data[FrameLow+:FRAME_W] == line_ctx_i[return_ctx].frame &&
       line_ctx_i[return_ctx].angle != '0 &&
       rd_data_i.data[AngleLow+:ANGLE_W] == line_ctx_i[return_ctx].angle - 1'b1;
