@@ -141,6 +141,7 @@ module ubf_output_writer
   logic settled;
   logic address_step_q;
   logic [BurstBeatsW-1:0] issued_beats_q;
+  logic [CONTEXTS-1:0] issued_q;
   logic [BeatCountW-1:0] head_pending;
   logic full_burst;
   logic [BurstBeatsW-1:0] burst_beats;
@@ -296,7 +297,7 @@ module ubf_output_writer
       context_drops[ctx] = beat_dropped && beat_ctx == CONTEXT_INDEX_W'(ctx);
       context_issues[ctx] = data_issue && head_ctx == CONTEXT_INDEX_W'(ctx);
       context_delta[ctx] = (BurstBeatsW + 1)'(context_accepts[ctx]) -
-          (context_issues[ctx] ? (BurstBeatsW + 1)'(burst_beats) : '0);
+          (issued_q[ctx] ? (BurstBeatsW + 1)'(issued_beats_q) : '0);
       context_responses[ctx] = data_response && response_tag.ctx == CONTEXT_INDEX_W'(ctx);
       context_located[ctx] = address_b_valid_q && address_b_ctx_q == CONTEXT_INDEX_W'(ctx);
       context_releases[ctx] = header_response && response_tag.ctx == CONTEXT_INDEX_W'(ctx);
@@ -404,6 +405,9 @@ module ubf_output_writer
   assign boundary_beats = 9'd256 - {1'b0, burst_address_q[11:4]};
   assign burst_cap = (boundary_beats >= 9'(MaxBurstBeats)) ? BurstBeatsW'(MaxBurstBeats)
                                                            : BurstBeatsW'(boundary_beats);
+  // An issued burst leaves the pending count one cycle late, from the issue
+  // registers, to keep the burst decision out of the count's adder. The rest
+  // cycles after the burst hide the stale count from the next decision.
   assign head_pending = pending_beats_q[head_ctx];
   assign full_burst = (head_pending >= BeatCountW'(burst_cap_q));
   assign burst_beats = full_burst ? burst_cap_q : BurstBeatsW'(head_pending);
@@ -438,9 +442,11 @@ module ubf_output_writer
       settle_q <= '0;
       address_step_q <= 1'b0;
       issued_beats_q <= '0;
+      issued_q <= '0;
     end else begin
       burst_cap_q <= burst_cap;
       address_step_q <= data_issue;
+      issued_q <= context_issues;
       if (data_issue) issued_beats_q <= burst_beats;
 
       if (head_load || data_issue) settle_q <= 2'd2;
@@ -619,6 +625,9 @@ module ubf_output_writer
       !buffer_empty;
 
 `ifndef SYNTHESIS
+  stale_count_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) |issued_q |-> !settled);
+
   // Command and data handshakes
   command_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -37,6 +37,8 @@ module ubf_top
   localparam int unsigned ChannelsPerLane = channels_per_lane(Cfg);
   localparam int unsigned LaneW = lane_w(Cfg);
   localparam int unsigned BeamSumW = beam_sum_w(Cfg);
+  localparam int unsigned GroupLanes = (Lanes < 8) ? Lanes : 8;
+  localparam int unsigned LaneGroups = Lanes / GroupLanes;
 
   // Register access
   ubf_reg_req_t reg_req;
@@ -91,6 +93,17 @@ module ubf_top
   ubf_apod_bcast_t apod_bcast;
   ubf_slot_tag_t slot_tag;
   logic init_busy;
+
+  // Lane inputs, one copy per group of lanes
+  ubf_time_t [LaneGroups-1:0] group_time;
+  logic [LaneGroups-1:0] group_frame_valid;
+  logic [LaneGroups-1:0][SAMPLE_INDEX_W-1:0] group_frame_index;
+  logic [Cfg.channels-1:0][SAMPLE_W-1:0] lane_sample;
+  ubf_lane_ctx_t [LaneGroups-1:0] group_lane_ctx;
+  ubf_delay_pkg::delay_bcast_t [LaneGroups-1:0] group_delay_bcast;
+  ubf_delay_pkg::delay_load_t [LaneGroups-1:0] group_delay_load;
+  ubf_apod_bcast_t [LaneGroups-1:0] group_apod_bcast;
+  ubf_slot_tag_t [LaneGroups-1:0] group_slot_tag;
 
   // Lane outputs
   logic signed [Lanes-1:0][LANE_OUT_W-1:0] lane_out;
@@ -271,22 +284,53 @@ module ubf_top
   // Lanes
   // ---------------------------------------------------------------------------
 
+  // Every lane input passes one register stage, so the lane outputs and their
+  // tags come one cycle later than the broadcast. The channel sum follows the
+  // tags and needs no change.
+  ubf_lane_fanout #(
+      .Cfg       (Cfg),
+      .GroupLanes(GroupLanes)
+  ) u_lane_fanout (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_i        (time_now),
+      .frame_valid_i (frame_valid),
+      .frame_index_i (frame_index),
+      .frame_sample_i(frame_sample),
+      .lane_ctx_i    (lane_ctx),
+      .delay_bcast_i (delay_bcast),
+      .delay_load_i  (delay_load),
+      .apod_bcast_i  (apod_bcast),
+      .slot_tag_i    (slot_tag),
+      .time_o        (group_time),
+      .frame_valid_o (group_frame_valid),
+      .frame_index_o (group_frame_index),
+      .frame_sample_o(lane_sample),
+      .lane_ctx_o    (group_lane_ctx),
+      .delay_bcast_o (group_delay_bcast),
+      .delay_load_o  (group_delay_load),
+      .apod_bcast_o  (group_apod_bcast),
+      .slot_tag_o    (group_slot_tag)
+  );
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    localparam int unsigned Group = lane / GroupLanes;
+
     ubf_lane #(
         .Cfg(Cfg)
     ) u_lane (
         .clk           (clk),
         .rst_n         (rst_n),
         .lane_index_i  (LaneW'(lane)),
-        .time_i        (time_now),
-        .frame_valid_i (frame_valid),
-        .frame_index_i (frame_index),
-        .frame_sample_i(frame_sample[lane*ChannelsPerLane+:ChannelsPerLane]),
-        .lane_ctx_i    (lane_ctx),
-        .delay_bcast_i (delay_bcast),
-        .delay_load_i  (delay_load),
-        .apod_bcast_i  (apod_bcast),
-        .slot_tag_i    (slot_tag),
+        .time_i        (group_time[Group]),
+        .frame_valid_i (group_frame_valid[Group]),
+        .frame_index_i (group_frame_index[Group]),
+        .frame_sample_i(lane_sample[lane*ChannelsPerLane+:ChannelsPerLane]),
+        .lane_ctx_i    (group_lane_ctx[Group]),
+        .delay_bcast_i (group_delay_bcast[Group]),
+        .delay_load_i  (group_delay_load[Group]),
+        .apod_bcast_i  (group_apod_bcast[Group]),
+        .slot_tag_i    (group_slot_tag[Group]),
         .lane_out_o    (lane_out[lane]),
         .window_error_o(lane_window_error[lane]),
         .slot_tag_o    (lane_tag[lane])

@@ -1,0 +1,164 @@
+// One lane group's copy of everything that enters the lanes, one cycle late.
+//
+// Each group has its own registers, so a broadcast flip-flop drives the lanes
+// of one group only. The module keeps its hierarchy because the copies of the
+// groups are identical, and synthesis would otherwise merge them back into one
+// flip-flop with the full fanout.
+(* keep_hierarchy *)
+module ubf_lane_fanout_group
+  import ubf_pkg::*;
+#(
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    parameter int unsigned Lanes = 8,
+    localparam int unsigned Channels = Lanes * channels_per_lane(Cfg)
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    // The lanes look at the running flag alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ubf_time_t                                            time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                 frame_valid_i,
+    input  logic                        [SAMPLE_INDEX_W-1:0]     frame_index_i,
+    input  logic                        [      Channels-1:0][SAMPLE_W-1:0] frame_sample_i,
+    // The lanes read the capture index, the slope and the window fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ubf_lane_ctx_t                                        lane_ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ubf_delay_pkg::delay_bcast_t                          delay_bcast_i,
+    input  ubf_delay_pkg::delay_load_t                           delay_load_i,
+    input  ubf_apod_bcast_t                                      apod_bcast_i,
+    input  ubf_slot_tag_t                                        slot_tag_i,
+    output ubf_time_t                                            time_o,
+    output logic                                                 frame_valid_o,
+    output logic                        [SAMPLE_INDEX_W-1:0]     frame_index_o,
+    output logic                        [      Channels-1:0][SAMPLE_W-1:0] frame_sample_o,
+    output ubf_lane_ctx_t                                        lane_ctx_o,
+    output ubf_delay_pkg::delay_bcast_t                          delay_bcast_o,
+    output ubf_delay_pkg::delay_load_t                           delay_load_o,
+    output ubf_apod_bcast_t                                      apod_bcast_o,
+    output ubf_slot_tag_t                                        slot_tag_o
+);
+
+  // Control fields
+  logic running_q;
+  logic frame_valid_q;
+  ubf_slot_tag_t slot_tag_q;
+  logic bcast_valid_q;
+  logic bcast_step_q;
+  logic bcast_first_q;
+  logic bcast_active_q;
+  logic [SLOT_W-1:0] bcast_slot_q;
+  logic load_valid_q;
+  logic window_bank_q;
+  logic window_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      frame_valid_q <= 1'b0;
+      slot_tag_q <= '0;
+      bcast_valid_q <= 1'b0;
+      bcast_step_q <= 1'b0;
+      bcast_first_q <= 1'b0;
+      bcast_active_q <= 1'b0;
+      bcast_slot_q <= '0;
+      load_valid_q <= 1'b0;
+      window_bank_q <= 1'b0;
+      window_valid_q <= 1'b0;
+    end else begin
+      running_q <= time_i.running;
+      frame_valid_q <= frame_valid_i;
+      slot_tag_q <= slot_tag_i;
+      bcast_valid_q <= delay_bcast_i.valid;
+      bcast_step_q <= delay_bcast_i.step;
+      bcast_first_q <= delay_bcast_i.first;
+      bcast_active_q <= delay_bcast_i.active;
+      bcast_slot_q <= delay_bcast_i.slot;
+      load_valid_q <= delay_load_i.valid;
+      window_bank_q <= lane_ctx_i.window_bank;
+      window_valid_q <= lane_ctx_i.window_load.valid;
+    end
+  end
+
+  // Data fields
+  logic [SAMPLE_INDEX_W-1:0] frame_index_q;
+  logic [Channels-1:0][SAMPLE_W-1:0] frame_sample_q;
+  logic [SAMPLE_INDEX_W-1:0] capture_index_q;
+  logic [TX_T1_W-1:0] tx_slope_q;
+  logic window_load_bank_q;
+  logic [WINDOW_WORD_INDEX_W-1:0] window_word_q;
+  logic [WINDOW_DEAD_W-1:0] window_dead_q;
+  logic [WINDOW_WORD_WEIGHTS-1:0][LANE_WEIGHT_W-1:0] window_weight_q;
+  logic [ubf_delay_pkg::TX16_W-1:0] bcast_tx16_q;
+  logic [ubf_delay_pkg::BEAM_TERM_W-1:0] bcast_beam_term_q;
+  logic [6:0] load_lane_q;
+  logic [SLOT_W-1:0] load_slot_q;
+  logic [ubf_delay_pkg::TAP_POS_W-1:0] load_tap_q;
+  logic [ubf_delay_pkg::TERM_W-1:0] load_term_q;
+  logic [ubf_delay_pkg::PRODUCT_W-1:0] load_product_q;
+  logic [ubf_delay_pkg::CHANNEL_TERM_W-1:0] load_channel_term_q;
+  logic [POS_W-1:0] load_element_pos_q;
+  ubf_apod_bcast_t apod_bcast_q;
+
+  always_ff @(posedge clk) begin
+    frame_index_q <= frame_index_i;
+    frame_sample_q <= frame_sample_i;
+    capture_index_q <= lane_ctx_i.capture_index;
+    tx_slope_q <= lane_ctx_i.tx_slope;
+    window_load_bank_q <= lane_ctx_i.window_load.bank;
+    window_word_q <= lane_ctx_i.window_load.word;
+    window_dead_q <= lane_ctx_i.window_load.dead;
+    window_weight_q <= lane_ctx_i.window_load.weight;
+    bcast_tx16_q <= delay_bcast_i.tx16;
+    bcast_beam_term_q <= delay_bcast_i.beam_term;
+    load_lane_q <= delay_load_i.lane;
+    load_slot_q <= delay_load_i.slot;
+    load_tap_q <= delay_load_i.tap;
+    load_term_q <= delay_load_i.term;
+    load_product_q <= delay_load_i.product;
+    load_channel_term_q <= delay_load_i.channel_term;
+    load_element_pos_q <= delay_load_i.element_pos;
+    apod_bcast_q <= apod_bcast_i;
+  end
+
+  // Outputs
+  always_comb begin
+    time_o = '0;
+    time_o.running = running_q;
+
+    lane_ctx_o = '0;
+    lane_ctx_o.capture_index = capture_index_q;
+    lane_ctx_o.tx_slope = tx_slope_q;
+    lane_ctx_o.window_bank = window_bank_q;
+    lane_ctx_o.window_load.valid = window_valid_q;
+    lane_ctx_o.window_load.bank = window_load_bank_q;
+    lane_ctx_o.window_load.word = window_word_q;
+    lane_ctx_o.window_load.dead = window_dead_q;
+    lane_ctx_o.window_load.weight = window_weight_q;
+
+    delay_bcast_o.valid = bcast_valid_q;
+    delay_bcast_o.step = bcast_step_q;
+    delay_bcast_o.first = bcast_first_q;
+    delay_bcast_o.active = bcast_active_q;
+    delay_bcast_o.slot = bcast_slot_q;
+    delay_bcast_o.tx16 = bcast_tx16_q;
+    delay_bcast_o.beam_term = bcast_beam_term_q;
+
+    delay_load_o.valid = load_valid_q;
+    delay_load_o.lane = load_lane_q;
+    delay_load_o.slot = load_slot_q;
+    delay_load_o.tap = load_tap_q;
+    delay_load_o.term = load_term_q;
+    delay_load_o.product = load_product_q;
+    delay_load_o.channel_term = load_channel_term_q;
+    delay_load_o.element_pos = load_element_pos_q;
+  end
+
+  assign frame_valid_o = frame_valid_q;
+  assign frame_index_o = frame_index_q;
+  assign frame_sample_o = frame_sample_q;
+  assign apod_bcast_o = apod_bcast_q;
+  assign slot_tag_o = slot_tag_q;
+
+endmodule
