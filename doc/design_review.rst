@@ -4,9 +4,17 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete case,
 and the plan was changed before the RTL was written. A second review of the
-plan added rows S1 to S6. The last column names the test or run that covers
-the row. Every test named here passes on main. Where no test exists yet,
-because the unit is not built, the row says so.
+plan added rows S1 to S6. After the first build came out far over its area
+and short of its accuracy on a sparse RF line, the delay generator and the
+area budget were planned again and reviewed once more, which added rows R10
+to R13.
+
+The last column names the test or run that covers the row. A top-level test
+is a row of ``dv/top/tests.txt`` and runs with ``make top``, a unit test is a
+folder of ``dv/unit`` and runs with ``make unit``, and a proof is a
+``dv/formal/*.sby`` file and runs with ``make formal``. Every test named here
+passes on main. Row R13 names a synthesis run, whose result misses its target
+and is stated in the row.
 
 .. list-table::
    :header-rows: 1
@@ -46,8 +54,11 @@ because the unit is not built, the row says so.
      - The AXI link is in the ``clk`` reset domain and its subordinate is
        reset with ``rst_n``. For a reset of the block alone, software clears
        ENABLE and waits for IDLE.
-     - Top-level tests ``reset_core_mid_burst``, ``quiesce_idle`` and
-       ``reset_apb_mid_access``; unit test ``apb_bridge``.
+     - Top-level tests ``reset_core_mid_burst``, ``quiesce_idle``,
+       ``reset_apb_mid_access`` and ``compound_reset`` (``rst_n`` in the
+       middle of a read-add-write); unit tests ``apb_bridge`` and
+       ``compound`` (reset in a read-add-write, then an angle of a new frame
+       onto the same block).
    * - R4
      - The first angle of a compounded line is lost to a trigger overrun, so
        the next angle adds onto the previous frame's sum with a clean header.
@@ -56,11 +67,12 @@ because the unit is not built, the row says so.
        the partial sums. An accumulating firing that does not continue the
        same frame at the previous angle takes the partial sums as zero and
        flags ANGLE_SEQUENCE.
-     - Unit test ``compound`` (a first angle that never reached memory, a
-       frame that moved on and an accumulating angle 0 each give
-       ANGLE_SEQUENCE and no old data, and the next angle carries the flag);
-       proof ``compound_order.sby`` and its twin in ``make formal-sim`` (no
-       read passes a write of an earlier line to its slot).
+     - Top-level tests ``compound_overrun`` (first angle lost to a trigger
+       overrun) and ``compound_skipped`` (first angle skipped with
+       DESCRIPTOR_ERROR); unit test ``compound`` (a lost first angle and an
+       accumulating angle 0 give ANGLE_SEQUENCE and no old data); proof
+       ``compound_order.sby`` and its twin in ``make formal-sim`` (no read
+       passes a write of an earlier line to its slot).
    * - R5
      - W + L of 40 periods against 64 for initialization. The last pairs load
        their start state at step 23 and stay wrong for the whole line.
@@ -77,25 +89,30 @@ because the unit is not built, the row says so.
      - The header is held aside until every data burst of its line has its B
        response, without blocking the next line. The FIFO is 768 beats, and
        the Output path specification states the sizing case.
-     - Unit test ``output_path`` (error in a data burst reaches its header,
-       stall without loss); top-level tests ``axi_write_error`` and
-       ``fifo_overflow``.
+     - Top-level test ``compound_sizing`` (the sizing case of the Output
+       path specification, no lost sample); unit test ``compound`` (its
+       sizing phase); unit test ``output_path`` (an error in a data burst
+       reaches its header, a stall without loss); top-level tests
+       ``axi_write_error``, ``compound_write_error`` and ``fifo_overflow``.
    * - R7
      - A proof build with four slots per period cannot hold the delay
        engine's update loop, which is one sample period long.
      - serious
      - The proof build keeps sixteen slots, twelve of them idle.
-     - The proof build elaborates in ``make elab``, and ``make formal`` runs
-       the slot-map, sample-buffer, shadow-set, accumulator and output proofs
-       on it (outside CI).
+     - The proof build elaborates in ``make elab``. ``make formal`` (outside
+       CI) runs every proof on it, among them ``delay_state.sby`` and
+       ``delay_idle.sby`` on the delay engine. Unit test ``delay_proof`` runs
+       the delay generator of the proof build against its model.
    * - R8
      - Plane wave steered 30 degrees into unsteered receive lines. The read
        point falls 549 samples behind over 8,192 steps and leaves the ring.
      - serious
      - Step pacing with a step rate S of at most 1.0, together with the
        programmable range step of row S1. Idle periods advance nothing.
-     - Unit test ``delay_large`` (idle periods leave the state unchanged);
-       top-level tests ``plane_wave_30`` and ``plane_wave_30_small``.
+     - Unit test ``delay_large`` (paced lines, plane waves at 30 degrees);
+       top-level tests ``plane_wave_30``, ``plane_wave_30_small`` and
+       ``plane_wave_30_long`` (8,192 steps, the longest line the top-level
+       simulation runs), each with no WINDOW_ERROR.
    * - R9
      - Focused line from n0 = 0 with the beam on an element. At step 0 tap
        q - 1 lies before capture opening, so every normal line raises
@@ -103,8 +120,9 @@ because the unit is not built, the row says so.
      - medium
      - Validity depends on the ring contents alone. Samples from before
        capture opening are real samples.
-     - Unit test ``sample_buffer``; top-level tests ``start_depth_0`` and
-       ``start_depth_0_small``.
+     - Unit test ``sample_buffer``; top-level tests ``start_depth_0``,
+       ``start_depth_0_small`` and ``skin_on_element``, each with no
+       WINDOW_ERROR.
    * - S1
      - Step pacing can only slow the read point. With r = n / 2 the delay of a
        30 degree plane wave grows 0.933 samples per step, so no S of at most
@@ -117,7 +135,7 @@ because the unit is not built, the row says so.
        covers a change of up to dr per step, and software scales the NCO step
        by dr.
      - Unit test ``delay_large`` (plane waves at 30 degrees with matched dr
-       and S); top-level test ``plane_wave_30``.
+       and S); top-level tests ``plane_wave_30`` and ``plane_wave_30_long``.
    * - S2
      - After a first angle truncated by overflow, the next angle accepts the
        old frame's data beyond the valid length and reports the full length
@@ -126,9 +144,10 @@ because the unit is not built, the row says so.
      - Partial sums at or beyond the stored valid length are taken as zero,
        and each new header carries the smallest valid length of the angles so
        far. This is part of the compounding engine.
-     - Unit test ``compound`` (a first angle cut by overflow, then two
-       angles that count the beats past the stored length as zero and keep
-       the shorter length in their headers).
+     - Top-level test ``compound_truncated``; unit test ``compound`` (a
+       first angle cut by overflow, then two angles that count the beats past
+       the stored length as zero and keep the shorter length in their
+       headers).
    * - S3
      - With a free-running slot counter, channel B's strobe two cycles after
        channel A's can fall into the next period and shift B by one sample
@@ -146,9 +165,11 @@ because the unit is not built, the row says so.
      - serious
      - The sequencer reads the descriptor of every trigger, accepted, ignored
        or skipped, and advances the frame number on its frame-end flag.
-     - Unit test ``sequencer`` (frame counting across ignored triggers);
-       unit test ``compound`` (an accumulating angle whose frame number has
-       moved on takes zero partial sums and flags ANGLE_SEQUENCE).
+     - Top-level test ``compound_disabled`` (ENABLE cleared between two
+       angles); unit test ``sequencer`` (frame counting across ignored
+       triggers); unit test ``compound`` (an accumulating angle whose frame
+       number has moved on takes zero partial sums and flags
+       ANGLE_SEQUENCE).
    * - S5
      - Eight beams, IQ, D = 8, N = 256, and a 70 us AXI stall. Eight lines
        wait while the FIFO still has space, but only four contexts exist, so
@@ -167,3 +188,66 @@ because the unit is not built, the row says so.
        outside the ring contribute zero with WINDOW_ERROR.
      - Unit test ``sample_buffer`` (taps outside the window); proof
        ``sample_buffer.sby``.
+   * - R10
+     - A line that starts at depth 0 on an element has d = 0, K = 0,
+       Y = -1/2 and h = -1/4, which is a correct state, but a test on h
+       alone calls it too high. At step 1 (d = 0.5, 16 T = 8) h = -8.25
+       reads as both too high and too low. If the downward move wins, K runs
+       to -63 and keeps falling, the centre element reads wrong samples for
+       about 100 steps and then contributes zero with WINDOW_ERROR.
+     - serious
+     - The search decides with the sign of Y as well as that of h (in the
+       engine, Z = -Y). K is too high when Y > 0 and h < 0, too low when
+       Y <= -1 or h >= 2Y + 1, and correct otherwise.
+     - Unit tests ``delay_large``, ``delay_small`` and ``delay_proof``
+       (beams on elements from n0 = 0, and beams a few LSB beside them);
+       top-level tests ``skin_on_element`` and ``skin_off_element``.
+   * - R11
+     - Initialization writes the start state of one pair in its slot while
+       the loop writes back another pair through the single write port. A
+       period later the loop writes the first pair's old state over the new
+       one, so some pairs start the line with the previous firing's K, h and
+       R. These are valid ring positions, so nothing is flagged.
+     - serious
+     - The initialization result replaces the write-back data in its pair's
+       slot, and the loop's own write-back stores it, so the register file
+       has one writer.
+     - The one-writer assertions of ``ubf_delay_engine``, on in every
+       simulation; proofs ``delay_state.sby`` and ``delay_idle.sby`` and
+       their twins in ``make formal-sim``; top-level tests
+       ``back_to_back`` (each firing triggered in the first period after the
+       previous line's last step, with new settings) and ``init_minimum``
+       (a firing at the smallest W + L after a skipped one).
+   * - R12
+     - An accuracy check against the delay of the programmed fields cannot
+       see the rounding of those fields. A 30 degree plane wave with
+       dr = 0.54 over 6,760 steps, with T1 rounded to 2^-17, drifts 0.021
+       sample by the last step. About a third of the deep taps are then more
+       than 1/32 off, while the check against the fields reports all of them
+       within.
+     - serious
+     - The reference is the double-precision delay of the programmed image
+       grid with the physical probe pitch and transmit terms. The fields
+       that stand for physical values (pitch, T0, dT0, T1) are sized from an
+       error budget of 2^-17 sample over the longest line, and the rounding
+       that h accumulates is bounded in the Delay generator specification,
+       section Error budget.
+     - Unit tests ``delay_large``, ``delay_small`` and ``delay_proof``
+       (geometries from physical values, rounded into the fields as software
+       would, over lines up to 32,767 steps, with the largest error and the
+       share within 1/32 printed); the model self-check ``model_selftest``
+       in ``make test`` (field rounding and delays of every top-level case
+       within the budget); top-level test ``plane_wave_30_long``.
+   * - R13
+     - The delay engine's share of 5,000 cells per lane has no margin. A
+       recount at the widths that R12 needs gives 5,900 to 6,200 cells per
+       lane, which puts the large build at 900,000 to 920,000 cells.
+     - serious
+     - One decision variable per move, decided on sign bits, and R updated
+       once per step and read late. The share is 5,500 cells, and a trial
+       engine at the real widths is synthesized before the other shares are
+       settled.
+     - ``make synth-unit UNIT=ubf_delay_engine``. The engine measures about
+       12,800 cells against its share of 5,500 and misses it by more than a
+       factor of two. This is an open issue, stated in the Delay generator
+       specification, section Timing and area.
