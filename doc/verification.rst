@@ -36,8 +36,10 @@ Echo simulation
 ~~~~~~~~~~~~~~~
 
 Distances are in sample units (c / fs, 41 um at 37.5 MSPS), so a round trip to
-depth z takes 2z samples. Element e sits at ``x_e = (e - C / 2) * pitch`` with
-the programmed pitch. The transducer pulse is a Gaussian-windowed cosine at
+depth z takes 2z samples. Every case uses one probe with a pitch of 0.2 mm at a
+speed of sound of 1540 m/s, which is 4.8701 samples. Element e sits at
+``x_e = (e - C / 2) * pitch`` with this physical pitch, and ELEMENT_PITCH holds
+its Q4.26 rounding (0x137B0353). The transducer pulse is a Gaussian-windowed cosine at
 5 MHz with a standard deviation of 6 samples, centred on its arrival time. A
 scatterer at (x, z) returns the pulse on element e at sample
 
@@ -54,10 +56,14 @@ rounded and saturated to 12 bits. Speckle is 2,000 to 16,000 scatterers with
 normal amplitudes at uniform random positions, from a fixed seed per case.
 
 The simulation never uses the delay formula. Each descriptor is derived from
-its transmit instead: T0, dT0 and T1 follow the wave along the beam axis,
-exactly for a plane wave and on the focal axis for a focused transmit, so the
-beamformer focuses the scatterers. The self-check confirms that a plane-wave
-echo from a focal point arrives at ``m0 + tau``.
+physical values the way software would do it. The image grid (x0, dx, dr, n0
+and sin theta) is chosen first and rounded to its fields. T0, dT0 and T1 then
+follow the wave along the beam axis on that grid, exactly for a plane wave and
+on the focal axis for a focused transmit, so the beamformer focuses the
+scatterers. They are computed in double precision and rounded to nearest into
+their fields, and the model keeps the unrounded values for the reference. The
+self-check confirms that a plane-wave echo from a focal point arrives at
+``m0 + tau`` within 10^-9 sample.
 
 Beamformer
 ~~~~~~~~~~
@@ -65,13 +71,19 @@ Beamformer
 The ring receives the AFE samples after the DC removal of the Ingress
 specification, in its exact integer form. For every step j, beam b and channel
 e the model then computes the delay of the Interface specification, section
-Timing of a firing, in double precision from the programmed field values,
-rounds it once to 1/16 sample, and applies the window rule of the Lane
-specification to taps ``m0 + q - 1`` to ``m0 + q + 2`` in the period of the
-step. The taps are filtered with the phase-p row of
-``dv/common/interp_coef.txt``, the table that the RTL holds. The window index
-and weight use the integer aperture terms of the Delay generator
-specification and the firing's window table and dead mask. A pair with an
+Timing of a firing, in double precision. The grid fields (x0, dx, sin theta,
+dr, n0) are taken as programmed, because they define where the image samples
+lie. The element pitch and T0, dT0 and T1 stand for physical quantities, so the
+reference takes their physical values, and the rounding of these fields counts
+against the design. The delay is rounded once to 1/16 sample, and the window
+rule of the Lane specification is applied to taps ``m0 + q - 1`` to
+``m0 + q + 2`` in the period of the step. The taps are filtered with the
+phase-p row of ``dv/common/interp_coef.txt``, the table that the RTL holds,
+with the coefficient format named in its title line. The window index and
+weight use the integer aperture terms of the Delay generator specification,
+the element positions that the lanes get from the Q4.26 pitch, the firing's
+dead mask, and its window table as the lanes apply it, rounded to UQ1.10 (Lane
+specification, section Firing settings). A pair with an
 invalid tap contributes zero, and marks the line with WINDOW_ERROR when its
 weight is nonzero.
 
@@ -91,20 +103,27 @@ Fixed-point twin
 ~~~~~~~~~~~~~~~~
 
 ``fixed_point.py`` repeats the datapath with every rounding that the
-specification states: the exact distance ``D = round(2^14 d)`` from the
-integer square, the tap position from ``4 D + T``, the interpolator and lane
-roundings, the mixer, filter and output roundings. A design that follows the
-specification produces these integers bit for bit. The self-check compares
-the twin with the real-valued reference on every case, so we know before any
-RTL runs that a correct design clears the 60 dB target. ``make_case.py
---exact`` writes the twin's outputs as ``exact.txt`` in the format of
-``expected.txt``, which helps to tell a rounding difference from a fault.
+specification states. Its tap position is ``K = floor(16 tau + 1/2)`` with tau
+taken exactly from the programmed fields and the Q4.26 pitch, ties going up.
+We evaluate K in double precision and decide in integers only the pairs whose
+``16 tau + 1/2`` lies within 10^-6 of an integer. There K is the largest
+integer with ``Y <= 0`` or ``Y^2 <= 2^20 Q``, where ``Q = 2^52 d^2`` and
+``Y = 2^32 (K - 16 T - 1/2)`` are both integers. The interpolator, lane,
+mixer, filter and output roundings follow. A design that follows the
+specification produces these integers bit for bit, apart from the few pairs
+where the stated rounding of its own distance state moves a tie. The
+self-check compares the twin with the reference on every case, so we know
+before any RTL runs that a correct design clears the 60 dB target.
+``make_case.py --exact`` writes the twin's outputs as ``exact.txt`` in the
+format of ``expected.txt``, which helps to tell a rounding difference from a
+fault.
 
-The twin differs from the reference mostly where an exact delay lies within
-2^-15 sample of a midpoint between two 1/16 steps. About 0.03 % of the delays round the
-other way, and in RF lines dominated by a few point echoes these flips alone
-cost several dB. The ``shallow`` and ``rf_mode`` cases carry speckle under
-their points for that reason.
+The twin and the reference differ in their taps only where the field rounding
+moves a delay across a midpoint between two 1/16 steps. The error budget of the
+Delay generator specification keeps the programmed delay within 13 * 2^-21
+sample of the reference, and over all cases 77 taps in 35 million land on the
+other step, 64 of them in the 8,192-step plane-wave line. The long line also
+shows the largest field error, 2.0 * 2^-21 sample at its last steps.
 
 Register and firing model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -185,10 +204,24 @@ Every case runs on the large build unless it says otherwise.
      - Plane wave steered 30 degrees into unsteered lines, dr = 0.5625,
        S = 1 / (1.866 dr), 1,500 steps. No WINDOW_ERROR.
      - R8, S1
+   * - ``plane_wave_30_long``
+     - The ``plane_wave_30`` geometry over 8,192 steps (n0 = 300, depths to
+       4,777 samples), IQ at decimation 4, where a coarse T1 would drift past
+       the 1/32 target. No WINDOW_ERROR.
+     - R8, R12
    * - ``start_depth_0``
      - n0 = 0 and T0 = 0 with beam 0 on the centre element. A weighted tap
        lies before capture opening, and no WINDOW_ERROR is raised.
      - R9
+   * - ``skin_on_element``
+     - RF line from n0 = 0 with T0 = 0 and the middle beam exactly on the
+       centre element, so that pair starts at d = 0 and K = 0. The other
+       beams sit a few LSBs beside their elements.
+     - R10
+   * - ``skin_off_element``
+     - As ``skin_on_element`` with every beam moved 3/256 sample, so the
+       middle beam starts 3 LSBs beside the centre element.
+     - R10
    * - ``shallow``
      - Beams between elements and a 1-sample minimum aperture, at the smallest
        W + L. For the first steps no element is in the aperture, so the output
@@ -217,6 +250,18 @@ Every case runs on the large build unless it says otherwise.
        23 small) is skipped with DESCRIPTOR_ERROR, and the next firing, at the
        minimum, matches the model.
      - R5
+   * - ``descriptor_bounds``
+     - Each other descriptor check of the Interface specification just failed
+       and then just met, with the legal firing four periods after the
+       rejected one: N = 0 and 1, n0 + N = 16,385 and 16,384, S above 1.0 and
+       at 1.0, S = 0 and 1/64, dr = 0 and 1/256, and dr above 1.0 and at 1.0.
+       The search bound (dr + abs(T1) at most 3.875) cannot fail while dr is
+       at most 1.0, so its pairs are the steepest legal lines, dr = 1.0 with
+       T1 = 2 - 2^-32 and with T1 = -2, each after a descriptor with dr above
+       1.0. The DESCRIPTOR_ERROR count and every legal line are checked.
+       S = 1/32,768 is not run, because its single step would come 32,768
+       periods after the trigger.
+     - Descriptor checks, search bound
    * - ``throughput_rf``
      - Three 2,048-step RF lines back to back, all channels and beams, for
        the testbench's runs with 2 us of AXI latency.
@@ -230,9 +275,8 @@ Every case runs on the large build unless it says otherwise.
        steps and has 151 output depths.
      - Output depth count
    * - ``sparse_rf``
-     - Three point targets at shallow depth in RF mode, with no speckle. The
-       line reaches 57.9 dB, below the target, and the test is listed as a
-       known failure (see below).
+     - Three point targets at shallow depth in RF mode, with no speckle, so a
+       single channel on the wrong 1/16 step shows in the SER.
      - Output accuracy
    * - ``dead_element``
      - Three firings of one geometry, with two elements near the centre
@@ -324,14 +368,21 @@ follow the rules of the Interface specification, section Compounding.
 Model self-check
 ----------------
 
-``python3 dv/model/selftest.py`` runs in about a minute and exits nonzero on
+``python3 dv/model/selftest.py`` runs in about three minutes and exits nonzero on
 any failure. It checks:
 
+* the descriptor words of a worked example, their read-back, the scale of
+  T0, dT0 and T1, the rounding of each transmit field to its nearest code, the
+  Q4.26 pitch of the probe, the 30 bits of ELEMENT_PITCH, and the element
+  positions of the apodization with their ties;
+* the twin's tap positions against a 100-digit evaluation of
+  ``floor(16 tau + 1/2)`` on 300 random pairs, and on an exact tie and one
+  code below it;
 * the delay formula against the path length to an explicitly placed focal
   point, steered and with every transmit term nonzero (within 10^-9 sample),
   and the 1/16 rounding;
 * that a plane-wave echo from a focal point, from the echo simulation, arrives
-  at ``m0 + tau`` within the 2^-16 resolution of the transmit fields;
+  at ``m0 + tau`` within 10^-9 sample;
 * the interpolator against the table, the worked example of the Lane
   specification, and a 5 MHz tone at every phase (42 dB);
 * the aperture terms against the worked example of the Delay generator
@@ -341,66 +392,83 @@ any failure. It checks:
   formula;
 * the model's point target against ideal focusing of the noiseless echoes at
   exact delays (41 dB, target 30 dB);
-* that ``start_depth_0``, ``shallow``, ``ring_wrap`` and ``init_minimum`` show
-  their corner;
-* that the fixed-point twin reaches 63 dB against the reference on every case.
+* that ``start_depth_0``, ``shallow``, ``ring_wrap``, ``init_minimum``,
+  ``skin_on_element``, ``skin_off_element``, ``descriptor_bounds`` and
+  ``plane_wave_30_long`` show their corner;
+* that the fixed-point twin reaches 63 dB against the reference on every case;
+* that on every case the programmed delays stay within the 13 * 2^-21 sample
+  field budget of the reference, every twin tap is within 1/32 + 2^-17 sample
+  of it, and at least 99 % are within 1/32.
 
-================  =========  ==================  =========
-Case              Twin (dB)  Case                Twin (dB)
-================  =========  ==================  =========
-point_focused     74.2       ring_wrap           69.6
-speckle_focused   67.7       back_to_back        65.8
-rf_mode           64.5       shadow_commit       66.4
-dc_removal        66.1       init_minimum        74.4
-plane_wave_30     72.9       throughput_rf       65.9
-start_depth_0     73.3       throughput_iq       71.5
-shallow           67.5       small_build         70.4
-================  =========  ==================  =========
+==================  =========  ==================  =========
+Case                Twin (dB)  Case                Twin (dB)
+==================  =========  ==================  =========
+point_focused       76.0       ring_wrap           80.0
+speckle_focused     84.4       back_to_back        79.0
+rf_mode             79.1       shadow_commit       80.3
+dc_removal          78.1       init_minimum        77.9
+plane_wave_30       83.3       throughput_rf       81.6
+plane_wave_30_long  79.6       throughput_iq       82.5
+start_depth_0       73.3       small_build         85.0
+shallow             78.6       sparse_rf           71.3
+skin_on_element     74.5       odd_length          78.8
+skin_off_element    76.5       dead_element        76.6
+descriptor_bounds   68.7
+==================  =========  ==================  =========
 
 The table gives the lowest line of each case.
 
 Results on the RTL
 ------------------
 
-Every case was run on the top-level testbench, with ``make top TEST=<case>
-CONFIG=<build> CASE=<case>`` or with the same simulation binary and plusargs
-called directly. The plusargs were those of the test list: random AW, W and
-B readiness for ``speckle_focused`` and ``back_to_back``, and 1,200 cycles of
-write and read latency for the throughput cases. Every header, the STATUS
-register and the four counters matched, and every line reached the SER that
-the twin predicts, to 0.1 dB. With the twin's ``exact.txt`` in place of
-``expected.txt``, the RTL matched it bit for bit on every case marked below.
+Every test of the test list was run, 28 on the large build and 7 on the small
+build, and every one passed. Each case was written by
+``make_case.py`` and run on the binary of ``make top-build``, as ``make top``
+does, with the plusargs of the test list: random AW, W and B readiness for
+``speckle_focused`` and ``back_to_back``, and 1,200 cycles of write and read
+latency for the throughput cases. Every header, the STATUS register and the
+four counters matched. The cases were also written with ``--exact``, and the
+lines read back with ``+dump`` were compared with the twin's ``exact.txt``.
+Every output of every case matched the twin bit for bit, so each line's SER
+is the one the twin predicts.
 
-=================  ======  ===============  ===========
-Case               Build   Lowest SER (dB)  Bit-exact
-=================  ======  ===============  ===========
-point_focused      large   74.2             yes
-speckle_focused    large   67.7             yes
-rf_mode            large   64.5             yes
-dc_removal         large   66.1             yes
-plane_wave_30      large   72.9             yes
-start_depth_0      large   73.3             yes
-shallow            large   67.5             yes
-ring_wrap          large   69.6             yes
-back_to_back       large   65.8             yes
-shadow_commit      large   66.4             yes
-init_minimum       large   74.4             yes
-throughput_rf      large   65.9             yes
-throughput_iq      large   71.5             yes
-small_build        small   70.4             yes
-back_to_back       small   66.9             not run
-init_minimum       small   77.3             not run
-start_depth_0      small   76.1             not run
-shallow            small   67.3             not run
-plane_wave_30      small   75.3             not run
-ring_wrap          small   70.1             not run
-=================  ======  ===============  ===========
+===================  ======  ===============  ==========
+Test                 Build   Lowest SER (dB)  Bit-exact
+===================  ======  ===============  ==========
+point_focused        large   76.0             yes
+speckle_focused      large   84.4             yes
+rf_mode              large   79.1             yes
+dc_removal           large   78.1             yes
+plane_wave_30        large   83.3             yes
+plane_wave_30_long   large   79.6             yes
+start_depth_0        large   73.3             yes
+skin_on_element      large   74.5             yes
+skin_off_element     large   76.5             yes
+shallow              large   78.6             yes
+sparse_rf            large   71.3             yes
+ring_wrap            large   80.0             yes
+odd_length           large   78.8             yes
+dead_element         large   76.6             yes
+back_to_back         large   79.0             yes
+shadow_commit        large   80.3             yes
+init_minimum         large   77.9             yes
+descriptor_bounds    large   68.7             yes
+throughput_rf        large   81.6             yes
+throughput_iq        large   82.5             yes
+small_build          small   85.2             yes
+start_depth_0_small  small   76.0             yes
+plane_wave_30_small  small   80.9             yes
+back_to_back_small   small   79.1             yes
+===================  ======  ===============  ==========
 
-The other cases were not run on the small build. The test list that
-``make test`` runs is ``dv/top/tests.txt``, and tests that are known to fail
-are listed with their reason in ``dv/known_issues.txt``. The ``sparse_rf``
-line matches the fixed-point twin bit for bit, and the twin itself reaches
-only 57.9 dB against the double-precision reference, because about 0.05 % of
-its delays round to the other 1/16 step than the double-precision delay. On a
-line of a few bright points, one such channel is enough to bring the line
-below 60 dB.
+The lowest line is 68.7 dB, in ``descriptor_bounds`` (``make top
+TEST=descriptor_bounds CONFIG=large CASE=descriptor_bounds
+PLUSARGS=+test=case``), on its line at dr = 1/256. The
+``sparse_rf`` line, which reached only 57.9 dB with the earlier delay
+generator, now reaches 71.3 dB and is no longer a known failure. The test
+list that ``make test`` runs is ``dv/top/tests.txt``, and tests that are
+known to fail are listed with their reason in ``dv/known_issues.txt``.
+
+The tests took 538 s of simulation and case generation on the large build
+and 41 s on the small build, on a loaded machine and two at a time. The four
+new cases account for 143 s, 79 s of it for ``plane_wave_30_long``.
