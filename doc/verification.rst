@@ -365,6 +365,130 @@ follow the rules of the Interface specification, section Compounding.
      - A read of a line slot never passes an outstanding write to it.
      - Compounding order
 
+Random test
+-----------
+
+The random test ``random`` runs whole sequences drawn from a fixed seed. The
+generator ``dv/model/random_cases.py`` draws them, and ``make_case.py`` writes
+them when it is given one of the names ``random_1`` to ``random_4``. A run is
+made of segments. Each segment starts after a reset, programs its own settings
+and descriptors, and fires four to six lines. Every segment but the last ends
+with ``rst_n`` in the middle of traffic, and the next one starts on the fresh
+timebase that follows. The segments write to separate 256 MB regions, so
+nothing of an earlier segment can be mistaken for a line of a later one. The
+uninitialized state of the design is random (``+verilator+rand+reset+2``),
+with the seed given in the test list row.
+
+==================  ===========================================================
+Item                Draw
+==================  ===========================================================
+Transmit            Focused (focus within 30 samples of the axis, 150 to 450
+                    deep) or a plane wave steered up to 20 degrees, received on
+                    unsteered lines or on lines steered with the wave
+Grid                Beam spacing of 0.5, 0.75 or 1 pitch, dr from 0.5 to 1.0,
+                    n0 from 20 to 300, N from 32 to 200
+Timing              S from 0.37 to 1.0, W from 8 to 59 periods and the smallest
+                    L that keeps every weighted tap in the ring, plus 0 to 10
+                    periods, so most lines sit at or near the smallest W + L
+Flags               Line slot and angle index, frame end on 30 % of the lines,
+                    accumulate on 10 % of the lines onto a fresh slot
+Compounding         Frames of two or three plane-wave angles on one slot and
+                    grid, with the angle index skipped in one frame of seven
+Settings            Mode, decimation, base, stride, dead elements, window and
+                    aperture changed through SHADOW_COMMIT before 40 % of the
+                    lines, half of them written while the previous line runs
+Triggers            Slot 0 to 15, 1 to 60 periods after the previous line's
+                    last step; now and then a trigger while steps remain, one
+                    while ENABLE is clear, and a descriptor that fails a check
+AXI                 Write latency 16 to 1,000 cycles, read latency 16 to 800,
+                    AW and W ready 50 to 100 %, B and R valid 70 to 100 %, and
+                    stalls of the whole port of 200, 800 or 2,048 cycles
+Gain                The output shift that brings the largest output of the
+                    segment, compounded sums included, near 30,000
+Errors              SLVERR or DECERR on one data beat past the 16th of 30 % of
+                    the lines that are sure to land
+Resets              ``presetn`` once per segment with an access in flight, and
+                    ``rst_n`` at the end of every segment but the last
+==================  ===========================================================
+
+The memory model answers every burst that touches an error beat with the
+error, reads as well as writes. The beat lies past the 16th, so a compounding
+read of the header beat never fails. The generator works out the burst that
+carries the beat (Output path specification, section Bursts), the header flags
+of every line, the STATUS bits and the address and firing index that the error
+capture registers must hold. Compounding follows the Interface specification,
+section Compounding: the generator keeps the header and the expected samples
+that each line leaves at its block address, and an accumulating line adds
+them where the stored header continues the frame, with the beats of a failed
+read burst taken as zero. Otherwise it flags ANGLE_SEQUENCE. This is our own
+reading of the specification, written for this test.
+
+A drained segment is checked like a model case: every header under the full
+mask, every line's SER, no write outside an expected block, STATUS under
+``0x7FF``, the four counters, both error capture pairs, LAST_FIRING, and
+``irq_o`` against ``STATUS & IRQ_ENABLE``.
+
+Where the outcome depends on timing that the model cannot know, the test
+checks the rest:
+
+* ``rst_n`` falls with an APB read of ID open. The read must complete, with
+  PSLVERR or with the right data. A read while ``rst_n`` is held answers
+  PSLVERR.
+* A line that ended at least 200 periods before ``rst_n`` must be in memory
+  exactly. A line in flight either has its header, and then all of it is
+  checked, or has no header at all. Nothing may land outside the expected
+  blocks.
+* The first access after ``rst_n`` rises starts at the first ``pclk`` edge and
+  must answer PSLVERR, because its setup phase falls within the four edges in
+  which the bridge still sees the core in reset. From the 6th edge on, ID reads
+  back. Then CTRL, STATUS, IRQ_ENABLE, the counters, the error capture
+  registers and the shadowed registers read zero, STATE reads IDLE with frame
+  0, and ``irq_o`` is low.
+* In the first cycle after ``rst_n`` rises, AWVALID, WVALID, ARVALID, BREADY
+  and RREADY are low, and BREADY and RREADY are low during the reset.
+* The next segment's first firing and every later one are exact.
+* ``presetn`` falls one to four ``pclk`` cycles into a write or a read of
+  word 3 of descriptor 1023, which no trigger uses. The Register specification,
+  section Resets, promises that the APB side drops the access and that the
+  core performs it whole if it had left the bridge. So the word must then read
+  either the old or the new value, and stay so. The first access after
+  ``presetn`` rises starts in the first ``pclk`` cycle and must complete
+  without PSLVERR. The lines in flight and the datapath are untouched, so every
+  line of the segment is checked exactly.
+
+The six reset cases of the requirements are covered as follows.
+
+======================================  ==================================================
+Case                                    Tests
+======================================  ==================================================
+``rst_n``, plain line in flight         ``reset_core_mid_burst``, ``random_2``, ``random_3``
+``rst_n``, read-add-write in flight     ``random_1``, ``random_3``, ``random_4``
+``rst_n``, APB access in flight         every ``random`` seed
+``presetn``, plain line in flight       ``random_1``, ``random_3``
+``presetn``, read-add-write in flight   ``random_2``, ``random_3``, ``random_4``
+``presetn``, APB access in flight       ``reset_apb_mid_access``, every ``random`` seed
+======================================  ==================================================
+
+Each seed takes under a minute of simulation on the large build, after about
+a minute of generation. The four seeds of the test list, run with ``make top
+TEST=random_N CONFIG=large CASE=random_N`` and the plusargs of their rows
+(the simulation binary was called directly with the same arguments), gave:
+
+==========  ========  =====  ==================  ==========  ============  =============  =======
+Seed        Segments  Lines  Cut by ``rst_n``    Lowest SER  Write errors  Read errors    Result
+==========  ========  =====  ==================  ==========  ============  =============  =======
+random_1    2         8      1 dropped           72.6 dB     3             1 capture      pass
+random_2    2         9      none                65.9 dB     4             none           pass
+random_3    3         15     2 dropped           67.8 dB     4             none           pass
+random_4    2         7      1 dropped           73.0 dB     2             1 capture      pass
+==========  ========  =====  ==================  ==========  ============  =============  =======
+
+The lines column counts the blocks that were compared, and write errors count
+the injected ranges. To show that the test can fail, it was run once on a copy
+of the design in which STATUS.ANGLE_SEQUENCE is never set, with a one-segment
+seed that expects it. The test stopped with STATUS read as ``0x581`` against
+the expected ``0x781``, and the same seed passed on the design.
+
 Model self-check
 ----------------
 

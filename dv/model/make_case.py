@@ -14,6 +14,7 @@ from cases import CASES, pitch_code  # noqa: E402
 from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
 from line_block import line_block  # noqa: E402
+from random_cases import RANDOM_CASES, write_random_case  # noqa: E402
 from sequencer import run_sequencer  # noqa: E402
 
 
@@ -110,13 +111,16 @@ def write_case(out, case, outcome, samples, blocks):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--case", required=True, choices=sorted(CASES) + sorted(RANDOM_CASES))
     parser.add_argument("--build", required=True, choices=sorted(BUILDS))
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--exact", action="store_true",
                         help="also write exact.txt, the outputs of the bit-exact twin")
     args = parser.parse_args()
 
+    if args.case in RANDOM_CASES:
+        write_random_case(args.case, BUILDS[args.build], args.out)
+        return
     case, outcome, samples, blocks = generate(args.case, args.build)
     write_case(args.out, case, outcome, samples, blocks)
     if args.exact:

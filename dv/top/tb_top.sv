@@ -563,6 +563,7 @@ module tb_top;
 
   `include "tb_top_tests.svh"
   `include "tb_top_reset_tests.svh"
+  `include "tb_top_random.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -601,6 +602,7 @@ module tb_top;
       "axi_write_error": test_axi_write_error();
       "fifo_overflow": test_fifo_overflow();
       "throughput": test_throughput();
+      "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
