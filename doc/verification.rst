@@ -324,6 +324,11 @@ Every case runs on the large build unless it says otherwise.
      - RF and IQ at decimation 1 with all channels and beams and 2 us of
        write latency, with no lost sample. Prints the measured write rate.
      - Throughput
+   * - ``random_1`` to ``random_4``
+     - Random lines, settings, compounding frames, AXI latency, stalls and
+       error beats, ``presetn`` with an access in flight and ``rst_n`` in
+       mid-traffic, from random initial state (section Random test).
+     - R3, R6, random test on fixed seeds
    * - ``selftest.py``
      - The model against independent calculations, listed below.
      - Model check
