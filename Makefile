@@ -24,7 +24,7 @@ run_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "%E
 all: check
 
 # The checks that CI runs
-check: lint elab test
+check: lint elab test formal formal-sim mutants
 
 # ---------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
