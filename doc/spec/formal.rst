@@ -39,10 +39,10 @@ bounded and holds for the given number of cycles from reset only.
 
 Each property has a concurrent SVA twin in the harness under
 ``ifndef FORMAL``. ``tb_formal_twins`` instantiates the harnesses of the slot
-coverage, sample buffer, shadow set and delay state proofs with random
-stimulus on a fixed seed and runs them in Verilator, with the units' own
-assertions on. It counts the events that the properties check and fails if
-too few of them happen. It is built and run from the repository root by
+coverage, sample buffer, shadow set, delay state and compounding order proofs
+with random stimulus on a fixed seed and runs them in Verilator, with the
+units' own assertions on. It counts the events that the properties check and
+fails if too few of them happen. It is built and run from the repository root by
 ``make formal-sim``. The output path harness runs in Verilator in the unit
 test ``output_formal``, and the accumulator assertion of the channel sum in
 the unit test ``channel_sum``.
@@ -212,7 +212,7 @@ is answered only after every data burst of its line and every commanded beat.
 Contexts are reserved in order and their lines open a cycle later, with a line
 slot of one bit.
 
-============================  =======================================================
+============================  ==============================================================
 Assertion                     Meaning
 ============================  ==============================================================
 ``read_never_passes_write``   No read command leaves for a line while an earlier line of its
@@ -223,7 +223,7 @@ Assertion                     Meaning
 
 Data never steers a read, so the proof holds the data at zero, and the twin
 runs with random data.
-=======
+
 Delay state
 -----------
 
@@ -329,11 +329,6 @@ build. The twins are the concurrent SVA forms run in Verilator.
      - 436 s
      - ``marker_once``, ``marker_caused``, ``marker_delivered``, ``aw_stable``, ``w_stable``
        (``make unit UNIT=output_formal``)
-   * - A compounding read of a line never passes its outstanding write
-     - not in this tree
-     - not run
-     - not run
-     - none
    * - The accumulators cannot overflow
      - ``channel_sum_formal`` (``channel_sum.sby``, abc pdr)
      - proved, unbounded
@@ -346,34 +341,6 @@ build. The twins are the concurrent SVA forms run in Verilator.
      - ``shadow_only_after_accept_sva``, ``shadow_only_on_commit_sva``,
        ``commit_pending_requested_sva`` (``make formal-sim``)
    * - SHADOW_COMMIT pending as specified
-     - ``ubf_regs``
-     - smtbmc yices
-     - 20 cycles
-     - no failure
-     - ``commit_pending_matches_sva``
-   * - Accumulators cannot overflow
-     - ``ubf_channel_sum``
-     - abc pdr
-     - unbounded
-     - proved, 1 s
-     - ``accumulator_no_overflow`` in the unit (Summation and IQ demodulator specification)
-   * - No output word lost or duplicated
-     - ``ubf_output_writer``, ``ubf_axi_master``
-     - smtbmc bitwuzla
-     - 24 cycles
-     - no failure, 212 s
-     - in its harness (Output path specification)
-   * - A compounding read never passes a write of an earlier line to its slot
-     - ``ubf_compound``
-     - smtbmc bitwuzla
-     - 16 cycles
-     - no failure, 182 s
-     - ``read_never_passes_write_sva``, ``read_only_accumulating_sva``
-
-``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
-every 5,000, and fails if fewer than its minimum number of tag windows, valid
-taps, shadow changes, compounding reads and reads after a hold were checked.
-
      - ``ubf_formal_regs`` (``shadow_commit.sby``, smtbmc yices)
      - proved, k-induction 6
      - 63 s
@@ -390,6 +357,12 @@ taps, shadow changes, compounding reads and reads after a hold were checked.
      - proved, k-induction 14
      - 312 s
      - ``idle_pass_keeps_state_sva`` (``make formal-sim``)
+   * - A compounding read never passes a write of an earlier line to its slot
+     - ``ubf_formal_compound`` (``compound_order.sby``, smtbmc bitwuzla)
+     - bounded, 16 cycles
+     - 182 s, in an earlier run of this proof alone
+     - ``read_never_passes_write_sva``, ``read_only_accumulating_sva``
+       (``make formal-sim``)
 
 The whole ``make formal`` run took 7 minutes 18 s of wall-clock time with every
 proof in parallel.
@@ -397,7 +370,8 @@ proof in parallel.
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
 every 5,000, and fails if fewer than its minimum number of tag windows, valid
 taps, shadow changes, watched delay-state reads, idle passes and loads were
-checked. The last run checked 1,633 tag windows with a step, 5,596 valid
+checked, and likewise for compounding reads and reads after a hold. The last
+run checked 1,633 tag windows with a step, 5,596 valid
 taps (40 of the watched sample), 150 shadow changes, 2,479 reads of the
 watched delay pair, 574 idle passes and 789 loads.
 
@@ -406,14 +380,7 @@ Not covered
 
 The compounding order proof is bounded at 16 cycles, which covers one held
 read (about 12 cycles) but not long histories, and the read data path is
-left to the unit test. The slot coverage proof takes the step
-sequence as given and does not include the sequencer. The sample buffer proofs
-run on the behavioural array of ``ubf_ram_1r1w``, not on the macro mapping
-used for synthesis. The units' own concurrent assertions run in simulation
-only.
-
-The compounding read ordering is proved in a harness that is not yet part of
-this tree. The slot coverage proof takes the step sequence as given and does
+left to the unit test. The slot coverage proof takes the step sequence as given and does
 not include the sequencer. The output path proof is bounded at 24 cycles from
 reset. The sample buffer and delay state proofs run on the behavioural array
 of ``ubf_ram_1r1w``, not on the macro mapping used for synthesis, which the
