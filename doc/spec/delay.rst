@@ -680,14 +680,14 @@ Run with ``make unit UNIT=delay_large BUILD=<folder>``, and likewise for
 ``delay_small`` and ``delay_proof``. The figures below are from those targets.
 The run time is the CPU time of the simulation after the compile.
 
-=====  ==========  ==================  =================  ===========  ================  ========
-Build  Taps        Largest error       Largest error      Within 1/32  Differ from the   Run time
+=====  ==========  ==================  =================  ===========  =================  ========
+Build  Taps        Largest error       Largest error      Within 1/32  Differ from the    Run time
                    before rounding     after rounding                  rounded reference
-=====  ==========  ==================  =================  ===========  ================  ========
-Large  10,146,752  1.5 x 10^-6 sample  0.03125 sample     99.9995 %    0.0005 %          52 s
-Small  10,413,040  1.1 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %          52 s
-Proof  325,408     1.0 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %          4 s
-=====  ==========  ==================  =================  ===========  ================  ========
+=====  ==========  ==================  =================  ===========  =================  ========
+Large  10,146,752  1.5 x 10^-6 sample  0.03125 sample     99.9995 %    0.0005 %           52 s
+Small  10,413,040  1.1 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %           52 s
+Proof  325,408     1.0 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %           4 s
+=====  ==========  ==================  =================  ===========  =================  ========
 
 Every K equals floor(16 tau + 1/2) of the programmed fields in all three runs,
 and every load and broadcast matches its model (26,112, 6,528 and 204 loads,
