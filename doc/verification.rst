@@ -1,13 +1,21 @@
 Verification plan
 =================
 
-Unau-BF is checked at the top level against a transaction-level reference
-model written in Python with NumPy. The model simulates the echoes of point
-scatterers and speckle on the array, beamforms them with a double-precision
-delay-and-sum that follows the specification, and writes the expected line
-blocks. The SystemVerilog testbench drives the same samples, triggers and
-register writes into ``ubf_top``, reads the line blocks back from its memory
-model and compares them. Both sides are written from the specification alone.
+Unau-BF is checked at three levels. Unit tests run one unit or a small group
+of units against a model written inside their testbench. Top-level tests run
+``ubf_top`` against a transaction-level reference model in Python and NumPy,
+which simulates the echoes of point scatterers and speckle on one physical
+probe, beamforms them in double precision and writes the expected line
+blocks. Formal proofs on the proof build cover ordering and ownership rules
+that simulation reaches only by chance. The testbenches and the model are
+written from the specifications alone, and no expected value is taken from
+the design.
+
+``make check`` runs lint, elaboration, ``make test``, ``make formal``,
+``make formal-sim`` and ``make mutants``. ``make test`` runs every unit test,
+the model self-check and every row of ``dv/top/tests.txt``. A test that is
+known to fail stays in the suite and is listed with its reason in
+``dv/known_issues.txt``.
 
 Reference model
 ---------------
@@ -19,8 +27,8 @@ File                   Contents
 =====================  =============================================================
 ``formats.py``         Builds, field formats, register map, descriptor packing, the
                        shadowed settings
-``echo.py``            Pulse-echo simulation of the linear array and the AFE
-                       quantization
+``echo.py``            Probe, pulse and scatterers, pulse-echo simulation of the
+                       linear array and the AFE quantization
 ``beamformer.py``      DC removal, delay, ring window, interpolation, apodization,
                        channel sum, IQ demodulation and output scaling
 ``fixed_point.py``     Bit-exact twin of the datapath
@@ -29,9 +37,10 @@ File                   Contents
 ``line_block.py``      Expected header words, header masks and output samples
 ``compound.py``        Compounding of the angles in the line blocks, and the extra
                        files of compounded cases
-``test_pattern.py``    Ingress test pattern
+``test_pattern.py``    Ingress test pattern and its case
 ``cases.py``           The named cases
 ``compound_cases.py``  The compounding cases
+``random_cases.py``    The sequences of the random test
 ``make_case.py``       Command line that writes a case directory
 ``selftest.py``        Self-check of the model
 =====================  =============================================================
@@ -175,167 +184,227 @@ reserved bits, because no case is expected to saturate, overflow or see an
 AXI error. The generator refuses a case whose output would saturate.
 
 An IQ line delivers ``ceil(N / D)`` output depths, and header word 2 holds
-the beats of those depths (Output path specification, Line framing). The
+the beats of those depths (Output path specification, section Line framing). The
 ``odd_length`` case has N = 603 at D = 4, so its last output depth has a
 remainder.
 
-Test plan
----------
+Top-level tests
+---------------
 
-Every case runs on the large build unless it says otherwise.
+Each row of ``dv/top/tests.txt`` names a test, its build, its case and its
+plusargs, and runs with ``make top TEST=<name> CONFIG=<build> CASE=<case>
+PLUSARGS=<plusargs>``. A test with a model case compares every line block,
+STATUS and the counters with the model (``+test=case``), and the compounding
+tests do the same each time a header lands (``+test=compound``). A test
+without a case is directed, and its checks are written in the testbench.
+Random AXI readiness (``+aw_ready``, ``+w_ready``, ``+b_valid``, ``+ar_ready``,
+``+r_valid``) and 1,200 cycles of latency (``+wr_latency``, ``+rd_latency``)
+are set per test in its row. Every test runs on the large build unless its
+name ends in ``_small``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 52 30
+   :widths: 24 56 20
 
    * - Test
-     - What it shows
+     - Checks
      - Requirement or review row
    * - ``point_focused``
-     - Point scatterers on and off the beam lines, focused transmit, eight
-       beams, IQ at decimation 2.
-     - Output accuracy, delay accuracy
+     - Points on and off the beam lines, focused transmit, IQ at decimation 2.
+     - Output and delay accuracy
    * - ``speckle_focused``
-     - Fully developed speckle, IQ at decimation 1.
+     - Speckle, IQ at decimation 1, with random AW, W and B readiness.
      - Output accuracy
    * - ``rf_mode``
-     - RF output of points over speckle.
-     - Output accuracy, RF mode
+     - RF output of two points over speckle.
+     - RF mode
    * - ``dc_removal``
-     - RF line with per-channel DC offsets of up to 60 LSB, removed at shift 5.
+     - RF line with DC offsets of up to 60 LSB per channel, removed at shift 5.
      - Ingress DC removal
    * - ``plane_wave_30``
-     - Plane wave steered 30 degrees into unsteered lines, dr = 0.5625,
-       S = 1 / (1.866 dr), 1,500 steps. No WINDOW_ERROR.
+     - 30 degree plane wave into unsteered lines, dr = 0.5625, S = 1 / (1.866
+       dr), 1,500 steps, no WINDOW_ERROR.
      - R8, S1
    * - ``plane_wave_30_long``
-     - The ``plane_wave_30`` geometry over 8,192 steps (n0 = 300, depths to
-       4,777 samples), IQ at decimation 4, where a coarse T1 would drift past
-       the 1/32 target. No WINDOW_ERROR.
+     - The same geometry over 8,192 steps in IQ at decimation 4, where a
+       coarse T1 would drift past 1/32 sample.
      - R8, R12
    * - ``start_depth_0``
-     - n0 = 0 and T0 = 0 with beam 0 on the centre element. A weighted tap
-       lies before capture opening, and no WINDOW_ERROR is raised.
+     - n0 = 0 and T0 = 0 with beam 0 on the centre element, a weighted tap
+       before capture opening, no WINDOW_ERROR.
      - R9
    * - ``skin_on_element``
-     - RF line from n0 = 0 with T0 = 0 and the middle beam exactly on the
-       centre element, so that pair starts at d = 0 and K = 0. The other
-       beams sit a few LSBs beside their elements.
-     - R10
+     - RF line from n0 = 0 and T0 = 0 with the middle beam exactly on the
+       centre element (d = 0 and K = 0 at step 0).
+     - R9, R10
    * - ``skin_off_element``
-     - As ``skin_on_element`` with every beam moved 3/256 sample, so the
-       middle beam starts 3 LSBs beside the centre element.
+     - The same line with every beam moved 3/256 sample.
      - R10
    * - ``shallow``
-     - Beams between elements and a 1-sample minimum aperture, at the smallest
-       W + L. For the first steps no element is in the aperture, so the output
-       is zero, and pairs that read past the newest sample carry no weight and
-       raise no WINDOW_ERROR.
-     - Shallow-depth corner case
+     - Beams between elements and a 1-sample minimum aperture, zero output
+       until the aperture opens, no WINDOW_ERROR from unweighted pairs.
+     - Shallow depth
+   * - ``sparse_rf``
+     - Three points at shallow depth in RF with no speckle, so a single pair
+       on the wrong 1/16 step shows in the SER.
+     - Output accuracy
    * - ``ring_wrap``
-     - The read point runs 6 samples from the oldest sample of the ring, and
-       a point echo sits where weighted taps straddle the end of the ring.
-     - Ring-wrap corner case
+     - Read point 6 samples from the oldest sample, weighted taps straddling
+       the end of the ring.
+     - Ring wrap
+   * - ``odd_length``
+     - IQ at decimation 4 with N = 603, ending on a partial group with 151
+       output depths.
+     - Output depth count
+   * - ``dead_element``
+     - Two elements masked through SHADOW_COMMIT for the second of three
+       firings only.
+     - Dead element mid-frame
    * - ``back_to_back``
-     - Four firings, each triggered in the first period after the previous
-       line's last step, with base, RF or IQ mode, decimation, window, gain
-       and dead elements changed through SHADOW_COMMIT. Each line lands whole
-       in its own block with its own settings. The second firing ends a frame,
-       so the headers also check the frame number and angle index.
-     - R1, trigger before the previous line has drained, dead element masked
-       mid-frame
+     - Four firings each in the period after the previous last step, with
+       base, mode, decimation, window, gain and dead elements changed.
+     - R1, R11
    * - ``shadow_commit``
-     - The window and filter tables are rewritten across two triggers without
-       a commit, and those firings keep the old set. After the commit the next
-       firing uses the whole new set.
+     - Tables rewritten across two triggers without a commit keep the old
+       set, and the firing after the commit takes the whole new one.
      - R2
    * - ``init_minimum``
-     - A descriptor with W + L one period below the minimum (71 periods large,
-       23 small) is skipped with DESCRIPTOR_ERROR, and the next firing, at the
-       minimum, matches the model.
-     - R5
+     - W + L one period below the minimum is skipped with DESCRIPTOR_ERROR,
+       and the next firing at the minimum matches the model.
+     - R5, R11
    * - ``descriptor_bounds``
-     - Each other descriptor check of the Interface specification just failed
-       and then just met, with the legal firing four periods after the
-       rejected one: N = 0 and 1, n0 + N = 16,385 and 16,384, S above 1.0 and
-       at 1.0, S = 0 and 1/64, dr = 0 and 1/256, and dr above 1.0 and at 1.0.
-       The search bound (dr + abs(T1) at most 3.875) cannot fail while dr is
-       at most 1.0, so its pairs are the steepest legal lines, dr = 1.0 with
-       T1 = 2 - 2^-32 and with T1 = -2, each after a descriptor with dr above
-       1.0. The DESCRIPTOR_ERROR count and every legal line are checked.
-       S = 1/32,768 is not run, because its single step would come 32,768
-       periods after the trigger.
-     - Descriptor checks, search bound
+     - Every other descriptor check just failed and then just met, and the
+       steepest legal T1 both ways.
+     - Descriptor checks
    * - ``throughput_rf``
-     - Three 2,048-step RF lines back to back, all channels and beams, for
-       the testbench's runs with 2 us of AXI latency.
+     - Three 2,048-step RF lines back to back with 1,200 cycles of write and
+       read latency.
      - Throughput
    * - ``throughput_iq``
-     - As ``throughput_rf`` in IQ mode at decimation 1, which is 2 bytes per
-       cycle.
+     - As ``throughput_rf`` in IQ at decimation 1 (2 bytes per cycle).
      - Throughput
-   * - ``odd_length``
-     - IQ at decimation 4 with N = 603, so the line ends on a partial group of
-       steps and has 151 output depths.
-     - Output depth count
-   * - ``sparse_rf``
-     - Three point targets at shallow depth in RF mode, with no speckle, so a
-       single channel on the wrong 1/16 step shows in the SER.
-     - Output accuracy
-   * - ``dead_element``
-     - Three firings of one geometry, with two elements near the centre
-       masked through SHADOW_COMMIT for the second firing only.
-     - Dead element masked mid-frame
    * - ``small_build``
      - Points over speckle on the small build, IQ at decimation 8.
      - Small build
-   * - ``start_depth_0_small``, ``plane_wave_30_small``,
-       ``back_to_back_small``
-     - The same cases on the small build.
-     - Small build, R1, R8, R9
-   * - ``register_map`` (both builds)
-     - Reset value, access type and fields of every register, byte strobes,
-       descriptor words, and PSLVERR outside the map.
+   * - ``start_depth_0_small``
+     - ``start_depth_0`` on the small build.
+     - R9
+   * - ``plane_wave_30_small``
+     - ``plane_wave_30`` on the small build.
+     - R8
+   * - ``back_to_back_small``
+     - ``back_to_back`` on the small build, without random readiness.
+     - R1
+   * - ``register_map``
+     - Reset value, access and fields of every register, strobes, descriptor
+       words, PSLVERR outside the map.
+     - Register specification
+   * - ``register_map_small``
+     - ``register_map`` on the small build.
      - Register specification
    * - ``reset_core_mid_burst``
-     - ``rst_n`` alone three beats into a burst, with the memory model reset
-       with it, then a clean line and an APB access in the first cycle after
-       the reset.
+     - ``rst_n`` alone three beats into a burst, then a clean line and an APB
+       access in the first cycle after it.
      - R3
    * - ``quiesce_idle``
      - ENABLE cleared during a line, IDLE after the last B response, then a
        reset and a clean line.
      - R3
    * - ``reset_apb_mid_access``
-     - ``presetn`` alone in the middle of writes, twelve times: each write
-       lands whole or not at all, and the first access after the reset is
-       correct.
+     - ``presetn`` alone in the middle of writes, twelve times, each write
+       whole or not at all.
      - R3
    * - ``trigger_overrun``
      - A trigger before the previous line has drained is ignored, counted and
        raises the interrupt.
-     - Trigger before the previous line has drained
+     - Trigger overrun
+   * - ``trigger_overrun_small``
+     - ``trigger_overrun`` on the small build.
+     - Trigger overrun
    * - ``axi_write_error``
-     - SLVERR and DECERR on data bursts reach the header, STATUS and the error
-       capture registers, and the next line is clean.
+     - SLVERR and DECERR on data bursts reach the header, STATUS and the
+       capture registers.
      - R6
    * - ``fifo_overflow``
-     - A 2,048-cycle stall is absorbed, and a 16,000-cycle stall overflows
-       with the valid length and OVERFLOW in the header, the counter and the
-       interrupt, and a clean next line.
-     - R6, overflow never silent
+     - A 2,048-cycle stall absorbed, a 16,000-cycle stall reported as
+       OVERFLOW with the valid length.
+     - R6, overflow
+   * - ``fifo_overflow_small``
+     - ``fifo_overflow`` on the small build.
+     - Overflow
    * - ``throughput``
-     - RF and IQ at decimation 1 with all channels and beams and 2 us of
-       write latency, with no lost sample. Prints the measured write rate.
+     - RF and IQ at decimation 1 under 2 us of write latency with no lost
+       sample, printing the write rate.
      - Throughput
-   * - ``random_1`` to ``random_4``
-     - Random lines, settings, compounding frames, AXI latency, stalls and
-       error beats, ``presetn`` with an access in flight and ``rst_n`` in
-       mid-traffic, from random initial state (section Random test).
-     - R3, R6, random test on fixed seeds
-   * - ``selftest.py``
-     - The model against independent calculations, listed below.
-     - Model check
+   * - ``compound_points``
+     - A 16-angle frame of twelve points, IQ at decimation 4, random
+       readiness and two long stalls.
+     - Compounding
+   * - ``compound_speckle``
+     - The same frame over speckle with more backpressure.
+     - Compounding
+   * - ``compound_rf``
+     - Two angles at +-5 degrees in RF mode.
+     - Compounding, RF mode
+   * - ``compound_sizing``
+     - Four angles on one slot at decimation 1 and the smallest W + L, 2 us
+       latency and a 2,048-cycle stall, no lost sample.
+     - R6, FIFO sizing
+   * - ``compound_overrun``
+     - First angle ignored as an overrun, the next flags ANGLE_SEQUENCE and
+       holds no old data.
+     - R4
+   * - ``compound_skipped``
+     - First angle skipped by a descriptor with N = 0, with the same checks.
+     - R4
+   * - ``compound_disabled``
+     - ENABLE cleared between two angles, so the ignored frame end moves the
+       frame number and ANGLE_SEQUENCE follows.
+     - S4
+   * - ``compound_truncated``
+     - First angle cut by overflow, the second keeps the shorter valid length
+       with OVERFLOW.
+     - S2, overflow
+   * - ``compound_write_error``
+     - SLVERR on a data burst of the third of four angles, WRITE_ERROR carried
+       on and captured.
+     - AXI errors
+   * - ``compound_read_error``
+     - SLVERR on one partial-sum beat, which counts as zero, READ_ERROR carried
+       on and captured.
+     - AXI errors
+   * - ``compound_header_read_error``
+     - SLVERR on a header read, so every partial sum of that angle counts as
+       zero.
+     - AXI errors
+   * - ``compound_drain``
+     - Three angles on one slot, each accepted before the previous header's
+       response.
+     - Compounding order
+   * - ``compound_throughput``
+     - Two interleaved slots of four angles, IQ at decimation 4, 2 us latency,
+       printing the rates.
+     - Throughput
+   * - ``compound_reset``
+     - ``rst_n`` alone in a read-add-write, an APB access right after it, then
+       the whole case again.
+     - R3
+   * - ``pattern_impulse``
+     - The impulse test pattern through a focused IQ line with a dead element.
+     - Ingress test pattern
+   * - ``random_1``
+     - Sequence ``random_1`` of the random test (section Random test).
+     - R3, R6
+   * - ``random_2``
+     - Sequence ``random_2`` of the random test (section Random test).
+     - R3, R6
+   * - ``random_3``
+     - Sequence ``random_3`` of the random test (section Random test).
+     - R3, R6
+   * - ``random_4``
+     - Sequence ``random_4`` of the random test (section Random test).
+     - R3, R6
+
 
 Compounding and test pattern
 ----------------------------
@@ -367,96 +436,6 @@ Angles use descriptors 16 and up, steered evenly over +-7.5 degrees unless
 the table says otherwise, with dr = 0.5 and S = 1. Each angle is triggered in
 the first period after the previous angle's last step, onto line slot 0.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 52 30
-
-   * - Test
-     - What it shows
-     - Requirement or review row
-   * - ``compound_points``
-     - A 16-angle frame of twelve point targets, IQ at decimation 4, 256
-       steps, with random AW, W, AR, R and B readiness, a 1,500-cycle AW and
-       W stall in angle 5 and a 600-cycle stall of the whole port in angle 9.
-     - Compounding, output accuracy
-   * - ``compound_speckle``
-     - The same frame over speckle, with more backpressure.
-     - Compounding, output accuracy
-   * - ``compound_rf``
-     - Two angles at +-5 degrees in RF mode over speckle with two points.
-     - Compounding in RF mode
-   * - ``compound_sizing``
-     - Four angles (+-4 degrees) at decimation 1 and the smallest W + L (71
-       periods) with 2 us of write and read latency and a 2,048-cycle stall
-       of the whole port while the third angle waits for its partial sums. No
-       sample may be lost. This is the sizing case of the Output path
-       specification.
-     - Output FIFO sizing, R6
-   * - ``compound_overrun``
-     - A full two-angle frame, then the next frame's first angle triggered in
-       the last step period of the previous line, so it is ignored. The
-       second angle finds the old frame's header, flags ANGLE_SEQUENCE and
-       holds its own samples only, and the third angle adds onto it.
-     - R4, trigger before the previous line has drained
-   * - ``compound_skipped``
-     - As ``compound_overrun``, with the first angle of the next frame
-       skipped at acceptance because its descriptor has N = 0
-       (DESCRIPTOR_ERROR).
-     - R4
-   * - ``compound_disabled``
-     - Two-angle frames with ENABLE cleared after the first angle, so the
-       frame end of frame 0 and the first angle of frame 1 are ignored. The
-       second angle of frame 1 finds frame 0 at the previous angle index and
-       still flags ANGLE_SEQUENCE, because the ignored frame end advanced the
-       frame number. Frame 2 compounds normally.
-     - S4
-   * - ``compound_truncated``
-     - The first of two angles (decimation 1, 1,024 beats) overflows the FIFO
-       under a 9,000-cycle stall of the whole port. The run decides the valid
-       length V, so the testbench takes it from the first header, checks that
-       no beat beyond it was written, and expects V, OVERFLOW and the sum
-       below V in the second header, with the second angle alone from beat V
-       on.
-     - S2, overflow never silent
-   * - ``compound_write_error``
-     - SLVERR on the data burst that holds beat 40, in the third of four
-       angles. The header of the third and fourth angles has WRITE_ERROR, the
-       burst's beats are left out of the comparison, and STATUS,
-       WRITE_ERROR_ADDR (the burst) and WRITE_ERROR_FIRING are checked.
-     - AXI error in a compounded frame
-   * - ``compound_read_error``
-     - SLVERR on the partial-sum beat 37 read by the third of four angles.
-       That beat holds the third angle alone and then the sum of the third
-       and fourth, READ_ERROR is carried on, and READ_ERROR_ADDR (the beat)
-       and READ_ERROR_FIRING are checked.
-     - AXI error in a compounded frame
-   * - ``compound_header_read_error``
-     - SLVERR on the header beat read by the third of four angles. All its
-       partial sums count as zero, its header has READ_ERROR without the
-       stored flags, and the fourth angle continues from it.
-     - AXI error in a compounded frame
-   * - ``compound_drain``
-     - Three 64-step angles onto one slot with 2 us of write and read latency,
-       so every trigger is accepted before the previous line's header has its
-       response. The testbench checks that it was.
-     - Trigger before the previous line has drained, compounding order
-   * - ``compound_throughput``
-     - Two line slots of four angles each, interleaved, IQ at decimation 4 (8
-       beams at 300 MB/s written and as much read) with 2 us of write and read
-       latency. Prints the rates.
-     - Throughput
-   * - ``compound_reset``
-     - ``rst_n`` alone, with the memory model reset with it, once the third of
-       three angles has read eight partial-sum beats and written four, then
-       an APB access in the first cycle after the reset and the whole case
-       again from its setup.
-     - R3
-   * - ``pattern_impulse``
-     - The impulse pattern (value -1,500 every 48 frames) through a focused IQ
-       line with a dead element, while the AFE carries speckle. The line must
-       match the model's line of the pattern.
-     - Ingress test pattern
-
 Compounded cases extend the case format. ``bus.txt`` lists the memory model's
 actions: ``STALL_WRITES <period> <cycles>`` holds AW and W ready low,
 ``STALL <period> <cycles>`` holds the whole port, and ``WRITE_ERROR`` or
@@ -472,14 +451,23 @@ bytes that a write without its B response still covers, or if a write reaches
 bytes of a read whose data are still owed, and an R beat must be taken in the
 cycle it is offered. Every header field is compared, with the valid count
 where the case fixes it, and STATUS, the four counters and the error capture
-registers are read at the end. A proof of the same read order on the proof
-build is planned and not yet written.
+registers are read at the end. The proof ``compound_order.sby`` shows the
+same read order on the proof build.
+
+In ``compound_truncated`` the stall decides the valid length V of the first
+angle, so the testbench takes V from the first header, checks that no beat
+beyond it was written, and expects V, OVERFLOW and the sum below V in the
+second header, with the second angle alone from beat V on.
 
 Compounding results
 ~~~~~~~~~~~~~~~~~~~
 
-Every test above passed on the large build, run with the test list's
-plusargs on the simulation binary of ``make top-build CONFIG=large``. Every
+The figures in this section were measured on the branch of the compounding
+engine, before the rebuilt delay generator was merged and before the
+compounding cases took their beam spacing from the probe pitch. They have not
+been repeated on main. On that branch every test above passed on the large
+build, run with the test list's plusargs on the simulation binary of ``make
+top-build CONFIG=large``. Every
 block matched its header, STATUS, the counters and the error capture
 registers matched, and the lowest SER of every test equals the bit-exact twin's
 prediction to 0.1 dB (``compound_truncated`` compares only the written part of
@@ -650,6 +638,111 @@ of the design in which STATUS.ANGLE_SEQUENCE is never set, with a one-segment
 seed that expects it. The test stopped with STATUS read as ``0x581`` against
 the expected ``0x781``, and the same seed passed on the design.
 
+Unit tests
+----------
+
+Each unit test is a folder of ``dv/unit`` and runs with ``make unit
+UNIT=<name> BUILD=<folder>``. The specification of each unit describes its
+test in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Checks
+   * - ``apb_bridge``
+     - Clock crossing of the register access at random clock ratios, with each
+       reset alone in the middle of an access and the first access after it.
+   * - ``regs``
+     - Register map and PSLVERR, strobes, STATUS and interrupt, counters, error
+       capture, SHADOW_COMMIT and the descriptor path, on the large and proof
+       builds.
+   * - ``sequencer``
+     - Trigger acceptance, overruns, each rejected descriptor field at its
+       limit, step pacing, contexts and frame counting, on the small build.
+   * - ``ingress``
+     - Timebase and ingress of the large and proof builds against a cycle
+       model, with skew, stray strobes, DC removal and the test pattern.
+   * - ``delay_large``
+     - Beam geometry, initialization and one delay engine per lane of the
+       large build. Every tap against the physical reference and exactly
+       against the programmed fields, every load and broadcast against its
+       model.
+   * - ``delay_small``
+     - ``delay_large`` on the small build, with a plane-wave line of 32,767
+       steps.
+   * - ``delay_proof``
+     - ``delay_large`` on the proof build, with twelve idle slots per lane and
+       the 32,767-step line.
+   * - ``sample_buffer``
+     - Ring writes and the window rule on the three builds, taps at both window
+       edges and beyond, ring wrap and a reset in mid-traffic.
+   * - ``interpolator``
+     - Every phase against the coefficient table and against cubic Lagrange
+       in double precision.
+   * - ``apodization``
+     - Window index, aperture edges, gain shifts, weights and dead elements on
+       several builds and lanes.
+   * - ``lane``
+     - Sample buffer, interpolator and apodization of two large and one small
+       lane behind a stand-in delay engine.
+   * - ``channel_sum``
+     - Beam sums of the three builds against an integer sum, with lanes at
+       their limits, window errors and resets.
+   * - ``iq_demod``
+     - IQ demodulator of the three builds bit for bit against the model in
+       ``gen.py``, in both modes and every decimation.
+   * - ``output_path``
+     - Output writer and AXI master of the three builds against a memory
+       model, with error responses, 4 KB splits, overflow and reset.
+   * - ``output_formal``
+     - Eight copies of the output path proof harness with random stimulus, so
+       its properties run in Verilator.
+   * - ``compound``
+     - Output writer, compounding engine and AXI master of the large and small
+       builds against a compounding scoreboard, with read errors, lost and
+       truncated first angles, the sizing case and a reset in a read-add-write.
+   * - ``ram_wrappers``
+     - Macro mapping of the RAM wrappers against plain array models.
+
+``make test`` also runs the model self-check (``dv/model/selftest.py``) as
+``model_selftest``.
+
+Formal proofs and mutants
+-------------------------
+
+``make formal`` runs every ``dv/formal/*.sby`` on the proof build, and ``make
+formal-sim`` runs the concurrent SVA twins of the proofs in Verilator. Both
+are part of ``make check``. The Formal proofs specification gives each
+harness, its mode and its results.
+
+==========================  ============================================================
+Proof                       Property
+==========================  ============================================================
+``beam_geometry.sby``       Every channel-beam pair is served exactly once per step.
+``sample_buffer.sby``       A valid tap lies inside the ring, and the RAM is written and
+                            read as the window rule needs.
+``sample_buffer_data.sby``  A valid tap returns the sample written for its frame.
+``regs.sby``                The shadow set changes only at an acceptance with a commit
+                            pending.
+``shadow_commit.sby``       SHADOW_COMMIT is pending exactly while a commit write is
+                            outstanding.
+``channel_sum.sby``         No accumulator of the channel sum can overflow.
+``output_path.sby``         No output word is lost or duplicated under backpressure
+                            (bounded).
+``compound_order.sby``      No compounding read passes a write of an earlier line to its
+                            slot (bounded).
+``delay_state.sby``         The delay state read for a slot is its write-back of one
+                            period earlier or its load.
+``delay_idle.sby``          A delay pass without a step or a load keeps the state.
+==========================  ============================================================
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, one changed
+RTL line, to a copy of the tree and runs the unit test that the row names,
+which must then fail. A mutant that survives fails the run unless its row is
+waived with a reason, and more than two waivers fail it as well.
+
 Model self-check
 ----------------
 
@@ -706,8 +799,12 @@ The table gives the lowest line of each case.
 Results on the RTL
 ------------------
 
-Every test of the test list was run, 28 on the large build and 7 on the small
-build, and every one passed. Each case was written by
+The figures in this section were measured on the branch of the rebuilt delay
+generator, before it was merged with the compounding engine and the lane and
+output changes of main, and they have not been repeated on main. On that
+branch every test of the list other than the compounding and random tests was
+run, 28 on the large build and 7 on the small build, and every one passed.
+Each case was written by
 ``make_case.py`` and run on the binary of ``make top-build``, as ``make top``
 does, with the plusargs of the test list: random AW, W and B readiness for
 ``speckle_focused`` and ``back_to_back``, and 1,200 cycles of write and read
