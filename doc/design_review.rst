@@ -99,8 +99,8 @@ and is stated in the row.
        engine's update loop, which is one sample period long.
      - serious
      - The proof build keeps sixteen slots, twelve of them idle.
-     - The proof build elaborates in ``make elab``. ``make formal`` (outside
-       CI) runs every proof on it, among them ``delay_state.sby`` and
+     - The proof build elaborates in ``make elab``, and ``make formal`` runs
+       every proof on it, among them ``delay_state.sby`` and
        ``delay_idle.sby`` on the delay engine. Unit test ``delay_proof`` runs
        the delay generator of the proof build against its model.
    * - R8
