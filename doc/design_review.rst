@@ -214,9 +214,9 @@ and is stated in the row.
        has one writer.
      - The one-writer assertions of ``ubf_delay_engine``, which run in the
        unit tests ``delay_large``, ``delay_small`` and ``delay_proof`` and in
-       every top-level test; proofs ``delay_state.sby`` and ``delay_idle.sby`` and
-       their twins in ``make formal-sim``; top-level tests
-       ``back_to_back`` (each firing triggered in the first period after the
+       every top-level test; proofs ``delay_state.sby`` and
+       ``delay_idle.sby`` and their twins in ``make formal-sim``; top-level
+       tests ``back_to_back`` (each firing triggered in the first period after the
        previous line's last step, with new settings) and ``init_minimum``
        (a firing at the smallest W + L after a skipped one).
    * - R12
