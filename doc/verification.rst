@@ -405,7 +405,6 @@ name ends in ``_small``.
      - Sequence ``random_4`` of the random test (section Random test).
      - R3, R6
 
-
 Compounding and test pattern
 ----------------------------
 
@@ -432,8 +431,9 @@ GAIN_SHIFT so that the finished frame reaches about 92 % of full scale.
 test pattern of the Ingress specification with its case. The testbench runs
 them with ``+test=compound`` (``dv/top/tb_top_compound_tests.svh``).
 
-Angles use descriptors 16 and up, steered evenly over +-7.5 degrees unless
-the table says otherwise, with dr = 0.5 and S = 1. Each angle is triggered in
+Angles use descriptors 16 and up, steered evenly over +-7.5 degrees (+-4 or
++-5 degrees in a few frames), with beams half a probe pitch apart, dr = 0.5
+and S = 1. Each angle is triggered in
 the first period after the previous angle's last step, onto line slot 0.
 
 Compounded cases extend the case format. ``bus.txt`` lists the memory model's
