@@ -247,7 +247,7 @@ module tb_regs;
     rw.push_back('{16'h044, 32'hFFFF_FFF0});
     rw.push_back('{16'h048, 32'h0000_0F31});
     rw.push_back('{16'h04C, 32'hFFFF_FFFF});
-    rw.push_back('{16'h050, 32'h0000_0FFF});
+    rw.push_back('{16'h050, 32'h3FFF_FFFF});
     rw.push_back('{16'h054, 32'h0000_FFFF});
     rw.push_back('{16'h058, 32'h0000_FFFF});
     rw.push_back('{16'h05C, 32'h0000_000F});
