@@ -154,6 +154,9 @@ task automatic random_apb_reset(input random_event_t event_item);
   bit aborted;
   bit first_aborted;
   bit done;
+  string kind;
+  string outcome;
+  string value_name;
   write = event_item.arg[0] != 0;
   addr = 16'(event_item.arg[1]);
   new_value = event_item.arg[2];
@@ -187,9 +190,11 @@ task automatic random_apb_reset(input random_event_t event_item);
   wait_cycles(100);
   u_apb.read(addr, again);
   if (again !== seen) fail($sformatf("%h changed from %h to %h after presetn", addr, seen, again));
-  $display("presetn at period %0d with a %s in flight (%s): %h reads %s", event_item.period,
-           write ? "write" : "read", first_aborted ? "dropped" : "completed", addr,
-           seen === old_value ? "the old value" : "the new value");
+  kind = write ? "write" : "read";
+  outcome = first_aborted ? "dropped" : "completed";
+  value_name = seen === old_value ? "the old value" : "the new value";
+  $display("presetn at period %0d with a %s in flight (%s): %h reads %s", event_item.period, kind,
+           outcome, addr, value_name);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -229,7 +234,8 @@ task automatic random_core_reset(input random_event_t event_item, input string n
       if (in_flight_aborted) fail("access open at rst_n aborted");
       if (!in_flight_slverr && in_flight_data !== ID_VALUE)
         fail($sformatf("access open at rst_n read ID as %h", in_flight_data));
-      $display("access open when rst_n fell: %s", in_flight_slverr ? "PSLVERR" : "completed");
+      if (in_flight_slverr) $display("access open when rst_n fell: PSLVERR");
+      else $display("access open when rst_n fell: completed");
       in_flight_done = 1'b1;
     end
   join_none
