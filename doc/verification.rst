@@ -459,61 +459,6 @@ angle, so the testbench takes V from the first header, checks that no beat
 beyond it was written, and expects V, OVERFLOW and the sum below V in the
 second header, with the second angle alone from beat V on.
 
-Compounding results
-~~~~~~~~~~~~~~~~~~~
-
-The figures in this section were measured on the branch of the compounding
-engine, before the rebuilt delay generator was merged and before the
-compounding cases took their beam spacing from the probe pitch. They have not
-been repeated on main. On that branch every test above passed on the large
-build, run with the test list's plusargs on the simulation binary of ``make
-top-build CONFIG=large``. Every
-block matched its header, STATUS, the counters and the error capture
-registers matched, and the lowest SER of every test equals the bit-exact twin's
-prediction to 0.1 dB (``compound_truncated`` compares only the written part of
-its first line). With the compounded twin's ``exact.txt`` in place of
-``expected.txt`` (``make_case.py --exact``) every block of every test matched
-bit for bit. The 15 tests take about 6 minutes of CPU together, model
-generation included, the longest being ``compound_speckle`` at about a minute.
-
-================================  ========  =================  ==========================================
-Test                              Blocks    Lowest SER (dB)    Figures
-================================  ========  =================  ==========================================
-``compound_points``               16        65.1
-``compound_speckle``              16        63.2
-``compound_rf``                   2         66.6
-``compound_sizing``               4         63.6               at most 512 data beats produced and not
-                                                               yet taken by AXI, 16 writes and 16 reads
-                                                               outstanding at most, no overflow
-``compound_overrun``              4         69.8
-``compound_skipped``              4         69.7
-``compound_disabled``             4         64.2
-``compound_truncated``            2         66.3               first line cut after 778 of 1,024 beats
-``compound_write_error``          4         66.4
-``compound_read_error``           4         67.1
-``compound_header_read_error``    4         67.3
-``compound_drain``                3         71.7               triggers 2,500 and 2,911 cycles before the
-                                                               previous header's response
-``compound_throughput``           8         68.1               see below
-``compound_reset``                5         66.3               reset with 8 reads and 1 write
-                                                               outstanding
-``pattern_impulse``               1         72.2
-================================  ========  =================  ==========================================
-
-The backlog figure of ``compound_sizing`` is measured at the ports: each
-step's beats count as produced in the step's own period, and a beat counts as
-taken when its W handshake completes, so it includes the beats still in the
-pipeline in front of the FIFO. It stays below the bound of 641 beats in the
-Output path specification.
-
-``compound_throughput`` (``+rates``) wrote 16,384 data bytes in 49,834 cycles
-(197 MB/s) and read 12,384 bytes in 32,257 cycles (230 MB/s), from the first
-beat to the last, with at most 4 writes and 9 reads outstanding. Both averages
-include the W + L gap between firings. Over the 2,048 stepping periods the
-data written come to 300 MB/s, the full rate of eight IQ beams at decimation
-4, and no sample was lost. ``compound_sizing`` wrote 1,200 MB/s per stepping
-period at decimation 1.
-
 Random test
 -----------
 
@@ -799,58 +744,341 @@ The table gives the lowest line of each case.
 Results on the RTL
 ------------------
 
-The figures in this section were measured on the branch of the rebuilt delay
-generator, before it was merged with the compounding engine and the lane and
-output changes of main, and they have not been repeated on main. On that
-branch every test of the list other than the compounding and random tests was
-run, 28 on the large build and 7 on the small build, and every one passed.
-Each case was written by
-``make_case.py`` and run on the binary of ``make top-build``, as ``make top``
-does, with the plusargs of the test list: random AW, W and B readiness for
-``speckle_focused`` and ``back_to_back``, and 1,200 cycles of write and read
-latency for the throughput cases. Every header, the STATUS register and the
-four counters matched. The cases were also written with ``--exact``, and the
-lines read back with ``+dump`` were compared with the twin's ``exact.txt``.
-Every output of every case matched the twin bit for bit, so each line's SER
-is the one the twin predicts.
+The tests in the table below were run on main, after the merges of the
+rebuilt delay generator, lane, ingress, IQ demodulator and compounding
+engine, each with ``make top TEST=<name> CONFIG=<build> CASE=<case>
+PLUSARGS=<plusargs>`` and the plusargs of its row, on one simulation binary
+per build from ``make top-build``, and every one passed. Every header,
+STATUS, the four counters and, in the compounding tests, the error capture
+registers matched. The
+lowest SER of every plain case equals the bit-exact twin's figure in the
+model self-check (which computes the twin of ``small_build`` alone among the
+small-build cases), and that of every compounding test the twin's figure that
+``make_case.py`` prints. The exception is ``compound_truncated``, whose first
+line is compared only where it was written. The comparison with the twin's
+``exact.txt`` bit for bit was not repeated on main.
 
-===================  ======  ===============  ==========
-Test                 Build   Lowest SER (dB)  Bit-exact
-===================  ======  ===============  ==========
-point_focused        large   76.0             yes
-speckle_focused      large   84.4             yes
-rf_mode              large   79.1             yes
-dc_removal           large   78.1             yes
-plane_wave_30        large   83.3             yes
-plane_wave_30_long   large   79.6             yes
-start_depth_0        large   73.3             yes
-skin_on_element      large   74.5             yes
-skin_off_element     large   76.5             yes
-shallow              large   78.6             yes
-sparse_rf            large   71.3             yes
-ring_wrap            large   80.0             yes
-odd_length           large   78.8             yes
-dead_element         large   76.6             yes
-back_to_back         large   79.0             yes
-shadow_commit        large   80.3             yes
-init_minimum         large   77.9             yes
-descriptor_bounds    large   68.7             yes
-throughput_rf        large   81.6             yes
-throughput_iq        large   82.5             yes
-small_build          small   85.2             yes
-start_depth_0_small  small   76.0             yes
-plane_wave_30_small  small   80.9             yes
-back_to_back_small   small   79.1             yes
-===================  ======  ===============  ==========
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 10 12 34
 
-The lowest line is 68.7 dB, in ``descriptor_bounds`` (``make top
-TEST=descriptor_bounds CONFIG=large CASE=descriptor_bounds
-PLUSARGS=+test=case``), on its line at dr = 1/256. The
-``sparse_rf`` line, which reached only 57.9 dB with the earlier delay
-generator, now reaches 71.3 dB and is no longer a known failure. The test
-list that ``make test`` runs is ``dv/top/tests.txt``, and tests that are
-known to fail are listed with their reason in ``dv/known_issues.txt``.
+   * - Test
+     - Build
+     - Result
+     - Blocks
+     - Lowest SER (dB)
+     - Other figures
+   * - ``point_focused``
+     - large
+     - pass
+     - 1
+     - 76.0
+     -
+   * - ``speckle_focused``
+     - large
+     - pass
+     - 1
+     - 84.4
+     -
+   * - ``rf_mode``
+     - large
+     - pass
+     - 1
+     - 79.1
+     -
+   * - ``plane_wave_30``
+     - large
+     - pass
+     - 1
+     - 83.3
+     -
+   * - ``start_depth_0``
+     - large
+     - pass
+     - 1
+     - 73.3
+     -
+   * - ``shallow``
+     - large
+     - pass
+     - 1
+     - 78.6
+     -
+   * - ``ring_wrap``
+     - large
+     - pass
+     - 1
+     - 80.0
+     -
+   * - ``back_to_back``
+     - large
+     - pass
+     - 4
+     - 79.0
+     -
+   * - ``shadow_commit``
+     - large
+     - pass
+     - 4
+     - 80.3
+     -
+   * - ``init_minimum``
+     - large
+     - pass
+     - 1
+     - 77.9
+     -
+   * - ``throughput_rf``
+     - large
+     - pass
+     - 3
+     - 81.6
+     -
+   * - ``throughput_iq``
+     - large
+     - pass
+     - 3
+     - 82.5
+     -
+   * - ``small_build``
+     - small
+     - pass
+     - 1
+     - 85.2
+     -
+   * - ``register_map``
+     - large
+     - pass
+     - 
+     - 
+     -
+   * - ``register_map_small``
+     - small
+     - pass
+     - 
+     - 
+     -
+   * - ``reset_core_mid_burst``
+     - large
+     - pass
+     - 
+     - 
+     -
+   * - ``quiesce_idle``
+     - large
+     - pass
+     - 
+     - 
+     -
+   * - ``reset_apb_mid_access``
+     - large
+     - pass
+     - 
+     - 
+     -
+   * - ``trigger_overrun``
+     - large
+     - pass
+     - 
+     - 
+     -
+   * - ``axi_write_error``
+     - large
+     - pass
+     - 
+     - 
+     -
+   * - ``fifo_overflow``
+     - large
+     - pass
+     - 
+     - 
+     - second line cut after 780 of 4,096 beats
+   * - ``throughput``
+     - large
+     - pass
+     - 
+     - 
+     - 610 MB/s written in RF and 1,209 MB/s in IQ at decimation 1, with 6 and 11 bursts outstanding at most
+   * - ``trigger_overrun_small``
+     - small
+     - pass
+     - 
+     - 
+     -
+   * - ``fifo_overflow_small``
+     - small
+     - pass
+     - 
+     - 
+     - second line cut after 780 of 2,048 beats
+   * - ``dc_removal``
+     - large
+     - pass
+     - 1
+     - 78.1
+     -
+   * - ``sparse_rf``
+     - large
+     - pass
+     - 1
+     - 71.3
+     -
+   * - ``dead_element``
+     - large
+     - pass
+     - 3
+     - 76.6
+     -
+   * - ``start_depth_0_small``
+     - small
+     - pass
+     - 1
+     - 76.0
+     -
+   * - ``plane_wave_30_small``
+     - small
+     - pass
+     - 1
+     - 80.9
+     -
+   * - ``back_to_back_small``
+     - small
+     - pass
+     - 4
+     - 79.1
+     -
+   * - ``odd_length``
+     - large
+     - pass
+     - 1
+     - 78.8
+     -
+   * - ``compound_points``
+     - large
+     - pass
+     - 16
+     - 66.9
+     -
+   * - ``compound_speckle``
+     - large
+     - pass
+     - 16
+     - 65.9
+     -
+   * - ``compound_rf``
+     - large
+     - pass
+     - 2
+     - 68.1
+     -
+   * - ``compound_sizing``
+     - large
+     - pass
+     - 4
+     - 64.7
+     - at most 512 beats produced and not yet taken, and 16 writes and 16 reads outstanding at most
+   * - ``compound_overrun``
+     - large
+     - pass
+     - 4
+     - 76.8
+     -
+   * - ``compound_disabled``
+     - large
+     - pass
+     - 4
+     - 70.5
+     -
+   * - ``compound_truncated``
+     - large
+     - pass
+     - 2
+     - 68.7
+     - first line cut after 778 of 1,024 beats
+   * - ``compound_write_error``
+     - large
+     - pass
+     - 4
+     - 71.3
+     -
+   * - ``compound_read_error``
+     - large
+     - pass
+     - 4
+     - 71.0
+     -
+   * - ``compound_drain``
+     - large
+     - pass
+     - 3
+     - 72.2
+     - triggers 2,506 and 2,933 cycles before the previous header's response
+   * - ``compound_throughput``
+     - large
+     - pass
+     - 8
+     - 72.4
+     - 197.7 MB/s written and 230.9 MB/s read from first to last beat, 300.0 MB/s written per stepping period, 4 writes and 9 reads outstanding at most
+   * - ``compound_reset``
+     - large
+     - pass
+     - 5
+     - 73.1
+     - reset with 8 reads and 1 write outstanding
+   * - ``pattern_impulse``
+     - large
+     - pass
+     - 1
+     - 72.1
+     -
+   * - ``compound_skipped``
+     - large
+     - pass
+     - 4
+     - 77.5
+     -
+   * - ``compound_header_read_error``
+     - large
+     - pass
+     - 4
+     - 71.1
+     -
+   * - ``plane_wave_30_long``
+     - large
+     - pass
+     - 1
+     - 79.6
+     -
+   * - ``skin_on_element``
+     - large
+     - pass
+     - 1
+     - 74.5
+     -
+   * - ``skin_off_element``
+     - large
+     - pass
+     - 1
+     - 76.5
+     -
+   * - ``descriptor_bounds``
+     - large
+     - pass
+     - 8
+     - 68.7
+     -
 
-The tests took 538 s of simulation and case generation on the large build
-and 41 s on the small build, on a loaded machine and two at a time. The four
-new cases account for 143 s, 79 s of it for ``plane_wave_30_long``.
+The backlog of ``compound_sizing`` is measured at the ports. The beats of a
+step count as produced in the step's own period, and a beat counts as taken
+when its W handshake completes, so the figure includes the beats still in the
+pipeline in front of the FIFO. It stays below the bound of 641 beats in the
+Output path specification, section Sizing case.
+
+The random tests were run on their own, and their figures are in section
+Random test.
+
+The lowest line of the plain cases is 68.7 dB, in ``descriptor_bounds`` on
+its line at dr = 1/256. The ``sparse_rf`` line, which reached only 57.9 dB
+with the earlier delay generator, now reaches 71.3 dB and is no longer a
+known failure.
