@@ -199,8 +199,8 @@ tests do the same each time a header lands (``+test=compound``). A test
 without a case is directed, and its checks are written in the testbench.
 Random AXI readiness (``+aw_ready``, ``+w_ready``, ``+b_valid``, ``+ar_ready``,
 ``+r_valid``) and 1,200 cycles of latency (``+wr_latency``, ``+rd_latency``)
-are set per test in its row. Every test runs on the large build unless its
-name ends in ``_small``.
+are set per test in its row. Every test runs on the large build except
+``small_build`` and those whose name ends in ``_small``.
 
 .. list-table::
    :header-rows: 1
