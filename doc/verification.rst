@@ -758,316 +758,68 @@ small-build cases), and that of every compounding test the twin's figure that
 line is compared only where it was written. The comparison with the twin's
 ``exact.txt`` bit for bit was not repeated on main.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 8 8 10 12 34
-
-   * - Test
-     - Build
-     - Result
-     - Blocks
-     - Lowest SER (dB)
-     - Other figures
-   * - ``point_focused``
-     - large
-     - pass
-     - 1
-     - 76.0
-     -
-   * - ``speckle_focused``
-     - large
-     - pass
-     - 1
-     - 84.4
-     -
-   * - ``rf_mode``
-     - large
-     - pass
-     - 1
-     - 79.1
-     -
-   * - ``plane_wave_30``
-     - large
-     - pass
-     - 1
-     - 83.3
-     -
-   * - ``start_depth_0``
-     - large
-     - pass
-     - 1
-     - 73.3
-     -
-   * - ``shallow``
-     - large
-     - pass
-     - 1
-     - 78.6
-     -
-   * - ``ring_wrap``
-     - large
-     - pass
-     - 1
-     - 80.0
-     -
-   * - ``back_to_back``
-     - large
-     - pass
-     - 4
-     - 79.0
-     -
-   * - ``shadow_commit``
-     - large
-     - pass
-     - 4
-     - 80.3
-     -
-   * - ``init_minimum``
-     - large
-     - pass
-     - 1
-     - 77.9
-     -
-   * - ``throughput_rf``
-     - large
-     - pass
-     - 3
-     - 81.6
-     -
-   * - ``throughput_iq``
-     - large
-     - pass
-     - 3
-     - 82.5
-     -
-   * - ``small_build``
-     - small
-     - pass
-     - 1
-     - 85.2
-     -
-   * - ``register_map``
-     - large
-     - pass
-     - 
-     - 
-     -
-   * - ``register_map_small``
-     - small
-     - pass
-     - 
-     - 
-     -
-   * - ``reset_core_mid_burst``
-     - large
-     - pass
-     - 
-     - 
-     -
-   * - ``quiesce_idle``
-     - large
-     - pass
-     - 
-     - 
-     -
-   * - ``reset_apb_mid_access``
-     - large
-     - pass
-     - 
-     - 
-     -
-   * - ``trigger_overrun``
-     - large
-     - pass
-     - 
-     - 
-     -
-   * - ``axi_write_error``
-     - large
-     - pass
-     - 
-     - 
-     -
-   * - ``fifo_overflow``
-     - large
-     - pass
-     - 
-     - 
-     - second line cut after 780 of 4,096 beats
-   * - ``throughput``
-     - large
-     - pass
-     - 
-     - 
-     - 610 MB/s written in RF and 1,209 MB/s in IQ at decimation 1, with 6 and 11 bursts outstanding at most
-   * - ``trigger_overrun_small``
-     - small
-     - pass
-     - 
-     - 
-     -
-   * - ``fifo_overflow_small``
-     - small
-     - pass
-     - 
-     - 
-     - second line cut after 780 of 2,048 beats
-   * - ``dc_removal``
-     - large
-     - pass
-     - 1
-     - 78.1
-     -
-   * - ``sparse_rf``
-     - large
-     - pass
-     - 1
-     - 71.3
-     -
-   * - ``dead_element``
-     - large
-     - pass
-     - 3
-     - 76.6
-     -
-   * - ``start_depth_0_small``
-     - small
-     - pass
-     - 1
-     - 76.0
-     -
-   * - ``plane_wave_30_small``
-     - small
-     - pass
-     - 1
-     - 80.9
-     -
-   * - ``back_to_back_small``
-     - small
-     - pass
-     - 4
-     - 79.1
-     -
-   * - ``odd_length``
-     - large
-     - pass
-     - 1
-     - 78.8
-     -
-   * - ``compound_points``
-     - large
-     - pass
-     - 16
-     - 66.9
-     -
-   * - ``compound_speckle``
-     - large
-     - pass
-     - 16
-     - 65.9
-     -
-   * - ``compound_rf``
-     - large
-     - pass
-     - 2
-     - 68.1
-     -
-   * - ``compound_sizing``
-     - large
-     - pass
-     - 4
-     - 64.7
-     - at most 512 beats produced and not yet taken, and 16 writes and 16 reads outstanding at most
-   * - ``compound_overrun``
-     - large
-     - pass
-     - 4
-     - 76.8
-     -
-   * - ``compound_disabled``
-     - large
-     - pass
-     - 4
-     - 70.5
-     -
-   * - ``compound_truncated``
-     - large
-     - pass
-     - 2
-     - 68.7
-     - first line cut after 778 of 1,024 beats
-   * - ``compound_write_error``
-     - large
-     - pass
-     - 4
-     - 71.3
-     -
-   * - ``compound_read_error``
-     - large
-     - pass
-     - 4
-     - 71.0
-     -
-   * - ``compound_drain``
-     - large
-     - pass
-     - 3
-     - 72.2
-     - triggers 2,506 and 2,933 cycles before the previous header's response
-   * - ``compound_throughput``
-     - large
-     - pass
-     - 8
-     - 72.4
-     - 197.7 MB/s written and 230.9 MB/s read from first to last beat, 300.0 MB/s written per stepping period, 4 writes and 9 reads outstanding at most
-   * - ``compound_reset``
-     - large
-     - pass
-     - 5
-     - 73.1
-     - reset with 8 reads and 1 write outstanding
-   * - ``pattern_impulse``
-     - large
-     - pass
-     - 1
-     - 72.1
-     -
-   * - ``compound_skipped``
-     - large
-     - pass
-     - 4
-     - 77.5
-     -
-   * - ``compound_header_read_error``
-     - large
-     - pass
-     - 4
-     - 71.1
-     -
-   * - ``plane_wave_30_long``
-     - large
-     - pass
-     - 1
-     - 79.6
-     -
-   * - ``skin_on_element``
-     - large
-     - pass
-     - 1
-     - 74.5
-     -
-   * - ``skin_off_element``
-     - large
-     - pass
-     - 1
-     - 76.5
-     -
-   * - ``descriptor_bounds``
-     - large
-     - pass
-     - 8
-     - 68.7
-     -
+==============================  ======  =======  ================  ============================================
+Test                            Build   Blocks   Lowest SER (dB)   Other figures
+==============================  ======  =======  ================  ============================================
+``point_focused``               large   1        76.0
+``speckle_focused``             large   1        84.4
+``rf_mode``                     large   1        79.1
+``plane_wave_30``               large   1        83.3
+``start_depth_0``               large   1        73.3
+``shallow``                     large   1        78.6
+``ring_wrap``                   large   1        80.0
+``back_to_back``                large   4        79.0
+``shadow_commit``               large   4        80.3
+``init_minimum``                large   1        77.9
+``throughput_rf``               large   3        81.6
+``throughput_iq``               large   3        82.5
+``small_build``                 small   1        85.2
+``register_map``                large
+``register_map_small``          small
+``reset_core_mid_burst``        large
+``quiesce_idle``                large
+``reset_apb_mid_access``        large
+``trigger_overrun``             large
+``axi_write_error``             large
+``fifo_overflow``               large                              second line cut after 780 of 4,096 beats
+``throughput``                  large                              610 MB/s written in RF and 1,209 MB/s in IQ
+                                                                   at decimation 1, with 6 and 11 bursts
+                                                                   outstanding at most
+``trigger_overrun_small``       small
+``fifo_overflow_small``         small                              second line cut after 780 of 2,048 beats
+``dc_removal``                  large   1        78.1
+``sparse_rf``                   large   1        71.3
+``dead_element``                large   3        76.6
+``start_depth_0_small``         small   1        76.0
+``plane_wave_30_small``         small   1        80.9
+``back_to_back_small``          small   4        79.1
+``odd_length``                  large   1        78.8
+``compound_points``             large   16       66.9
+``compound_speckle``            large   16       65.9
+``compound_rf``                 large   2        68.1
+``compound_sizing``             large   4        64.7              at most 512 beats produced and not yet
+                                                                   taken, and 16 writes and 16 reads
+                                                                   outstanding at most
+``compound_overrun``            large   4        76.8
+``compound_disabled``           large   4        70.5
+``compound_truncated``          large   2        68.7              first line cut after 778 of 1,024 beats
+``compound_write_error``        large   4        71.3
+``compound_read_error``         large   4        71.0
+``compound_drain``              large   3        72.2              triggers 2,506 and 2,933 cycles before the
+                                                                   previous header's response
+``compound_throughput``         large   8        72.4              197.7 MB/s written and 230.9 MB/s read from
+                                                                   first to last beat, 300.0 MB/s written per
+                                                                   stepping period, 4 writes and 9 reads
+                                                                   outstanding at most
+``compound_reset``              large   5        73.1              reset with 8 reads and 1 write outstanding
+``pattern_impulse``             large   1        72.1
+``compound_skipped``            large   4        77.5
+``compound_header_read_error``  large   4        71.1
+``plane_wave_30_long``          large   1        79.6
+``skin_on_element``             large   1        74.5
+``skin_off_element``            large   1        76.5
+``descriptor_bounds``           large   8        68.7
+==============================  ======  =======  ================  ============================================
 
 The backlog of ``compound_sizing`` is measured at the ports. The beats of a
 step count as produced in the step's own period, and a beat counts as taken
