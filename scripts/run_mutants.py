@@ -65,18 +65,35 @@ def baseline(test):
     return test, built and not timed_out and passed
 
 
+def prove(tree, proof):
+    """Runs an eqy proof that compares rtl/ with mutant/rtl/ in a copied tree."""
+    (tree / "build").mkdir(exist_ok=True)
+    try:
+        result = subprocess.run(["eqy", "-f", proof, "-d", "build/equiv"], cwd=tree, capture_output=True,
+                                text=True, timeout=TIMEOUT)
+    except (subprocess.TimeoutExpired, OSError):
+        return "not proved"
+    (tree / "run_mutant.log").write_text(result.stdout + result.stderr)
+    return "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
+
+
 def mutant(row):
     number = locate(row)
     if number is None:
         return row, "line gone"
     tree = WORK / row["id"]
     copy_tree(tree)
-    target = tree / row["file"]
-    lines = target.read_text().split("\n")
+    # A row proved equivalent keeps rtl/ intact and gets the changed file under mutant/
+    proof = row["status"].split(":", 1)[1].strip() if row["status"].startswith("equivalent:") else None
+    target = tree / ("mutant/" + row["file"] if proof else row["file"])
+    target.parent.mkdir(parents=True, exist_ok=True)
+    lines = Path(row["file"]).read_text().split("\n")
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
+    if proof:
+        return row, prove(tree, proof)
     built, timed_out, passed = run_test(tree, row["test"])
     if not built:
         return row, "does not build"
@@ -111,12 +128,14 @@ def main():
         if verdict == "survived" and row["status"].startswith("waived"):
             waived += 1
             note = f" ({row['status']})"
-        elif verdict != "killed":
+        elif verdict not in ("killed", "equivalent"):
             failures += 1
         print(f"{verdict.upper():15s} {row['id']} {row['kind']:7s} {row['test']:14s} "
               f"{row['file']}:{row['line']} {row['operator']}{note}")
     killed = sum(1 for _, verdict in results if verdict == "killed")
-    print(f"mutants: {killed} killed, {waived} waived, {failures} failing of {len(rows)}")
+    equivalent = sum(1 for _, verdict in results if verdict == "equivalent")
+    print(f"mutants: {killed} killed, {equivalent} equivalent, {waived} waived, {failures} failing "
+          f"of {len(rows)}")
     if waived > 2:
         print("mutants: more than two waivers")
         failures += 1
