@@ -522,6 +522,7 @@ module tb_delay_bench
       int channel, beam;
       load_model_t model;
       if (!loads_open) fail("load outside the initialization window");
+      if (!init_busy) fail("load after busy_o fell");
       if (!delay_bcast.valid || delay_bcast.slot != 4'(delay_load.slot + LOAD_LAG)) begin
         fail($sformatf("load of slot %0d beside the broadcast of slot %0d", delay_load.slot,
                        delay_bcast.slot));

@@ -419,6 +419,22 @@ module tb_regs;
     write_reg(16'h00C, 32'h0000_0020);
     expect_reg(16'h00C, 32'h0, "STATUS ALIGN_ERROR cleared");
 
+    // Only written ones in enabled bytes clear an alignment bit
+    @(negedge clk);
+    align_error[64] = 1'b1;
+    align_error[70] = 1'b1;
+    @(negedge clk);
+    align_error = '0;
+    write_reg(16'h0C8, 32'h0000_0000);
+    expect_reg(16'h0C8, 32'h0000_0041, "ALIGN_ERROR2 after writing zeros");
+    write_reg(16'h0C8, 32'hFFFF_FFFF, 4'b0010);
+    expect_reg(16'h0C8, 32'h0000_0041, "ALIGN_ERROR2 after ones in another byte");
+    write_reg(16'h0C8, 32'h0000_0040);
+    expect_reg(16'h0C8, 32'h0000_0001, "ALIGN_ERROR2 after clearing bit 6");
+    write_reg(16'h0C8, 32'h0000_0001);
+    expect_reg(16'h0C8, 32'h0, "ALIGN_ERROR2 cleared bit by bit");
+    write_reg(16'h00C, 32'h0000_0020);
+
     // Counters
     for (int k = 0; k < 5; k++) write_reg(16'(16'h018 + 4 * k), 32'h0);
     for (int k = 0; k < 5; k++) begin

@@ -275,7 +275,8 @@ module tb_sequencer;
 
     // Settings are presented one cycle after accept_o, as the register file does.
     @(negedge clk);
-    while (!accept) @(negedge clk);
+    for (int waited = 0; !accept && waited < 8; waited++) @(negedge clk);
+    if (!accept) fail("trigger not accepted");
     if (cycle != fire_cycle + 5) fail("accept_o not five cycles after the trigger");
     if (!busy) fail("busy_o low with accept_o");
     @(negedge clk);
@@ -360,6 +361,7 @@ module tb_sequencer;
     logic [31:0] rdata;
     int unsigned frame_before;
     int unsigned first_period;
+    int unsigned reset_cycle;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -658,6 +660,23 @@ module tb_sequencer;
       wait_period(t + InitPeriods + (expect_new ? 9 : 3));
       release_ctx(0);
     end
+
+    // Core reset while a firing paces, then a trigger in the first cycle after it.
+    // The descriptor table keeps its contents over the reset.
+    desc = make_desc(InitPeriods, 0, 6, RATE_ONE, 0, 7, 1'b0);
+    write_desc(70, desc);
+    fire(70, 5, t);
+    wait_period(t + InitPeriods + 2);
+    if (!busy) fail("firing before the reset not busy");
+    repeat (3) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    reset_cycle = cycle;
+    if (busy || step != '0 || accept) fail("outputs not at their reset values");
+    accepted_firing(70, slot, desc, 0, 1'b1);
+    if (fire_cycle != reset_cycle) fail("trigger not in the first cycle after the reset");
 
     if (event_count[0] + event_count[1] + event_count[2] + event_count[3] == 0) fail("no events");
     $display("accepted %0d, overrun %0d, disabled %0d, rejected %0d, context full %0d",

@@ -1,0 +1,26 @@
+# Reset value 1 of stage_last_q in the compounding engine. The flop reaches the output
+# queue only with stage_valid_q, and both are loaded by the same launch, so its reset
+# value never reaches a port. Each side starts from its own reset state (sim -w), and
+# the stage flags stay unmatched so that one partition holds them with the queue.
+[gold]
+read_slang -D SYNTHESIS --top ubf_compound rtl/pkg/ubf_pkg.sv rtl/common/ubf_ram_1r1w.sv rtl/output/ubf_flop_fifo.sv rtl/output/ubf_compound.sv
+prep -top ubf_compound
+sim -clock clk -resetn rst_n -rstlen 2 -n 2 -w
+
+[gate]
+read_slang -D SYNTHESIS --top ubf_compound rtl/pkg/ubf_pkg.sv rtl/common/ubf_ram_1r1w.sv rtl/output/ubf_flop_fifo.sv mutant/rtl/output/ubf_compound.sv
+prep -top ubf_compound
+sim -clock clk -resetn rst_n -rstlen 2 -n 2 -w
+
+[match *]
+gold-nomatch stage_last_q
+gold-nomatch stage_valid_q
+gold-nomatch output_in*
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
