@@ -16,6 +16,7 @@ sim -clock clk -resetn rst_n -rstlen 2 -n 2 -w
 gold-nomatch stage_last_q
 gold-nomatch stage_valid_q
 gold-nomatch output_in*
+gold-nomatch u_output_queue.data_i*
 
 [strategy sat]
 use sat
