@@ -419,9 +419,10 @@ def bursts(start, first, beats):
 def place_errors(rng, segment):
     """Error ranges on single data beats of lines that are sure to land.
 
-    The memory model answers every burst that touches a range with the error, reads as well
-    as writes. The beat is past the first 16, so a compounding read of the header beat never
-    fails and the outcome stays the one of the Interface specification, section Compounding.
+    The memory model answers a write burst that touches a range with the error, and a read
+    with the error on the beats inside the range only. The beat is past the first 16, so a
+    compounding read of the header beat never fails and the outcome stays the one of the
+    Interface specification, section Compounding.
     """
     ranges = []
     for number, block in enumerate(segment.blocks):
@@ -471,22 +472,21 @@ def combine(segment, build, ranges):
         valid = block.beats
 
         if desc.accumulate:
-            reads = bursts(block.address, 0, block.beats + 1)
-            failed = [(a, n) for a, n in reads if touches(ranges, a, n)]
+            last_read = block.address + BEAT_BYTES * (block.beats + 1) - 1
+            failed = sorted(low for low, _ in ranges if block.address <= low <= last_read)
             previous = stored.get(block.address, dict(frame=0, angle=0, valid=0, flags=0,
                                                       in_phase=None, quadrature=None))
             if failed:
                 flags |= FLAG_READ_ERROR
                 if read_capture is None:
-                    read_capture = (failed[0][0], block.firing.index)
+                    read_capture = (failed[0], block.firing.index)
             continues = (previous["frame"] == block.firing.frame
                          and (previous["angle"] + 1) & 0xF == desc.angle)
             if continues:
                 beats = beat_of_samples(build, block)
                 use = beats <= previous["valid"]
-                for address, count in failed:
-                    first = (address - block.address) // BEAT_BYTES
-                    use &= (beats < first) | (beats >= first + count)
+                for address in failed:
+                    use &= beats != (address - block.address) // BEAT_BYTES
                 if previous["in_phase"] is not None:
                     depths = min(len(in_phase), len(previous["in_phase"]))
                     in_phase[:depths] += np.where(use[:depths], previous["in_phase"][:depths], 0)

@@ -423,9 +423,12 @@ task automatic test_random();
           u_memory.b_valid_percent = random_events[i].arg[4];
           u_memory.r_valid_percent = random_events[i].arg[5];
         end
-        "ERROR":
-        u_memory.add_error(random_events[i].arg[0], random_events[i].arg[1],
-                           2'(random_events[i].arg[2]));
+        "ERROR": begin
+          u_memory.add_error(random_events[i].arg[0], random_events[i].arg[1],
+                             2'(random_events[i].arg[2]));
+          u_memory.add_read_error(random_events[i].arg[0], random_events[i].arg[1],
+                                  2'(random_events[i].arg[2]));
+        end
         "CORE_RESET": begin
           reset_event = random_events[i];
           has_reset   = 1'b1;
