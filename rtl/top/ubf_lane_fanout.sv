@@ -43,31 +43,52 @@ module ubf_lane_fanout
   end
 
   for (genvar group = 0; group < Groups; group++) begin : g_group
+    logic running;
+    logic [SAMPLE_INDEX_W-1:0] capture_index;
+    logic [TX_T1_W-1:0] tx_slope;
+    logic window_bank;
+    ubf_window_load_t window_load;
+
     ubf_lane_fanout_group #(
         .Cfg  (Cfg),
         .Lanes(GroupLanes)
     ) u_group (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .time_i        (time_i),
-        .frame_valid_i (frame_valid_i),
-        .frame_index_i (frame_index_i),
-        .frame_sample_i(frame_sample_i[group*GroupChannels+:GroupChannels]),
-        .lane_ctx_i    (lane_ctx_i),
-        .delay_bcast_i (delay_bcast_i),
-        .delay_load_i  (delay_load_i),
-        .apod_bcast_i  (apod_bcast_i),
-        .slot_tag_i    (slot_tag_i),
-        .time_o        (time_o[group]),
-        .frame_valid_o (frame_valid_o[group]),
-        .frame_index_o (frame_index_o[group]),
-        .frame_sample_o(frame_sample_o[group*GroupChannels+:GroupChannels]),
-        .lane_ctx_o    (lane_ctx_o[group]),
-        .delay_bcast_o (delay_bcast_o[group]),
-        .delay_load_o  (delay_load_o[group]),
-        .apod_bcast_o  (apod_bcast_o[group]),
-        .slot_tag_o    (slot_tag_o[group])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .time_i         (time_i),
+        .frame_valid_i  (frame_valid_i),
+        .frame_index_i  (frame_index_i),
+        .frame_sample_i (frame_sample_i[group*GroupChannels+:GroupChannels]),
+        .lane_ctx_i     (lane_ctx_i),
+        .delay_bcast_i  (delay_bcast_i),
+        .delay_load_i   (delay_load_i),
+        .apod_bcast_i   (apod_bcast_i),
+        .slot_tag_i     (slot_tag_i),
+        .running_o      (running),
+        .frame_valid_o  (frame_valid_o[group]),
+        .frame_index_o  (frame_index_o[group]),
+        .frame_sample_o (frame_sample_o[group*GroupChannels+:GroupChannels]),
+        .capture_index_o(capture_index),
+        .tx_slope_o     (tx_slope),
+        .window_bank_o  (window_bank),
+        .window_load_o  (window_load),
+        .delay_bcast_o  (delay_bcast_o[group]),
+        .delay_load_o   (delay_load_o[group]),
+        .apod_bcast_o   (apod_bcast_o[group]),
+        .slot_tag_o     (slot_tag_o[group])
     );
+
+    // Fields the lanes never read are tied to zero
+    always_comb begin
+      time_o[group] = '0;
+      time_o[group].running = running;
+
+      lane_ctx_o[group] = '0;
+      lane_ctx_o[group].capture_index = capture_index;
+      lane_ctx_o[group].tx_slope = tx_slope;
+      lane_ctx_o[group].window_bank = window_bank;
+      lane_ctx_o[group].window_load = window_load;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -29,11 +29,16 @@ module ubf_lane_fanout_group
     input  ubf_delay_pkg::delay_load_t                           delay_load_i,
     input  ubf_apod_bcast_t                                      apod_bcast_i,
     input  ubf_slot_tag_t                                        slot_tag_i,
-    output ubf_time_t                                            time_o,
+    // Only the fields the lanes read leave the module, because a constant on
+    // a port of a kept module costs a buffer per bit
+    output logic                                                 running_o,
     output logic                                                 frame_valid_o,
     output logic                        [SAMPLE_INDEX_W-1:0]     frame_index_o,
     output logic                        [      Channels-1:0][SAMPLE_W-1:0] frame_sample_o,
-    output ubf_lane_ctx_t                                        lane_ctx_o,
+    output logic                        [SAMPLE_INDEX_W-1:0]     capture_index_o,
+    output logic                        [       TX_T1_W-1:0]     tx_slope_o,
+    output logic                                                 window_bank_o,
+    output ubf_window_load_t                                     window_load_o,
     output ubf_delay_pkg::delay_bcast_t                          delay_bcast_o,
     output ubf_delay_pkg::delay_load_t                           delay_load_o,
     output ubf_apod_bcast_t                                      apod_bcast_o,
@@ -124,18 +129,11 @@ module ubf_lane_fanout_group
 
   // Outputs
   always_comb begin
-    time_o = '0;
-    time_o.running = running_q;
-
-    lane_ctx_o = '0;
-    lane_ctx_o.capture_index = capture_index_q;
-    lane_ctx_o.tx_slope = tx_slope_q;
-    lane_ctx_o.window_bank = window_bank_q;
-    lane_ctx_o.window_load.valid = window_valid_q;
-    lane_ctx_o.window_load.bank = window_load_bank_q;
-    lane_ctx_o.window_load.word = window_word_q;
-    lane_ctx_o.window_load.dead = window_dead_q;
-    lane_ctx_o.window_load.weight = window_weight_q;
+    window_load_o.valid = window_valid_q;
+    window_load_o.bank = window_load_bank_q;
+    window_load_o.word = window_word_q;
+    window_load_o.dead = window_dead_q;
+    window_load_o.weight = window_weight_q;
 
     delay_bcast_o.valid = bcast_valid_q;
     delay_bcast_o.step = bcast_step_q;
@@ -155,6 +153,10 @@ module ubf_lane_fanout_group
     delay_load_o.element_pos = load_element_pos_q;
   end
 
+  assign running_o = running_q;
+  assign capture_index_o = capture_index_q;
+  assign tx_slope_o = tx_slope_q;
+  assign window_bank_o = window_bank_q;
   assign frame_valid_o = frame_valid_q;
   assign frame_index_o = frame_index_q;
   assign frame_sample_o = frame_sample_q;
