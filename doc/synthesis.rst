@@ -96,23 +96,50 @@ the netlist.
 
 The design total in ``synth_stat.txt`` counts every module once per instance,
 so the lane's cells are counted 64 times, and ``scripts/synth_cells.py``
-prints that total without the RAM macros. The figures below are a baseline:
-the lane and the delay units are being redesigned.
+prints that total without the RAM macros. Both builds were run with
+``make synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``:
 
-=======  ===============  ======  ================  =============================
-Build    Standard cells   Macros  Worst slack (ps)  Synthesis time
-=======  ===============  ======  ================  =============================
-Large    1,556,001        159     -2,722            37 min, 4.0 GB peak
-Small    545,847          93      -372              19 min, 1.6 GB peak
-=======  ===============  ======  ================  =============================
+=======  ===============  ======  ================  ==========  ==============================
+Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
+=======  ===============  ======  ================  ==========  ==============================
+Large    1,203,818        415     14                0           31 min, 3.2 GB peak
+Small    435,311          157     -70               -87,711     27 min, 1.4 GB peak
+=======  ===============  ======  ================  ==========  ==============================
 
-In the large build the lane has 20,936 standard cells, so the 64 lanes make
-1,339,904 of the total and the rest of the block 216,097. The times were
-taken on a shared machine at about half a core, and ``make timing`` on the
-large netlist takes another 10 minutes and 3.9 GB.
+In the large build the lane has 15,494 standard cells, so the 64 lanes make
+991,616 of the total and the rest of the block 212,202. The lane register
+groups take 742 cells each (697 flip-flops), 5,936 for all eight. The
+times were taken on a shared machine with other jobs running, and ``make
+timing`` takes another 3 minutes and 4.0 GB on the large netlist.
 
-The large build must stay under 900,000 cells, so the lane must come down to
-about 10,700 cells if the rest stays as it is.
+The large build must stay under 900,000 cells, and the lanes alone are above
+that now.
+
+Lane distribution
+~~~~~~~~~~~~~~~~~
+
+A bus that reaches all 64 lanes drives several hundred pins. In the first
+whole-design run one slot-tag bit of ``ubf_beam_geometry`` drove 577 pins
+through an inverter and 384 more through a buffer, which took 3.1 ns before
+any lane logic and gave -2,722 ps. ``ubf_lane_fanout`` therefore registers
+everything that enters the lanes (frames, delay loads, delay and apodization
+broadcasts, slot tag, the context fields the lanes read and the window
+stream) once per group of eight lanes. A source then drives eight flip-flops
+and each copy drives the lanes of its own group. The small build has two
+groups and the proof build one.
+
+Every lane input goes through the same single register, so the relationships
+inside the lane stay as they were and the lane outputs and their slot tags
+simply arrive one cycle later. The channel sum follows the tag of lane 0, so
+nothing downstream changes. The samples of a lane's own channels are
+registered once, in the lane's group.
+
+Each group is a module of its own (``ubf_lane_fanout_group``) that carries
+the ``keep_hierarchy`` attribute. Without it the eight copies are identical
+and Yosys merges them back into one flip-flop with the full fanout. Only the
+fields that the lanes read leave the group, because a constant on an output
+port of a kept module costs one buffer per bit (about 1,400 buffers per
+group when the whole context left it).
 
 Timing
 ~~~~~~
@@ -121,39 +148,52 @@ Timing
 macro libraries and applies ``syn/constraint.sdc``. Before placement the
 reset trees are not buffered, so the reset ports are false paths and the
 recovery and removal checks are off, and only data pins are timed. Clocks are
-ideal. Nets that fan out to every lane are not buffered either, which makes
-the broadcast paths look slower than they will be after placement.
+ideal.
 
 ``make timing`` also prints the worst path into every unit, taken over the
-register data pins inside it (lane 0 stands for all lanes). On the large
-build, before the last dot-product change of ``ubf_iq_demod``:
+register data pins inside it (lane 0 stands for all lanes):
 
-=====================  ===========  ==============================================================
-Unit                   Slack (ps)   Worst path
-=====================  ===========  ==============================================================
-``ubf_lane``           -2,722       ``u_beam_geometry/slot_tag_o`` to ``u_apodization.diff_q``
-``ubf_output_writer``  -308         ``u_line_queue.read_pointer_q`` to ``pending_beats_q``
-``ubf_ingress``        -45          ``u_timebase.time_o`` to ``s2_delta_q``
-``ubf_compound``       70           ``issuer_first_q`` to ``reserved_q``
-``ubf_iq_demod``       145          ``coef_q`` to ``u_filter/part_q``
-``ubf_beam_geometry``  200          ``u_sequencer/lane_ctx_o`` to ``u_slope_depth/partial_q``
-``ubf_delay_init``     245          ``u_range/product_o`` to ``u_range_square/partial_q``
-``ubf_axi_master``     485          ``axi_resp_i`` to ``u_read_outstanding_queue/count_q``
-``ubf_regs``           593          ``u_apb_bridge.reg_req_o`` to ``lane_live_q``
-``ubf_channel_sum``    643          ``partial_tag_q`` to ``acc_q``
-``ubf_sequencer``      713          ``u_timebase.time_o`` to ``countdown_q``
-``ubf_timebase``       1,059        ``time_o`` to ``time_o``
-``ubf_apb_bridge``     1,313        ``u_regs/reg_rsp_o`` to ``rsp_rdata_q``
-=====================  ===========  ==============================================================
+=====================  ==========  ==========================================================================
+Unit                   Slack (ps)  Worst path
+=====================  ==========  ==========================================================================
+``ubf_compound``       14          ``issuer_first_q`` to ``reserved_q``
+``ubf_delay_init``     63          ``count_q`` to ``channel_step_q``
+``ubf_lane``           76          ``u_apodization.index_carry_q`` to ``u_apodization.live_q``
+``ubf_beam_geometry``  93          ``setup_count_q`` to ``term_q``
+``ubf_ingress``        178         ``u_timebase.time_o`` to ``u_pattern/impulse_q``
+``ubf_iq_demod``       209         ``coef_q`` to ``u_filter/part_q``
+``ubf_output_writer``  320         ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
+``ubf_axi_master``     504         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
+``ubf_regs``           512         ``u_apb_bridge.reg_req_o`` to ``dead_mask_words``
+``ubf_sequencer``      628         ``u_timebase.time_o`` to ``countdown_q``
+``ubf_channel_sum``    643         ``partial_tag_q`` to ``acc_q``
+``ubf_timebase``       1,059       ``u_timebase.time_o`` to ``u_timebase.time_o``
+``ubf_lane_fanout``    1,292       ``u_sequencer/lane_ctx_o`` to ``u_lane_fanout.g_group.u_group/tx_slope_o``
+``ubf_apb_bridge``     1,320       ``u_apb_bridge.ack_phase_q`` to ``u_apb_bridge.reg_req_o``
+=====================  ==========  ==========================================================================
 
-The total negative slack is -13.3 million ps, almost all of it in the lanes.
-Their worst path starts at a slot-tag bit of ``ubf_beam_geometry`` whose
-inverter drives 577 pins and a buffer behind it 384 more, which takes 3.1 ns
-before the lane logic starts. A broadcast to 64 lanes needs a buffer tree at
-least, and with wires in, a register stage on the way. The other two failing
-paths lie within their own units. The output writer's fails in the small
-build too (-372 ps), while the ingress path passes there (+15 ps).
-``ubf_iq_demod`` now has 209 ps on its own (see below).
+The large build has no failing path, and its total negative slack went from
+-13.3 million ps in the first run to 0. The tightest path is now inside the
+compounding engine (14 ps). The lanes' worst path lies inside the
+apodization and no longer on a broadcast.
+
+In the small build two paths fail, neither of them a broadcast. In the lane
+(-70 ps), ``u_sample_buffer.hold_index_q`` reaches the write mask of a
+``fakeregfile_128x64`` macro, whose setup time is 50 ps. In
+``ubf_delay_init`` (-23 ps) the path runs from ``count_q`` to
+``channel_step_q``. The lane register groups have at least 1,292 ps of slack
+in both builds.
+
+The output writer's path from ``u_line_queue.read_pointer_q`` to
+``pending_beats_q`` failed by 308 ps in the first run and still by 21 ps in
+``make synth-unit UNIT=ubf_output_writer`` on the current writer. An
+issued burst now leaves the pending count one cycle later, from the issue
+registers, which takes the burst decision out of the count's adder. The two
+rest cycles after every burst hide the stale count from the next decision,
+and an assertion checks that no decision falls in them. The unit then has
+261 ps (13,038 cells, 13,068 before). The ingress path
+(``u_timebase.time_o`` to ``s2_delta_q``, -45 ps in the first run) had
+already been changed in the unit and no longer limits it (277 ps alone).
 
 Units
 -----
@@ -243,11 +283,11 @@ cells, and are remeasured as their units change.
      - ``coef_q`` to ``u_filter/part_q``
    * - ``ubf_output_writer``
      - 1
-     - 12,699
-     - 12,699
+     - 13,038
+     - 13,038
      - 12
-     - 481
-     - ``u_line_queue.read_pointer_q`` to ``burst_address_q``
+     - 261
+     - ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
    * - ``ubf_axi_master``
      - 1
      - 6,147
