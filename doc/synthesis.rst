@@ -326,7 +326,7 @@ cells, and are remeasured as their units change.
    * - Sum
      -
      -
-     - 2,070,621
+     - 2,070,960
      - 150
      -
      -
