@@ -126,7 +126,8 @@ def main():
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     header = ("# Deliberate test bugs. Each row is one RTL line changed in a copy of the tree and run against\n"
               "# its unit test by make mutants. Rows are only added; a row leaves only if it does not build\n"
-              "# or its line is gone. status is run, or waived followed by the reason.\n")
+              "# or its line is gone. status is run, equivalent: followed by the eqy file that proves it,\n"
+              "# or waived: followed by the reason.\n")
     lines = [header.rstrip("\n")] if not existing else []
     if not existing:
         lines.append("\t".join(COLUMNS))
