@@ -168,8 +168,15 @@ def aperture_terms(build, firing, steps=None):
 
 
 def window_index(element, centre, gain_mant, gain_shift):
-    """Window index of elements and centres given as Q11.8 integers."""
-    return (((element - centre) * gain_mant) >> (14 + gain_shift)) + 32
+    """Window index of elements and centres given as Q11.8 integers.
+
+    The index is taken by sign and magnitude of u = (x_e - centre) g, so elements placed
+    symmetrically about the centre get mirrored entries even when u lies on a bin edge.
+    Indices outside 0 to 63 stand for |u| >= 1.
+    """
+    product = (np.asarray(element, dtype=np.int64) - centre) * gain_mant
+    magnitude = np.abs(product) >> (14 + gain_shift)
+    return np.where(product >= 0, 32 + magnitude, 31 - magnitude)
 
 
 def apodization(build, firing, steps=None):

@@ -5,14 +5,14 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 from beamformer import Firing, apodization, delays, newest_frame, quantize_delay, step_chunks
-from echo import (CENTRE_FREQUENCY, SAMPLE_RATE, FocusedTransmit, PlaneWaveTransmit, Probe,
-                  Pulse, Scatterers, echo_traces, quantize)
+from echo import (CENTRE_FREQUENCY, SAMPLE_RATE, SPEED_OF_SOUND, FocusedTransmit,
+                  PlaneWaveTransmit, Probe, Pulse, Scatterers, echo_traces, quantize)
 from formats import (APERTURE_MIN_FRAC, APERTURE_SLOPE_FRAC, CTRL_ENABLE, CTRL_SHADOW_COMMIT,
                      FILTER_COEFS, PITCH_FRAC, PITCH_W, POS_FRAC, POS_W, RANGE_STEP_FRAC,
                      RANGE_STEP_W, RATE_ONE, DEPTH_MAX, TX_T1_FRAC, TX_T1_W, REG_CTRL, REG_DC_CONTROL, REG_FILTER_COEF, REG_IRQ_ENABLE,
                      REG_WINDOW, WINDOW_ENTRIES, Descriptor, Settings, descriptor_address,
                      element_positions, to_fixed)
-from sequencer import INIT_PERIODS, SEARCH_BOUND_CODE
+from sequencer import INIT_PERIODS, RANGE_STEP_MAX
 
 FIRST_TRIGGER = 640
 DRAIN_PERIODS = 400
@@ -587,9 +587,7 @@ def descriptor_bounds(build):
             descriptor.output_lag = fit_lag(build, settings, descriptor, trigger)
         return descriptor
 
-    # With dr at most 1.0 no legal descriptor reaches the search bound, so its pair is the
-    # steepest legal line next to one that fails the range step as well.
-    largest_slope = SEARCH_BOUND_CODE - (256 << (TX_T1_FRAC - RANGE_STEP_FRAC))
+    steepest = (1 << (TX_T1_W - 1)) - 1
     pairs = [
         ("sample_count", dict(count=1), dict(sample_count=0)),
         ("start_depth", dict(n0=DEPTH_MAX - 128, count=128, dr=1 / 16),
@@ -597,24 +595,14 @@ def descriptor_bounds(build):
         ("step_rate high", dict(), dict(step_rate=RATE_ONE + 1)),
         ("step_rate zero", dict(count=2, rate=1 / 64), dict(step_rate=0)),
         ("range_step zero", dict(n0=5000, dr=1 / 256), dict(range_step=0)),
-        ("range_step high", dict(n0=120, count=32, dr=1.0, rate=0.5,
-                                 slope=1 << (TX_T1_FRAC - 1)), dict(range_step=257)),
+        ("range_step high", dict(n0=160, count=32, dr=0.75, rate=0.5,
+                                 slope=1 << (TX_T1_FRAC - 1)),
+         dict(range_step=RANGE_STEP_MAX + 1)),
+        ("steepest rising line", dict(n0=160, count=32, dr=0.75, rate=0.25, slope=steepest),
+         dict(range_step=RANGE_STEP_MAX + 1)),
+        ("steepest falling line", dict(n0=160, count=32, dr=0.75, slope=-steepest - 1),
+         dict(range_step=RANGE_STEP_MAX + 1)),
     ]
-    if largest_slope >= (1 << (TX_T1_W - 1)):
-        steepest = (1 << (TX_T1_W - 1)) - 1
-        pairs += [
-            ("steepest rising line", dict(n0=120, count=32, dr=1.0, rate=0.25, slope=steepest),
-             dict(range_step=257)),
-            ("steepest falling line", dict(n0=120, count=32, dr=1.0, slope=-steepest - 1),
-             dict(range_step=257)),
-        ]
-    else:
-        pairs += [
-            ("search bound", dict(dr=1.0, rate=0.5, slope=largest_slope),
-             dict(tx_slope=largest_slope + 1)),
-            ("search bound negative", dict(dr=1.0, rate=0.5, slope=-largest_slope),
-             dict(tx_slope=-largest_slope - 1)),
-        ]
 
     period = FIRST_TRIGGER
     index = 0
@@ -630,6 +618,71 @@ def descriptor_bounds(build):
     enable(case)
     case.scatterers = scatterers
     return _finish(case, period)
+
+
+def range_step_limit(build):
+    """A descriptor one LSB above the range-step bound, then the same line at dr = 3/4.
+
+    A focused line grows its delay by 2 dr per step, so S = 2/3 keeps the read point level
+    with the write point.
+    """
+    settings = base_settings(decimation=1, gain_shift=3, f_number=2.0)
+    rng = np.random.default_rng(27)
+    scatterers = Scatterers.speckle(rng, 3000, (-100.0, 100.0), (200.0, 650.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 320.0), (-6.0, 450.0), (6.0, 560.0)])
+    transmit = FocusedTransmit(0.0, 450.0, fire=16.0)
+    case = Case(build, seed=8)
+    begin(case, settings)
+    spacing = PROBE.pitch / 2
+    x0 = beam_line(build, 0.0, spacing)
+    trigger = FIRST_TRIGGER + 20
+    dr = RANGE_STEP_MAX / (1 << RANGE_STEP_FRAC)
+    legal = focused_descriptor(build, settings, transmit, x0, spacing, 400, 400, dr=dr,
+                               line_slot=1, trigger=trigger, rate=2 / 3)
+    assert legal.range_step == RANGE_STEP_MAX
+    case.write_descriptor(0, replace(legal, line_slot=0, range_step=RANGE_STEP_MAX + 1))
+    case.write_descriptor(1, legal)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.trigger(trigger, 1, transmit)
+    case.scatterers = scatterers
+    return _finish(case, Firing(1, legal, settings, trigger).last_step_period)
+
+
+# A pitch of eight samples: 0.3285 mm at 1540 m/s
+EDGE_PROBE = Probe(pitch_mm=8 * SPEED_OF_SOUND / SAMPLE_RATE * 1e3)
+
+
+def apodization_bin_edges(build):
+    """Every element of the aperture on a bin edge of the window index.
+
+    h_min is 4095/16 samples (APERTURE_MIN 0xFFF), which gives gain_mant 2048 and
+    gain_shift 8, so g = 2^-8 exactly. With a pitch of eight samples and every beam on an
+    element, u = k/32 for the element k pitches from the beam. The window is symmetric,
+    and h_min holds over the whole line.
+    """
+    probe = EDGE_PROBE
+    settings = base_settings(probe=probe, decimation=1, gain_shift=4, f_number=2.0,
+                             aperture_min=4095 / 16)
+    pitch = grid(probe.pitch, POS_FRAC, POS_W)
+    middle = build.beams // 2
+    rng = np.random.default_rng(28)
+    scatterers = Scatterers.speckle(rng, 4000, (-150.0, 150.0), (180.0, 560.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 260.0), (-2 * pitch, 360.0), (pitch, 460.0)])
+    transmit = FocusedTransmit(0.0, 380.0, fire=16.0)
+    case = Case(build, seed=9, probe=probe)
+    begin(case, settings)
+    descriptor = focused_descriptor(build, settings, transmit, -middle * pitch, pitch, 400, 640,
+                                    line_slot=0)
+    assert descriptor.beam_origin == -middle * 8 << POS_FRAC
+    assert descriptor.beam_spacing == 8 << POS_FRAC
+    case.write_descriptor(0, descriptor)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.scatterers = scatterers
+    return _finish(case, Firing(0, descriptor, settings, FIRST_TRIGGER).last_step_period)
 
 
 def _throughput(build, rf):
@@ -681,6 +734,8 @@ CASES = {
     "shadow_commit": shadow_commit,
     "init_minimum": init_minimum,
     "descriptor_bounds": descriptor_bounds,
+    "range_step_limit": range_step_limit,
+    "apodization_bin_edges": apodization_bin_edges,
     "throughput_rf": throughput_rf,
     "throughput_iq": throughput_iq,
     "small_build": small_build,

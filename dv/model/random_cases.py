@@ -12,7 +12,7 @@ from formats import (BEAT_BYTES, CTRL_ENABLE, CTRL_SHADOW_COMMIT, POS_FRAC, POS_
                      RANGE_STEP_FRAC, RANGE_STEP_W, REG_CTRL, REG_IRQ_ENABLE, SIN_FRAC, SIN_W,
                      STATUS_BITS, Descriptor, descriptor_address, element_positions)
 from line_block import line_block
-from sequencer import INIT_PERIODS, run_sequencer
+from sequencer import INIT_PERIODS, RANGE_STEP_MAX, run_sequencer
 
 # Seed of each named case, and how many segments (runs between core resets) it has
 RANDOM_CASES = {
@@ -152,7 +152,8 @@ def draw_grid(rng, build, transmit):
     centre = float(rng.uniform(-30.0, 30.0))
     return dict(sin_theta=sin_theta, spacing=spacing,
                 x0=centre - spacing * (build.beams - 1) / 2,
-                dr=int(rng.integers(128, 257)) / 256, count=int(rng.integers(32, 201)),
+                dr=int(rng.integers(128, RANGE_STEP_MAX + 1)) / 256,
+                count=int(rng.integers(32, 201)),
                 n0=int(rng.integers(20, 80) if rng.random() < 0.5 else rng.integers(80, 300)))
 
 

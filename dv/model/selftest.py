@@ -22,7 +22,7 @@ from fixed_point import exact_line, exact_position  # noqa: E402
 from formats import (BUILDS, REG_ELEMENT_PITCH, WEIGHT_FRAC, Descriptor,  # noqa: E402
                      Settings, element_pos, element_positions, lane_weight)
 from make_case import attach_physical, generate  # noqa: E402
-from sequencer import RegisterModel, run_sequencer  # noqa: E402
+from sequencer import RANGE_STEP_MAX, RegisterModel, run_sequencer  # noqa: E402
 import compound  # noqa: E402
 import test_pattern  # noqa: E402
 
@@ -226,6 +226,27 @@ def check_aperture(build):
     index = [window_index(1536, 0, 2048, shift) for shift in (0, 3)]
     check(index == [224, 56], "window index of the worked example (element 70, pitch 1.0)")
 
+    # g = 2^-8 and elements k * 8 samples from the centre: u = k/32 exactly
+    k = np.arange(-33, 34)
+    index = window_index(k * 2048, 0, 2048, 8)
+    check((index[k >= 0] == 32 + k[k >= 0]).all() and (index[k < 0] == 31 + k[k < 0]).all(),
+          "window index by sign and magnitude on the bin edges")
+    mirrored = (index[::-1] == 63 - index)[k != 0]
+    check(mirrored.all() and index[k == -32] == -1 and index[k == 32] == 64,
+          "mirrored entries for mirrored elements, |u| = 1 outside the window")
+    rng = np.random.default_rng(9)
+    element = rng.integers(-(1 << 19), 1 << 19, 20000)
+    centre = rng.integers(-(1 << 19), 1 << 19, 20000)
+    gain_mant = rng.integers(2048, 4096, 20000)
+    gain_shift = rng.integers(0, 32, 20000)
+    product = (element - centre) * gain_mant
+    off_edge = product % (1 << (14 + gain_shift)) != 0
+    floor_rule = (product >> (14 + gain_shift)) + 32
+    index = window_index(element, centre, gain_mant, gain_shift)
+    check((index[off_edge] == floor_rule[off_edge]).all()
+          and (index[~off_edge & (product < 0)] == floor_rule[~off_edge & (product < 0)] - 1).all(),
+          "off the bin edges the index is floor(32 u) + 32")
+
     settings = Settings(aperture_slope=13107, aperture_min=40)
     desc = Descriptor.from_geometry(x0=-30.5, dx=2.25, sin_theta=-0.4, t0=0, dt0=0, t1=0.5,
                                     dr=0.75, n0=3, count=2000, wait=0, lag=100)
@@ -310,7 +331,8 @@ def check_cases(build):
     """Each case shows what it is meant to show."""
     table = load_interp_table()
     for name in ("start_depth_0", "shallow", "ring_wrap", "init_minimum", "skin_on_element",
-                 "skin_off_element", "descriptor_bounds", "plane_wave_30_long"):
+                 "skin_off_element", "descriptor_bounds", "plane_wave_30_long",
+                 "range_step_limit", "apodization_bin_edges"):
         case = CASES[name](build)
         outcome = run_sequencer(build, case.setup, case.timeline)
         attach_physical(case, outcome.firings)
@@ -344,6 +366,18 @@ def check_cases(build):
             check(abs(sums[0].tau[0, middle, centre] - offset) < 1e-12
                   and weighted[0, middle, centre],
                   f"{name}: weighted pair with d = {offset * 256:.0f}/256 at step 0")
+        if name == "range_step_limit":
+            check(outcome.counts.get("DESCRIPTOR_ERROR") == 1 and len(outcome.firings) == 1
+                  and firing.descriptor.range_step == RANGE_STEP_MAX,
+                  f"{name}: dr one LSB above 3/4 skipped, dr = 3/4 accepted")
+        if name == "apodization_bin_edges":
+            weight = sums[0].weight
+            centre = build.channels // 2 - build.beams // 2
+            mirrored = all((weight[:, b, centre + b - 31:centre + b + 32]
+                            == weight[:, b, centre + b + 31:centre + b - 32:-1]).all()
+                           for b in range(build.beams))
+            check(mirrored and (weighted.sum(axis=2) == 63).all(),
+                  f"{name}: 63 weighted elements per beam, mirrored weights about each beam")
         if name == "descriptor_bounds":
             rejected = outcome.counts.get("DESCRIPTOR_ERROR", 0)
             check(rejected >= 6 and rejected == len(outcome.firings)

@@ -4,20 +4,13 @@ from dataclasses import dataclass, field
 
 from beamformer import Firing
 from formats import (CTRL_ENABLE, CTRL_SHADOW_COMMIT, DEPTH_MAX, RANGE_STEP_FRAC, RATE_ONE,
-                     REG_CTRL, REG_DESCRIPTOR, REG_STATUS, STATUS_BITS, TX_T1_FRAC, Descriptor,
-                     Settings)
+                     REG_CTRL, REG_DESCRIPTOR, REG_STATUS, STATUS_BITS, Descriptor, Settings)
 
 # Smallest capture_delay + output_lag per build, in sample periods
 INIT_PERIODS = {"large": 71, "small": 23}
 
-# Largest dr + |T1| that the delay search can follow, in units of 2^-32 sample
-SEARCH_BOUND = 3.875
-SEARCH_BOUND_CODE = int(SEARCH_BOUND * (1 << TX_T1_FRAC))
-
-
-def search_bound_ok(range_step, tx_slope):
-    step = range_step << (TX_T1_FRAC - RANGE_STEP_FRAC)
-    return step + abs(tx_slope) <= SEARCH_BOUND_CODE
+# Largest range step of a legal descriptor, dr = 3/4
+RANGE_STEP_MAX = 3 << (RANGE_STEP_FRAC - 2)
 
 
 @dataclass
@@ -42,10 +35,8 @@ def descriptor_error(build, desc):
         return "capture_delay + output_lag below the initialization minimum"
     if desc.step_rate == 0 or desc.step_rate > RATE_ONE:
         return "step_rate out of range"
-    if desc.range_step == 0 or desc.range_step > 256:
+    if desc.range_step == 0 or desc.range_step > RANGE_STEP_MAX:
         return "range_step out of range"
-    if not search_bound_ok(desc.range_step, desc.tx_slope):
-        return "range_step + |tx_slope| past the search bound"
     return None
 
 
