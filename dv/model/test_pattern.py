@@ -1,12 +1,16 @@
 """Ingress test pattern and the case that runs its impulse through the chain."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
-from cases import FIRST_TRIGGER, FocusedTransmit, Scatterers, _single, base_settings
+from beamformer import Firing, apodization, delays, quantize_delay, step_chunks
+from cases import (FIRST_TRIGGER, PROBE, FocusedTransmit, Scatterers, _finish, _single,
+                   base_settings, begin, beam_line, enable, focused_descriptor)
 from compound import CompoundCase
-from formats import SAMPLE_W, to_signed
+from formats import (BUILDS, CTRL_ENABLE, CTRL_SHADOW_COMMIT, REG_CTRL, REG_DEAD_MASK, SAMPLE_W,
+                     to_signed)
+from sequencer import run_sequencer
 
 REG_TEST_PATTERN = 0x0E0
 REG_TEST_PATTERN_INTERVAL = 0x0E4
@@ -24,6 +28,10 @@ FRAME_WRAP = 1 << 16
 # Frames 0 and 1 after reset carry AFE samples, whatever the registers say
 FIRST_PATTERN_FRAME = 2
 
+# A timed TEST_PATTERN write crosses the APB bridge within a few periods and reaches the
+# frames two periods later, so no firing may read the frames this close after the write.
+SWITCH_SETTLE = 12
+
 
 def lfsr_step(state):
     feedback = ((state >> 11) ^ (state >> 5) ^ (state >> 3) ^ state) & 1
@@ -33,15 +41,15 @@ def lfsr_step(state):
 def lfsr_states(channels, frames):
     """Generator state of every channel in frames 0 .. frames - 1."""
     states = np.zeros((channels, frames), dtype=np.int64)
-    for c in range(channels):
-        state = 0
-        for k in range(frames):
-            if k % FRAME_WRAP == 0:
-                state = 0x800 + c
-            else:
-                for _ in range(SAMPLE_W):
-                    state = lfsr_step(state)
-            states[c, k] = state
+    seeds = 0x800 + np.arange(channels, dtype=np.int64)
+    state = seeds
+    for k in range(frames):
+        if k % FRAME_WRAP == 0:
+            state = seeds
+        else:
+            for _ in range(SAMPLE_W):
+                state = lfsr_step(state)
+        states[:, k] = state
     return states
 
 
@@ -69,39 +77,76 @@ def pattern(channels, frames, mode, value=0, interval=0):
 class PatternCase(CompoundCase):
     """A case whose rings see the test pattern in place of the AFE samples.
 
-    The pattern registers are written in the setup, before the timebase starts,
-    so every frame from FIRST_PATTERN_FRAME on carries the pattern.
+    The pattern registers of the setup hold from FIRST_PATTERN_FRAME on. Each entry of
+    `switches` is a timed TEST_PATTERN write (period, mode, value), which the model applies
+    from SWITCH_SETTLE frames after its period.
     """
 
     mode: int = MODE_AFE
     value: int = 0
     interval: int = 0
+    switches: list = field(default_factory=list)
 
     def program_pattern(self):
         self.write(REG_TEST_PATTERN_INTERVAL, self.interval)
         self.write(REG_TEST_PATTERN, self.mode | (self.value & SAMPLE_MASK) << 16)
 
+    def switch(self, period, mode, value=0):
+        self.write(REG_TEST_PATTERN, mode | (value & SAMPLE_MASK) << 16, period)
+        self.switches.append((period, mode, value))
+
+    def segments(self, frames):
+        """(first frame, last frame + 1, mode, value) of every stretch of one setting."""
+        starts = [(FIRST_PATTERN_FRAME, self.mode, self.value)]
+        starts += [(period + SWITCH_SETTLE, mode, value)
+                   for period, mode, value in sorted(self.switches)]
+        ends = [first for first, _, _ in starts[1:]] + [frames]
+        return [(first, end, mode, value) for (first, mode, value), end in zip(starts, ends)]
+
     def ingress(self, samples):
-        replaced = pattern(samples.shape[0], samples.shape[1], self.mode, self.value,
-                           self.interval)
-        if replaced is None:
-            return samples
-        ring = replaced.copy()
-        ring[:, :FIRST_PATTERN_FRAME] = samples[:, :FIRST_PATTERN_FRAME]
+        channels, frames = samples.shape
+        ring = samples.copy()
+        for first, end, mode, value in self.segments(frames):
+            replaced = pattern(channels, end, mode, value, self.interval)
+            if replaced is not None:
+                ring[:, first:end] = replaced[:, first:end]
         return ring
 
+    def finish(self, build, outcome, blocks, ring):
+        for period, _, _ in self.switches:
+            for firing in outcome.firings:
+                low, high = read_frames(build, firing)
+                if low <= period + SWITCH_SETTLE and period <= high:
+                    raise ValueError(f"firing {firing.index} reads frames {low} to {high}, "
+                                     f"which the pattern write at {period} can reach")
+        return super().finish(build, outcome, blocks, ring)
 
-def pattern_impulse(build):
-    """The impulse pattern through a focused IQ line, with one dead element.
+
+def read_frames(build, firing):
+    """First and last frame that a weighted tap of the firing reads."""
+    low, high = None, None
+    for steps in step_chunks(firing.descriptor.sample_count):
+        read, _ = quantize_delay(delays(build, firing, steps))
+        weighted = apodization(build, firing, steps) != 0
+        if not weighted.any():
+            continue
+        first_tap = firing.capture_index + read[weighted] - 1
+        low = int(first_tap.min()) if low is None else min(low, int(first_tap.min()))
+        high = int(first_tap.max()) + 3 if high is None else max(high, int(first_tap.max()) + 3)
+    return low, high
+
+
+def _pattern_line(build, settings, mode, value=0, interval=0, seed=61, speckle_seed=60,
+                  n0=300, count=384):
+    """A focused line whose rings carry the pattern from the setup on.
 
     The AFE still carries speckle echoes, which must not reach the rings.
     """
-    settings = base_settings(decimation=0, gain_shift=3, dead_mask=1 << (build.channels // 2 + 5))
-    rng = np.random.default_rng(60)
+    rng = np.random.default_rng(speckle_seed)
     scatterers = Scatterers.speckle(rng, 2000, (-100.0, 100.0), (150.0, 450.0))
     transmit = FocusedTransmit(0.0, 300.0, fire=16.0)
-    line, _ = _single(build, settings, transmit, scatterers, 300, 384)
-    case = PatternCase(build, seed=61, mode=MODE_IMPULSE, value=-1500, interval=48)
+    line, _ = _single(build, settings, transmit, scatterers, n0, count)
+    case = PatternCase(build, seed=seed, mode=mode, value=value, interval=interval)
     case.__dict__.update({name: value for name, value in line.__dict__.items()
                           if name != "seed"})
     # The pattern goes in before ENABLE, the last setup write
@@ -112,8 +157,101 @@ def pattern_impulse(build):
     return case
 
 
+def pattern_impulse(build):
+    """The impulse pattern through a focused IQ line, with one dead element."""
+    settings = base_settings(decimation=0, gain_shift=3, dead_mask=1 << (build.channels // 2 + 5))
+    return _pattern_line(build, settings, MODE_IMPULSE, value=-1500, interval=48)
+
+
+def pattern_constant(build):
+    """A negative constant on every channel through an RF line, the sum of the weights."""
+    settings = base_settings(rf_mode=1, gain_shift=5, f_number=2.0)
+    return _pattern_line(build, settings, MODE_CONSTANT, value=-700, seed=62, speckle_seed=63)
+
+
+def pattern_ramp(build):
+    """The ramp through a deep RF line, which reads the frames where every channel wraps
+    from 2047 to -2048 (frames 1921 to 2048)."""
+    settings = base_settings(rf_mode=1, gain_shift=6, f_number=2.0)
+    return _pattern_line(build, settings, MODE_RAMP, seed=64, speckle_seed=65, n0=1300,
+                         count=600)
+
+
+def pattern_pseudo_random(build):
+    """The generators' noise through a focused IQ line at decimation 2."""
+    settings = base_settings(decimation=1, gain_shift=3)
+    return _pattern_line(build, settings, MODE_PSEUDO_RANDOM, seed=66, speckle_seed=67)
+
+
+def pattern_switch(build):
+    """Five firings with the pattern switched between them.
+
+    TEST_PATTERN is live, so each write reaches the next firing whether or not a
+    SHADOW_COMMIT follows it. The commits carry a dead element in and out, so they are
+    seen as well. Firings 0, 2 and 4 see the AFE, 1 the generators and 3 the impulse.
+    """
+    settings = base_settings(decimation=1, gain_shift=3)
+    dead = settings.copy()
+    dead.dead_mask = 1 << (build.channels // 2 + 3)
+    rng = np.random.default_rng(68)
+    scatterers = Scatterers.speckle(rng, 2000, (-100.0, 100.0), (150.0, 450.0))
+    scatterers += Scatterers.points([(0.0, 250.0), (8.0, 380.0)])
+    transmit = FocusedTransmit(0.0, 300.0, fire=16.0)
+
+    case = PatternCase(build, seed=69, mode=MODE_AFE, interval=48)
+    begin(case, settings)
+    case.program_pattern()
+    spacing = PROBE.pitch / 2
+    x0 = beam_line(build, 0.0, spacing)
+
+    # (pattern, set committed before the pattern write, set committed after it)
+    plan = [None,
+            (MODE_PSEUDO_RANDOM, None, None),
+            (MODE_AFE, None, dead),
+            (MODE_IMPULSE, settings, None),
+            (MODE_AFE, None, None)]
+    live = settings
+    period = FIRST_TRIGGER
+    for index, step in enumerate(plan):
+        if step is not None:
+            mode, before, after = step
+            when = period + 6
+            if before is not None:
+                when = _commit(case, before, when)
+                live = before
+            case.switch(when, mode, -1500 if mode == MODE_IMPULSE else 0)
+            when += 4
+            if after is not None:
+                when = _commit(case, after, when)
+                live = after
+            period = when + 30
+        descriptor = focused_descriptor(build, live, transmit, x0, spacing, 300, 256,
+                                        line_slot=index, trigger=period)
+        case.write_descriptor(index, descriptor)
+        if index == 0:
+            enable(case)
+        case.trigger(period, index, transmit)
+        period = Firing(index, descriptor, live, period).last_step_period
+    case.scatterers = scatterers
+    return _finish(case, period)
+
+
+def _commit(case, settings, period):
+    """Timed DEAD_MASK writes and SHADOW_COMMIT. Returns the period after the last."""
+    for word in range(case.build.channels // 32):
+        case.write(REG_DEAD_MASK + 4 * word, (settings.dead_mask >> (32 * word)) & 0xFFFF_FFFF,
+                   period)
+        period += 4
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_SHADOW_COMMIT, period)
+    return period + 4
+
+
 PATTERN_CASES = {
     "pattern_impulse": pattern_impulse,
+    "pattern_constant": pattern_constant,
+    "pattern_ramp": pattern_ramp,
+    "pattern_pseudo_random": pattern_pseudo_random,
+    "pattern_switch": pattern_switch,
 }
 
 
@@ -132,3 +270,26 @@ def self_check(check):
     check(ramp[2, 2045] == 2047 and ramp[2, 2046] == -2048, "test pattern: ramp wraps at 2047")
     check((pattern(2, 4, MODE_CONSTANT, 0xF00) == -256).all()
           and pattern(1, 4, 6) is None, "test pattern: constant value and unused modes")
+
+    state = 0x803
+    scalar = [state]
+    for _ in range(20):
+        for _ in range(SAMPLE_W):
+            state = lfsr_step(state)
+        scalar.append(state)
+    check(list(lfsr_states(4, 21)[3]) == scalar, "test pattern: generators stepped per channel")
+
+    # Each firing of the switching case must read frames of one source only
+    build = BUILDS["large"]
+    case = pattern_switch(build)
+    outcome = run_sequencer(build, case.setup, case.timeline)
+    segments = case.segments(case.periods)
+    sources = []
+    for firing in outcome.firings:
+        low, high = read_frames(build, firing)
+        inside = [mode for first, end, mode, _ in segments if first <= low and high < end]
+        sources.append(inside[0] if inside else None)
+    check(sources == [MODE_AFE, MODE_PSEUDO_RANDOM, MODE_AFE, MODE_IMPULSE, MODE_AFE]
+          and [f.settings.dead_mask != 0 for f in outcome.firings]
+          == [False, False, True, False, False],
+          "test pattern: switched between firings, with and without SHADOW_COMMIT")
