@@ -172,11 +172,61 @@ budget.
 
 A descriptor is rejected at acceptance, and the firing skipped with
 DESCRIPTOR_ERROR, when N is 0, n0 + N exceeds 16,384, W + L is below the
-initialization time of the build, S is 0 or above 1.0, dr is 0 or above 1.0,
-or dr + abs(T1) exceeds 3.875, the reach of the delay search. The last limit is
-met by every descriptor with dr of at most 1.0. Taps that leave the ring at run time contribute zero and are reported as
-WINDOW_ERROR. The smallest legal W + L of each build is given in the Delay
-generator specification.
+initialization time of the build, S is 0 or above 1.0, or dr is 0 or above
+3/4 (``range_step`` above 192). The range-step bound keeps the move of every
+tap position per step within the reach of the delay search, whatever T1. It
+admits every plane-wave and steered geometry at S = 1.0, which needs dr of
+about 0.5 to 0.59, and a zoom with S below 1.0. A coarser depth grid is
+obtained with IQ decimation. Taps that leave the ring at run time contribute
+zero and are reported as WINDOW_ERROR. The smallest legal W + L of each build
+is given in the Delay generator specification.
+
+Apodization
+-----------
+
+Each pair is weighted by one entry of the 64-entry window table, chosen by the
+element's position in the aperture of its beam. The aperture half-width grows
+with range, ``h = max(h_min, r / (2 F#))``, and is the same for every beam.
+The aperture of beam b is centred on ``x0 + b dx + r sin(theta)``. The
+normalized position of element e in beam b is
+
+.. code-block:: text
+
+   u = (x_e - centre) * g = x_e * g - centre * g
+
+with g close to 1/h. All three are fixed-point values: x_e is the element
+position in Q11.8, rounded half up from the pitch
+(Lane specification, section Apodization), and the centre (Q11.8), gain_mant
+and gain_shift are those of the Delay generator specification, section
+Apodization terms, with ``g = gain_mant * 2^-(11 + gain_shift)`` just below
+1/h. The lane may form the two products separately, but both are kept whole,
+so u is exact and equal to the direct product. The window index is taken by
+sign and magnitude:
+
+.. code-block:: text
+
+   D      = (x_e - centre) * gain_mant                  exact, signed
+   m      = floor(abs(D) / 2^(14 + gain_shift))         that is floor(32 abs(u))
+   idx    = 32 + m    when D >= 0
+            31 - m    when D < 0
+   weight = window[idx]   when 0 <= idx <= 63 and the element is not dead
+            0             otherwise
+
+A pair with abs(u) >= 1 therefore has weight zero. Elements placed
+symmetrically about the centre get mirrored entries, idx and 63 - idx, also
+when 32 u is an integer, so a symmetric window gives a symmetric aperture.
+The window entries reach the lanes rounded to UQ1.10 (Lane specification,
+section Firing settings).
+
+The index lands on a bin edge only where D is a multiple of
+``2^(14 + gain_shift)``, which needs a gain_mant with several low zero bits.
+For example, h_min = 4095/16 samples (APERTURE_MIN = 0xFFF) gives H = 4095,
+z = 8 and H 2^z = 1,048,320, so gain_mant = 2048, gain_shift = 8 and
+g = 2^-8 exactly. With a
+pitch of 8 samples and the beam on an element, the element k pitches away has
+u = k/32. The elements one pitch either side then take entries 33 and 30, and
+those 32 pitches away have weight zero. A power-of-two h_min does not do this,
+because it gives gain_mant = 4095 and 32 u is then an integer only at u = 0.
 
 Firing descriptor
 -----------------

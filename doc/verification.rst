@@ -273,9 +273,21 @@ are set per test in its row. Every test runs on the large build except
        and the next firing at the minimum matches the model.
      - R5, R11
    * - ``descriptor_bounds``
-     - Every other descriptor check just failed and then just met, and the
-       steepest legal T1 both ways.
+     - Every other descriptor check just failed and then just met, the range
+       step at 192 and 193 among them, and the steepest T1 both ways at
+       dr = 3/4.
      - Descriptor checks
+   * - ``range_step_limit``
+     - A descriptor with dr one LSB above 3/4 is skipped with
+       DESCRIPTOR_ERROR, and the same focused line at dr = 3/4 and S = 2/3,
+       triggered 20 periods later, matches the model.
+     - Descriptor checks
+   * - ``apodization_bin_edges``
+     - A pitch of 8 samples, h_min = 4095/16 samples (so g = 2^-8) and every
+       beam on an element put each element of the aperture on a bin edge,
+       u = k/32. With a Hann window the weights must be mirrored about each
+       beam, 63 elements wide.
+     - R17
    * - ``throughput_rf``
      - Three 2,048-step RF lines back to back with 1,200 cycles of write and
        read latency.
@@ -392,6 +404,23 @@ are set per test in its row. Every test runs on the large build except
    * - ``pattern_impulse``
      - The impulse test pattern through a focused IQ line with a dead element.
      - Ingress test pattern
+   * - ``pattern_constant``
+     - A constant of -700 on every channel through an RF line, which gives
+       the sum of the weights at every depth.
+     - Ingress test pattern
+   * - ``pattern_ramp``
+     - The ramp through a deep RF line that reads the frames in which every
+       channel wraps from 2047 to -2048.
+     - Ingress test pattern
+   * - ``pattern_pseudo_random``
+     - The generator sequences through a focused IQ line at decimation 2.
+     - Ingress test pattern
+   * - ``pattern_switch``
+     - Five firings with TEST_PATTERN rewritten between them, twice without
+       SHADOW_COMMIT and twice with one. Firings 0, 2 and 4 must see the AFE,
+       1 the generators and 3 the impulse, and the dead element carried in by
+       the commits must reach firing 2 only.
+     - Ingress test pattern, shadow set
    * - ``random_1``
      - Sequence ``random_1`` of the random test (section Random test).
      - R3, R6
@@ -404,6 +433,19 @@ are set per test in its row. Every test runs on the large build except
    * - ``random_4``
      - Sequence ``random_4`` of the random test (section Random test).
      - R3, R6
+
+In every pattern case the AFE still carries speckle echoes, which must not
+reach the rings. The model replaces the ring input with the pattern of the
+Ingress specification from frame 2 on. A TEST_PATTERN write in the timeline
+crosses the APB bridge and reaches the frames within a few periods of the
+period it is issued in, and the model takes it as landing 12 periods later.
+The case generator refuses a case in which a weighted tap of any firing
+reads a frame in those 12 periods, so the exact landing period never matters.
+
+The row of ``range_step_limit`` sets a watchdog of 400,000 cycles. A design
+that accepts the first descriptor ignores the second trigger as an overrun,
+and the run then fails in a few minutes instead of waiting for a block that
+never comes.
 
 Compounding and test pattern
 ----------------------------
