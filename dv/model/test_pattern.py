@@ -1,4 +1,4 @@
-"""Ingress test pattern and the case that runs its impulse through the chain."""
+"""Ingress test pattern and the cases that run it through the chain."""
 
 from dataclasses import dataclass, field
 
