@@ -12,7 +12,7 @@ smtbmc yices
 read_slang -D SYNTHESIS -D FORMAL -G CheckState=0 -G CheckIdle=1 ubf_pkg.sv ubf_delay_pkg.sv ubf_ram_1r1w.sv ubf_delay_engine.sv ubf_formal_delay_state.sv --top ubf_formal_delay_state
 prep -top ubf_formal_delay_state
 flatten
-cutpoint w:u_dut.state_rdata w:u_dut.product_rdata
+cutpoint w:u_dut.state_rdata w:u_dut.pair_rdata
 opt_clean
 setundef -anyseq
 

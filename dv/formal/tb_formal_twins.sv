@@ -64,15 +64,17 @@ module tb_formal_twins;
   logic delay_running;
   logic delay_step;
   logic delay_first;
-  logic [ubf_delay_pkg::TX16_W-1:0] delay_tx16;
+  logic [ubf_delay_pkg::TAP_POS_W-1:0] delay_base;
   logic [ubf_delay_pkg::BEAM_TERM_W-1:0] delay_beam_term;
+  logic [ubf_delay_pkg::CENTRE_TERM_W-1:0] delay_centre_term;
+  logic [ubf_delay_pkg::FRACTION_STAGES-1:0][ubf_delay_pkg::FRACTION_W-1:0] delay_fraction;
+  logic [ubf_delay_pkg::TAP_POS_W-1:0] delay_final_base;
   logic load_go;
   logic [6:0] load_lane;
   logic [SLOT_W-1:0] load_slot;
   logic [ubf_delay_pkg::TAP_POS_W-1:0] load_tap;
   logic [ubf_delay_pkg::TERM_W-1:0] load_term;
-  logic [ubf_delay_pkg::PRODUCT_W-1:0] load_product;
-  logic [ubf_delay_pkg::CHANNEL_TERM_W-1:0] load_channel_term;
+  logic [ubf_delay_pkg::PAIR_TERM_W-1:0] load_pair_term;
   logic [lane_w(UBF_PROOF)-1:0] delay_lane_index;
   logic [1:0] delay_watch_slot;
 
@@ -82,16 +84,18 @@ module tb_formal_twins;
       .running_i          (delay_running),
       .step_i             (delay_step),
       .first_i            (delay_first),
-      .tx16_i             (delay_tx16),
+      .base_i             (delay_base),
       .beam_term_i        (delay_beam_term),
+      .centre_term_i      (delay_centre_term),
+      .fraction_i         (delay_fraction),
+      .final_base_i       (delay_final_base),
       .lane_ctx_i         (lane_ctx),
       .load_go_i          (load_go),
       .load_lane_i        (load_lane),
       .load_slot_i        (load_slot),
       .load_tap_i         (load_tap),
       .load_term_i        (load_term),
-      .load_product_i     (load_product),
-      .load_channel_term_i(load_channel_term),
+      .load_pair_term_i   (load_pair_term),
       .lane_index_i       (delay_lane_index),
       .watch_slot_i       (delay_watch_slot)
   );
@@ -235,15 +239,19 @@ module tb_formal_twins;
     delay_running = ($urandom_range(19, 0) == 0);
     delay_step = ($urandom_range(2, 0) != 0);
     delay_first = ($urandom_range(7, 0) == 0);
-    delay_tx16 = ubf_delay_pkg::TX16_W'({$urandom, $urandom});
+    delay_base = ubf_delay_pkg::TAP_POS_W'($urandom);
     delay_beam_term = ubf_delay_pkg::BEAM_TERM_W'({$urandom, $urandom});
+    delay_centre_term = ubf_delay_pkg::CENTRE_TERM_W'({$urandom, $urandom});
+    for (int stage = 0; stage < ubf_delay_pkg::FRACTION_STAGES; stage++) begin
+      delay_fraction[stage] = ubf_delay_pkg::FRACTION_W'($urandom);
+    end
+    delay_final_base = ubf_delay_pkg::TAP_POS_W'($urandom);
     load_go = ($urandom_range(1, 0) == 0);
     load_lane = 7'($urandom_range(1, 0));
     load_slot = SLOT_W'($urandom);
     load_tap = ubf_delay_pkg::TAP_POS_W'($urandom);
     load_term = ubf_delay_pkg::TERM_W'({$urandom, $urandom});
-    load_product = ubf_delay_pkg::PRODUCT_W'({$urandom, $urandom});
-    load_channel_term = ubf_delay_pkg::CHANNEL_TERM_W'({$urandom, $urandom});
+    load_pair_term = ubf_delay_pkg::PAIR_TERM_W'({$urandom, $urandom});
     if (!rst_n) begin
       delay_lane_index = 1'($urandom);
       delay_watch_slot = 2'($urandom);

@@ -16,8 +16,11 @@ module ubf_formal_delay_state
     input logic                         running_i,
     input logic                         step_i,
     input logic                         first_i,
-    input logic [           TX16_W-1:0] tx16_i,
+    input logic [        TAP_POS_W-1:0] base_i,
     input logic [      BEAM_TERM_W-1:0] beam_term_i,
+    input logic [    CENTRE_TERM_W-1:0] centre_term_i,
+    input logic [FRACTION_STAGES-1:0][FRACTION_W-1:0] fraction_i,
+    input logic [        TAP_POS_W-1:0] final_base_i,
     input ubf_lane_ctx_t                lane_ctx_i,
     // Load source
     input logic                         load_go_i,
@@ -25,25 +28,28 @@ module ubf_formal_delay_state
     input logic [           SLOT_W-1:0] load_slot_i,
     input logic [        TAP_POS_W-1:0] load_tap_i,
     input logic [           TERM_W-1:0] load_term_i,
-    input logic [        PRODUCT_W-1:0] load_product_i,
-    input logic [   CHANNEL_TERM_W-1:0] load_channel_term_i,
+    input logic [      PAIR_TERM_W-1:0] load_pair_term_i,
     // Lane index and watched pair, chosen while in reset
     input logic [    lane_w(Cfg)-1:0]   lane_index_i,
     input logic [          AddrW-1:0]   watch_slot_i
 );
 
-  // Formats of the engine's two register files
-  localparam int unsigned RLateW = 46;
-  localparam int unsigned REarlyW = PRODUCT_W - RLateW;
-  localparam int unsigned StateW = REarlyW + TERM_W + TAP_POS_W;
-  localparam int unsigned WriteStage = LOAD_LAG;
-  localparam int unsigned ProductReadStage = SEARCH_MOVES + 1;
-  localparam logic [3:0] ReadAge = 4'(SLOTS - LOAD_LAG - 1);
-  localparam logic [3:0] AgeAfterWrite = 4'(LOAD_LAG + 1);
+  // Formats of the engine's two register files: the low part of P, written in
+  // stage c3, and the rest of the state, written in stage c8
+  localparam int unsigned PEarlyW = 46;
+  localparam int unsigned PLateW = PAIR_TERM_W - PEarlyW;
+  localparam int unsigned StateW = PLateW + 1 + OFFSET_W + TERM_W + TAP_POS_W;
+  localparam int unsigned WriteStage = DELAY_LATENCY - 1;
+  localparam int unsigned PairWriteStage = 3;
+  localparam logic [3:0] ReadAge = 4'(SLOTS - WriteStage - 1);
+  localparam logic [3:0] AgeAfterWrite = 4'(WriteStage + 1);
+  localparam logic [3:0] PairReadAge = 4'(SLOTS - PairWriteStage - 1);
+  localparam logic [3:0] PairAgeAfterWrite = 4'(PairWriteStage + 1);
 
   typedef struct packed {
     logic              access;
     logic              search;
+    logic              stepping;
     logic [SLOT_W-1:0] slot;
   } pass_t;
 
@@ -111,8 +117,11 @@ module ubf_formal_delay_state
     bcast.first = running_q && bcast_first;
     bcast.active = running_q && slot_active(Cfg, 32'(slot_q));
     bcast.slot = slot_q;
-    bcast.tx16 = tx16_i;
+    bcast.base = base_i;
     bcast.beam_term = beam_term_i;
+    bcast.centre_term = centre_term_i;
+    bcast.fraction = fraction_i;
+    bcast.final_base = final_base_i;
   end
 
   // Passes of the engine as the harness sees them, index k one cycle per stage
@@ -122,6 +131,7 @@ module ubf_formal_delay_state
   always_comb begin
     pass_now.access = bcast.valid && bcast.active;
     pass_now.search = bcast.valid && bcast.active && bcast.step;
+    pass_now.stepping = bcast.valid && bcast.active && bcast.step && !bcast.first;
     pass_now.slot = bcast.slot;
   end
 
@@ -135,11 +145,15 @@ module ubf_formal_delay_state
   end
 
   pass_t write_pass;
+  pass_t pair_pass;
+  pass_t data_pass;
 
   assign write_pass = pass_q[WriteStage-1];
+  assign pair_pass = pass_q[PairWriteStage-1];
+  assign data_pass = pass_q[0];
 
   // ---------------------------------------------------------------------------
-  // Loads: for this lane only in the write-back of a pass without a step
+  // Loads: for this lane only in the cycle after the read of a pass without a step
   // ---------------------------------------------------------------------------
 
   logic load_for_lane;
@@ -150,13 +164,12 @@ module ubf_formal_delay_state
 
   always_comb begin
     load = '0;
-    load.valid = load_go_i && (!load_for_lane || (write_pass.access && !write_pass.search));
+    load.valid = load_go_i && (!load_for_lane || (data_pass.access && !data_pass.search));
     load.lane = load_lane_i;
-    load.slot = load_for_lane ? write_pass.slot : load_slot_i;
+    load.slot = load_for_lane ? data_pass.slot : load_slot_i;
     load.tap = load_tap_i;
     load.term = load_term_i;
-    load.product = load_product_i;
-    load.channel_term = load_channel_term_i;
+    load.pair_term = load_pair_term_i;
   end
 
   assign load_hit = load.valid && load_for_lane;
@@ -185,12 +198,12 @@ module ubf_formal_delay_state
   logic state_re;
   logic [AddrW-1:0] state_raddr;
   logic [StateW-1:0] state_rdata;
-  logic product_we;
-  logic [AddrW-1:0] product_waddr;
-  logic [RLateW-1:0] product_wdata;
-  logic product_re;
-  logic [AddrW-1:0] product_raddr;
-  logic [RLateW-1:0] product_rdata;
+  logic pair_we;
+  logic [AddrW-1:0] pair_waddr;
+  logic [PEarlyW-1:0] pair_wdata;
+  logic pair_re;
+  logic [AddrW-1:0] pair_raddr;
+  logic [PEarlyW-1:0] pair_rdata;
 
   assign state_we = u_dut.u_state_ram.we_i;
   assign state_waddr = u_dut.u_state_ram.waddr_i;
@@ -198,62 +211,66 @@ module ubf_formal_delay_state
   assign state_re = u_dut.u_state_ram.re_i;
   assign state_raddr = u_dut.u_state_ram.raddr_i;
   assign state_rdata = u_dut.u_state_ram.rdata_o;
-  assign product_we = u_dut.u_product_ram.we_i;
-  assign product_waddr = u_dut.u_product_ram.waddr_i;
-  assign product_wdata = u_dut.u_product_ram.wdata_i;
-  assign product_re = u_dut.u_product_ram.re_i;
-  assign product_raddr = u_dut.u_product_ram.raddr_i;
-  assign product_rdata = u_dut.u_product_ram.rdata_o;
+  assign pair_we = u_dut.u_pair_ram.we_i;
+  assign pair_waddr = u_dut.u_pair_ram.waddr_i;
+  assign pair_wdata = u_dut.u_pair_ram.wdata_i;
+  assign pair_re = u_dut.u_pair_ram.re_i;
+  assign pair_raddr = u_dut.u_pair_ram.raddr_i;
+  assign pair_rdata = u_dut.u_pair_ram.rdata_o;
 
-  // Every pass reads its slot's state in the broadcast cycle and the late part
-  // of R in stage c8, and writes both back in stage c11, and nothing else
-  // touches the files.
-  pass_t product_pass;
+  // Every pass reads both files in the broadcast cycle, writes the low part of P
+  // back in stage c3 and the rest in stage c8, and nothing else touches the files.
   logic ports_ok;
   logic load_data_ok;
 
-  assign product_pass = pass_q[ProductReadStage];
-  assign ports_ok = state_re == pass_now.access &&
-      (!state_re || state_raddr == AddrW'(pass_now.slot)) &&
-      product_re == product_pass.access &&
-      (!product_re || product_raddr == AddrW'(product_pass.slot)) &&
-      state_we == write_pass.access && product_we == write_pass.access &&
-      (!state_we || (state_waddr == AddrW'(write_pass.slot) &&
-                     product_waddr == AddrW'(write_pass.slot)));
+  assign ports_ok = state_re == pass_now.access && pair_re == pass_now.access &&
+      (!state_re || (state_raddr == AddrW'(pass_now.slot) &&
+                     pair_raddr == AddrW'(pass_now.slot))) &&
+      state_we == write_pass.access && (!state_we || state_waddr == AddrW'(write_pass.slot)) &&
+      pair_we == pair_pass.access && (!pair_we || pair_waddr == AddrW'(pair_pass.slot));
 
-  assign load_data_ok = state_wdata == {load.product[REarlyW-1:0], load.term, load.tap} &&
-      product_wdata == load.product[PRODUCT_W-1:REarlyW];
+  // The load stands in for the data read in its pass
+  assign load_data_ok = u_dut.read_tap == load.tap && u_dut.read_term == load.term &&
+      u_dut.read_pair == load.pair_term && u_dut.read_offset == '0 && !u_dut.read_moved;
 
   // ---------------------------------------------------------------------------
   // Watched pair
   // ---------------------------------------------------------------------------
 
   logic watch_read;
-  logic watch_state_data;
-  logic watch_product_data;
+  logic watch_data;
   logic watch_write;
+  logic watch_pair_write;
+  logic watch_update;
 
   assign watch_read = pass_now.access && AddrW'(pass_now.slot) == watch_q;
-  assign watch_state_data = pass_q[0].access && AddrW'(pass_q[0].slot) == watch_q;
-  assign watch_product_data = pass_q[ProductReadStage+1].access &&
-      AddrW'(pass_q[ProductReadStage+1].slot) == watch_q;
+  assign watch_data = data_pass.access && AddrW'(data_pass.slot) == watch_q;
+  assign watch_update = pass_q[1].access && AddrW'(pass_q[1].slot) == watch_q;
   assign watch_write = write_pass.access && AddrW'(write_pass.slot) == watch_q;
+  assign watch_pair_write = pair_pass.access && AddrW'(pair_pass.slot) == watch_q;
 
-  // Last write-back of the watched pair, its age, and the data its current
+  // Last write-backs of the watched pair, their ages, and the data its current
   // pass read
   logic issued_q;
   logic written_q;
+  logic pair_written_q;
   logic [3:0] age_q;
+  logic [3:0] pair_age_q;
   logic [StateW-1:0] written_state_q;
-  logic [RLateW-1:0] written_product_q;
+  logic [PEarlyW-1:0] written_pair_q;
   logic [StateW-1:0] read_state_q;
-  logic [RLateW-1:0] read_product_q;
+  logic [PEarlyW-1:0] read_pair_q;
+  logic read_loaded_q;
+  logic [CENTRE_TERM_W-1:0] centre_term_q;
+  logic [TX_T1_W-1:0] tx_slope_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q <= 1'b0;
       written_q <= 1'b0;
+      pair_written_q <= 1'b0;
       age_q <= '0;
+      pair_age_q <= '0;
     end else begin
       if (watch_read) issued_q <= 1'b1;
       if (watch_write) begin
@@ -262,54 +279,111 @@ module ubf_formal_delay_state
       end else if (age_q != 4'hf) begin
         age_q <= age_q + 1'b1;
       end
+      if (watch_pair_write) begin
+        pair_written_q <= 1'b1;
+        pair_age_q <= '0;
+      end else if (pair_age_q != 4'hf) begin
+        pair_age_q <= pair_age_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (watch_write) begin
-      written_state_q <= state_wdata;
-      written_product_q <= product_wdata;
+    if (watch_write) written_state_q <= state_wdata;
+    if (watch_pair_write) written_pair_q <= pair_wdata;
+    if (watch_data) begin
+      read_state_q <= state_rdata;
+      read_pair_q <= pair_rdata;
+      read_loaded_q <= load_hit;
     end
-    if (watch_state_data) read_state_q <= state_rdata;
-    if (watch_product_data) read_product_q <= product_rdata;
+    if (watch_update) begin
+      centre_term_q <= centre_term_i;
+      tx_slope_q <= lane_ctx_i.tx_slope;
+    end
+  end
+
+  // A pass without a step keeps K and h, and folds the move of the previous step
+  // into P: P + c m_c when that step moved by m_c, plus c o.
+  logic signed [PAIR_TERM_W-1:0] read_pair_term;
+  logic signed [OFFSET_W-1:0] read_offset;
+  logic read_moved;
+  logic [TERM_W-1:0] read_term;
+  logic [TAP_POS_W-1:0] read_tap;
+  logic signed [PAIR_TERM_W-1:0] idle_pair_term;
+  logic [StateW-1:0] idle_state;
+
+  always_comb begin
+    logic [PLateW-1:0] pair_late;
+    {pair_late, read_moved, read_offset, read_term, read_tap} = read_state_q;
+    read_pair_term = signed'({pair_late, read_pair_q});
+    idle_pair_term = read_pair_term;
+    for (int index = 0; index < OFFSET_W; index++) begin
+      logic signed [PAIR_TERM_W-1:0] slope_part;
+      slope_part = PAIR_TERM_W'(signed'(centre_slope(tx_slope_q))) <<< index;
+      if (read_offset[index]) begin
+        if (index == OFFSET_W - 1) idle_pair_term = idle_pair_term - slope_part;
+        else idle_pair_term = idle_pair_term + slope_part;
+      end
+    end
+    if (read_moved) idle_pair_term = idle_pair_term + PAIR_TERM_W'(signed'(centre_term_q));
+    idle_state = {idle_pair_term[PAIR_TERM_W-1:PEarlyW], 1'b0, OFFSET_W'(0), read_term, read_tap};
   end
 
   logic idle_pass;
+  logic idle_pair_pass;
+  logic idle_pending_q;
 
-  assign idle_pass = watch_write && !write_pass.search && !load_hit;
+  // The low part of P of a pass leaves five cycles before the rest
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_pending_q <= 1'b0;
+    else if (watch_pair_write) idle_pending_q <= !pair_pass.search && !read_loaded_q;
+  end
+
+  assign idle_pair_pass = watch_pair_write && !pair_pass.search && !read_loaded_q;
+  assign idle_pass = watch_write && !write_pass.search && idle_pending_q;
 
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
   logic [Pairs-1:0][StateW-1:0] state_words;
-  logic [Pairs-1:0][RLateW-1:0] product_words;
+  logic [Pairs-1:0][PEarlyW-1:0] pair_words;
   logic pending_write;
+  logic pending_pair_write;
   logic state_linked;
 
   for (genvar pair = 0; pair < Pairs; pair++) begin : g_word
     assign state_words[pair] = u_dut.u_state_ram.g_behavioural.mem[pair];
-    assign product_words[pair] = u_dut.u_product_ram.g_behavioural.mem[pair];
+    assign pair_words[pair] = u_dut.u_pair_ram.g_behavioural.mem[pair];
   end
 
   // Engine passes and file contents against the harness, proved alongside so
   // that induction can close
   always_comb begin
     state_linked = (running_q || !issued_q) && (!written_q || issued_q) &&
+        (!pair_written_q || issued_q) &&
         (!written_q || (state_words[watch_q] == written_state_q &&
-                        product_words[watch_q] == written_product_q &&
-                        age_q == 4'(slot_q - SLOT_W'(watch_q) - SLOT_W'(AgeAfterWrite))));
+                        age_q == 4'(slot_q - SLOT_W'(watch_q) - SLOT_W'(AgeAfterWrite)))) &&
+        (!pair_written_q || (pair_words[watch_q] == written_pair_q &&
+                             pair_age_q == 4'(slot_q - SLOT_W'(watch_q) -
+                                              SLOT_W'(PairAgeAfterWrite))));
     pending_write = 1'b0;
+    pending_pair_write = 1'b0;
     for (int stage = 0; stage < WriteStage; stage++) begin
       if (u_dut.pass_q[stage] != pass_q[stage]) state_linked = 1'b0;
       if (pass_q[stage].search && !pass_q[stage].access) state_linked = 1'b0;
+      if (pass_q[stage].stepping && !pass_q[stage].search) state_linked = 1'b0;
       if (pass_q[stage].access && (!running_q ||
                                    pass_q[stage].slot != slot_q - SLOT_W'(stage + 1))) begin
         state_linked = 1'b0;
       end
-      if (pass_q[stage].access && AddrW'(pass_q[stage].slot) == watch_q) pending_write = 1'b1;
+      if (pass_q[stage].access && AddrW'(pass_q[stage].slot) == watch_q) begin
+        pending_write = 1'b1;
+        if (stage < PairWriteStage) pending_pair_write = 1'b1;
+      end
     end
     if (issued_q && !written_q && !pending_write) state_linked = 1'b0;
+    if (issued_q && !pair_written_q && !pending_pair_write) state_linked = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -317,17 +391,19 @@ module ubf_formal_delay_state
       if (CheckState) begin
         delay_state_linked : assert (state_linked);
         ram_ports_of_pass : assert (ports_ok);
-        load_replaces_write_back : assert (!load_hit || load_data_ok);
+        load_replaces_read : assert (!load_hit || load_data_ok);
         read_one_period_after_write :
-        assert (!watch_read || !issued_q || (written_q && age_q == ReadAge));
+        assert (!watch_read || !issued_q || (written_q && age_q == ReadAge &&
+                                             pair_written_q && pair_age_q == PairReadAge));
         state_read_is_last_write :
-        assert (!watch_state_data || !written_q || state_rdata == written_state_q);
-        product_read_is_last_write :
-        assert (!watch_product_data || !written_q || product_rdata == written_product_q);
+        assert (!watch_data || !written_q || state_rdata == written_state_q);
+        pair_read_is_last_write :
+        assert (!watch_data || !pair_written_q || pair_rdata == written_pair_q);
       end
       if (CheckIdle) begin
-        idle_pass_keeps_state :
-        assert (!idle_pass || (state_wdata == read_state_q && product_wdata == read_product_q));
+        idle_pass_keeps_state : assert (!idle_pass || state_wdata == idle_state);
+        idle_pass_keeps_pair :
+        assert (!idle_pair_pass || pair_wdata == idle_pair_term[PEarlyW-1:0]);
       end
     end
   end
@@ -336,24 +412,28 @@ module ubf_formal_delay_state
   ram_ports_of_pass_sva :
   assert property (@(posedge clk) disable iff (!rst_n) ports_ok);
 
-  load_replaces_write_back_sva :
+  load_replaces_read_sva :
   assert property (@(posedge clk) disable iff (!rst_n) load_hit |-> load_data_ok);
 
   read_one_period_after_write_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      watch_read && issued_q |-> written_q && age_q == ReadAge);
+      watch_read && issued_q |-> written_q && age_q == ReadAge && pair_written_q &&
+      pair_age_q == PairReadAge);
 
   state_read_is_last_write_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       watch_read && written_q |=> state_rdata == written_state_q);
 
-  product_read_is_last_write_sva :
+  pair_read_is_last_write_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      watch_read && written_q |-> ##(ProductReadStage + 2) product_rdata == written_product_q);
+      watch_read && pair_written_q |=> pair_rdata == written_pair_q);
 
   idle_pass_keeps_state_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_pass |-> state_wdata == idle_state);
+
+  idle_pass_keeps_pair_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle_pass |-> state_wdata == read_state_q && product_wdata == read_product_q);
+      idle_pair_pass |-> pair_wdata == idle_pair_term[PEarlyW-1:0]);
 `endif
 
 endmodule

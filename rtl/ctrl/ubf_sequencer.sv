@@ -128,8 +128,7 @@ module ubf_sequencer
     wait_total = WaitSumW'(fetched_desc.capture_delay) + WaitSumW'(fetched_desc.output_lag);
     rate_bad = fetched_desc.step_rate == '0 || fetched_desc.step_rate > RateOne;
     range_bad = fetched_desc.range_step == '0 || fetched_desc.range_step > RangeStepOne;
-    search_bad = !ubf_delay_pkg::search_bound_ok(fetched_desc.range_step,
-                                                desc_tx_slope(fetched_desc));
+    search_bad = !ubf_delay_pkg::range_step_ok(fetched_desc.range_step);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -2,7 +2,8 @@
 //
 // In the period of step 0 one shared multiplier forms the firing constants,
 // and every later step only adds. The per-beam update term of the delay
-// engines is kept exact at 2^-56 and rounded once per broadcast. Each step
+// engines is kept exact at 2^-56 and rounded once per broadcast, and the
+// transmit term is sent again, delayed, for each stage of the engines' search. Each step
 // period also runs one reciprocal of the aperture half-width on a shift-subtract
 // divider. The values of the step issued in period p are broadcast slot by slot
 // from time slot 8 of period p + 1, with the per-beam offsets added as the slots
@@ -49,9 +50,9 @@ module ubf_beam_geometry
   localparam int unsigned MulPW = MulAW + MulBW;
   localparam int unsigned SplitW = 17;
 
-  // The products of a new lane context settle by slot 1 of the next period.
+  // The products of a new lane context settle by slot 4 of the next period.
   // Step values advance in slot 8 of the period after a step, after both copies.
-  localparam int unsigned SetupCycles = 17;
+  localparam int unsigned SetupCycles = 20;
   localparam int unsigned AdvanceSlot = 8;
   localparam int unsigned LaunchSlot = 11;
   localparam int unsigned DelayCopySlot = BCAST_SLOT_OFFSET - 2;
@@ -106,11 +107,15 @@ module ubf_beam_geometry
 
   logic signed [KW-1:0] range_step;
   logic signed [TX_T1_W-1:0] tx_slope;
+  logic signed [CENTRE_SLOPE_W-1:0] centre_slope_value;
+  logic signed [CENTRE_MOVE_W-1:0] centre_move_value;
   logic signed [TX_T0_W-1:0] tx_offset;
   logic signed [TX_DT0_W-1:0] tx_beam_offset;
 
   assign range_step = KW'(lane_ctx_i.range_step);
   assign tx_slope = signed'(lane_ctx_i.tx_slope);
+  assign centre_slope_value = centre_slope(lane_ctx_i.tx_slope);
+  assign centre_move_value = centre_move(lane_ctx_i.tx_slope);
   assign tx_offset = signed'(lane_ctx_i.tx_offset);
   assign tx_beam_offset = signed'(lane_ctx_i.tx_beam_offset);
 
@@ -122,8 +127,10 @@ module ubf_beam_geometry
   logic signed [KSinW-1:0] step_sin_q;
   logic signed [KSlopeW-1:0] step_slope_q;
 
+  // From cycle 8 on, c = 32 T1 - 2 m_c times T0, dT0, T1 and c in two halves each,
+  // and times m_c
   always_comb begin
-    mul_a = MulAW'(tx_slope);
+    mul_a = MulAW'(centre_slope_value);
     mul_b = '0;
     case (setup_cycle)
       5'd0: begin
@@ -160,6 +167,9 @@ module ubf_beam_geometry
       5'd11: mul_b = MulBW'(tx_beam_offset >>> SplitW);
       5'd12: mul_b = MulBW'(signed'({1'b0, tx_slope[SplitW-1:0]}));
       5'd13: mul_b = MulBW'(tx_slope >>> SplitW);
+      5'd14: mul_b = MulBW'(signed'({1'b0, centre_slope_value[SplitW-1:0]}));
+      5'd15: mul_b = MulBW'(centre_slope_value >>> SplitW);
+      5'd16: mul_b = MulBW'(centre_move_value);
       default: ;
     endcase
   end
@@ -181,14 +191,15 @@ module ubf_beam_geometry
 
   // ---------------------------------------------------------------------------
   // Step values of the current step: update term V = D_b - B_b of beam 0 plus
-  // the rounding half, transmit term 16 T of beam 0, centre and aperture
+  // the rounding half, transmit term 16 T + 1/2 of beam 0, centre and aperture
   // ---------------------------------------------------------------------------
 
   logic [TermW-1:0] wide_product;
   logic [TermW-1:0] term_q;  // V + 2^31 in 2^-56
-  logic [TermW-1:0] term_step_q;  // 2^49 k^2 - 2 T1^2
-  logic [TermW-1:0] term_beam_q;  // 2^37 k S DX - 2^11 T1 dT0
-  logic [TX16_W-1:0] tx_q;  // 2^32 T
+  logic [TermW-1:0] term_step_q;  // 2^49 k^2 - 2 c T1
+  logic [TermW-1:0] term_beam_q;  // 2^37 k S DX - 2^11 c dT0
+  logic [TX16_W-1:0] tx_q;  // 2^32 T + 2^27
+  logic [CENTRE_TERM_W-1:0] centre_term_q;  // c m_c
   logic signed [CentreW-1:0] centre_acc_q;
   logic [ApertureW-1:0] aperture_acc_q;
   logic advance;
@@ -225,12 +236,20 @@ module ubf_beam_geometry
         5'd10: term_beam_operand = wide_product << 11;
         5'd11: term_beam_operand = wide_product << 28;
         5'd12: begin
-          term_operand = wide_product;
+          term_operand = wide_product << 1;
           term_step_operand = wide_product << 1;
         end
         5'd13: begin
-          term_operand = wide_product << 17;
+          term_operand = wide_product << 18;
           term_step_operand = wide_product << 18;
+        end
+        5'd14: begin
+          term_operand = wide_product;
+          term_negate  = 1'b1;
+        end
+        5'd15: begin
+          term_operand = wide_product << 17;
+          term_negate  = 1'b1;
         end
         default: ;
       endcase
@@ -243,8 +262,8 @@ module ubf_beam_geometry
 
   always_ff @(posedge clk) begin
     if (setup_start) begin
-      term_q <= TermW'(1 << (TermLowW - 1)) - (TermW'(tx_slope) << 28);
-      tx_q <= TX16_W'(tx_offset) << 13;
+      term_q <= TermW'(1 << (TermLowW - 1)) - (TermW'(centre_slope_value) << 28);
+      tx_q <= (TX16_W'(tx_offset) << 13) + TX16_W'(1 << (TX16_FRAC - 1));
     end else if (setup_q) begin
       term_q <= term_sum;
       term_step_q <= (result_cycle == 5'd0) ? wide_product << 49 : term_step_q - term_step_operand;
@@ -253,6 +272,7 @@ module ubf_beam_geometry
       if (result_cycle == 5'd2) step_sin_q <= KSinW'(product);
       if (result_cycle == 5'd4) aperture_acc_q <= ApertureW'(product);
       if (result_cycle == 5'd5) centre_acc_q <= CentreW'(product) + CentreW'(1 << 11);
+      if (result_cycle == 5'd16) centre_term_q <= CENTRE_TERM_W'(product);
     end else if (advance) begin
       term_q <= term_sum;
       tx_q <= tx_q + TX16_W'(tx_slope);
@@ -484,6 +504,19 @@ module ubf_beam_geometry
     centre_walk_q <= centre_walk;
   end
 
+  // Update term and transmit term of the slots that the engines' later
+  // stages work on
+  localparam int unsigned HistoryDepth = FINAL_BASE_LAG - 1;
+
+  logic [BEAM_TERM_W-1:0] term_late_q;
+  logic [HistoryDepth-1:0][TX16_W-1:0] tx_history_q;
+
+  always_ff @(posedge clk) begin
+    term_late_q <= term_high_q;
+    tx_history_q[0] <= tx_walk_q;
+    for (int age = 1; age < HistoryDepth; age++) tx_history_q[age] <= tx_history_q[age-1];
+  end
+
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
@@ -499,8 +532,13 @@ module ubf_beam_geometry
       delay_bcast_o.first <= running && source.step && source.tag.first;
       delay_bcast_o.active <= next_active;
       delay_bcast_o.slot <= next_slot;
-      delay_bcast_o.tx16 <= tx_walk;
-      delay_bcast_o.beam_term <= term_high;
+      delay_bcast_o.base <= tx_walk_q[TX16_W-1:TX16_FRAC];
+      delay_bcast_o.centre_term <= centre_term_q;
+      delay_bcast_o.beam_term <= term_late_q;
+      for (int stage = 0; stage < FRACTION_STAGES; stage++) begin
+        delay_bcast_o.fraction[stage] <= tx_history_q[FRACTION_LAG+stage-2][FRACTION_W-1:0];
+      end
+      delay_bcast_o.final_base <= tx_history_q[FINAL_BASE_LAG-2][TX16_W-1:TX16_FRAC];
 
       apod_bcast_o.centre <= centre_saturated;
       apod_bcast_o.gain_mant <= source.gain_mant;

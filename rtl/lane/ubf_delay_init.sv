@@ -6,8 +6,8 @@
 // root of the integer part of 256 d^2 gives s = floor(16 d), and the tap
 // position K = s + floor(16 T + 1/2) is correct or one low, which the first
 // search of the engine repairs. The midpoint term h = 256 d^2 - Y^2 is formed
-// exactly for that K from the root's remainder and one multiply, and R = T1 K
-// from a second use of the shared multiplier.
+// exactly for that K from the root's remainder and one multiply, and the pair
+// term P = c K + D_e from a second use of the shared multiplier.
 module ubf_delay_init
   import ubf_pkg::*;
 #(
@@ -137,16 +137,27 @@ module ubf_delay_init
   logic setup;
   assign setup = (state_q == StSetup);
 
+  // The setup products land three cycles after their issue. The result index is
+  // registered, so the decode that selects a product's walk register does not
+  // follow the count's own subtraction.
+  logic [5:0] result_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) result_step_q <= '1;
+    else if (state_q == StSetup) result_step_q <= count_q - 6'd2;
+    else result_step_q <= 6'd61;
+  end
+
   // ---------------------------------------------------------------------------
-  // Shared multiplier: firing constants during setup, R = T1 K during issue
+  // Shared multiplier: firing constants during setup, c K during issue
   // ---------------------------------------------------------------------------
 
-  logic signed [TX_T1_W-1:0] slope;
+  logic signed [CENTRE_SLOPE_W-1:0] slope;
   logic signed [PITCH_W:0] pitch;
   logic signed [POS_W-1:0] origin;
   logic signed [POS_W-1:0] spacing;
 
-  assign slope = signed'(init_ctx_i.tx_slope);
+  assign slope = centre_slope(init_ctx_i.tx_slope);
   assign pitch = {1'b0, init_ctx_i.settings.element_pitch};
   assign origin = signed'(init_ctx_i.beam_origin);
   assign spacing = signed'(init_ctx_i.beam_spacing);
@@ -269,7 +280,7 @@ module ubf_delay_init
   logic [5:0] result_step;
   logic signed [WalkW-1:0] wide_product;
 
-  assign result_step  = count_q - 6'd3;
+  assign result_step  = result_step_q;
   assign wide_product = WalkW'(product);
 
   always_ff @(posedge clk) begin
@@ -674,8 +685,8 @@ module ubf_delay_init
       load_o.slot <= load_tag.slot;
       load_o.tap <= TAP_POS_W'(tap_q[2]);
       load_o.term <= TERM_W'(midpoint_sum >>> (FracW - TERM_FRAC));
-      load_o.product <= PRODUCT_W'(product);
-      load_o.channel_term <= CHANNEL_TERM_W'(channel_term_q >>> 13);
+      load_o.pair_term <= PAIR_TERM_W'(product) +
+          (PAIR_TERM_W'(channel_term_q >>> 13) << (TERM_FRAC - CHANNEL_TERM_FRAC));
       load_o.element_pos <= POS_W'(element_q >>> 18);
     end
   end

@@ -8,34 +8,54 @@ package ubf_delay_pkg;
   localparam int unsigned TX16_W = 49;
   localparam int unsigned TX16_FRAC = 28;
 
-  // Midpoint variable h in (1/16 sample)^2, taken modulo 2^28
+  // Midpoint variable h in (1/16 sample)^2, taken modulo 2^55
   localparam int unsigned TERM_W = 55;
   localparam int unsigned TERM_FRAC = 27;
 
-  // Pair term R = T1 K in 1/16 sample, exact, taken modulo 2^23
-  localparam int unsigned PRODUCT_W = 55;
-  localparam int unsigned PRODUCT_FRAC = 32;
+  // Pair term P = c K + D_e on the grid of h, exact; its true value fits 50 bits
+  localparam int unsigned PAIR_TERM_W = 50;
 
-  // Step increments of h, rounded to 2^-24, the beam term modulo 2^28
-  localparam int unsigned CHANNEL_TERM_W = 45;
-  localparam int unsigned CHANNEL_TERM_FRAC = 24;
+  // Per-step broadcast increment of h, rounded to 2^-24, modulo 2^52
   localparam int unsigned BEAM_TERM_W = 52;
   localparam int unsigned BEAM_TERM_FRAC = 24;
 
-  // Search moves per step, +-2^(SEARCH_MOVES-1) down to +-1
-  localparam int unsigned SEARCH_MOVES = 6;
+  // Per-channel part of the step increment, rounded to 2^-24
+  localparam int unsigned CHANNEL_TERM_FRAC = 24;
+
+  // c m_c on the grid of h, exact: c is below 1 and m_c at most 32 in magnitude
+  localparam int unsigned CENTRE_TERM_W = 34;
+
+  // c = 32 T1 - 2 m_c on the grid of h
+  localparam int unsigned CENTRE_SLOPE_W = 28;
+  // m_c = round(16 T1)
+  localparam int unsigned CENTRE_MOVE_W = 7;
+
+  // Fraction of 16 T + 1/2, common to every pair of a beam
+  localparam int unsigned FRACTION_W = 28;
+
+  // Search moves per step, +-2^(SEARCH_MOVES-1) down to +-1, then the correction.
+  // The search reaches offsets from -2^SEARCH_MOVES to 2^SEARCH_MOVES - 1.
+  localparam int unsigned SEARCH_MOVES = 4;
+  localparam int unsigned OFFSET_W = SEARCH_MOVES + 1;
+
+  // Largest range step a descriptor may carry, dr = 3/4
+  localparam int unsigned RANGE_STEP_MAX = 3 << (ubf_pkg::RANGE_STEP_FRAC - 2);
 
   // Broadcast slot s of the step issued in period p leaves the beam geometry in
   // the cycle where time slot (s + BCAST_SLOT_OFFSET) mod 16 of period p + 1 runs.
   localparam int unsigned BCAST_SLOT_OFFSET = 8;
 
   // Cycles from a slot's broadcast to the tap position of its pair
-  localparam int unsigned DELAY_LATENCY = 9;
+  localparam int unsigned DELAY_LATENCY = SEARCH_MOVES + 5;
 
-  // A load for slot s is taken in the cycle LOAD_LAG cycles after a broadcast of
-  // slot s in a period without a step, which is the cycle that broadcasts slot
-  // (s + LOAD_LAG) mod 16.
-  localparam int unsigned LOAD_LAG = 11;
+  // A load for slot s is taken in the cycle after a broadcast of slot s in a
+  // period without a step, in place of the state read for it.
+  localparam int unsigned LOAD_LAG = 1;
+
+  // Broadcast fields follow the slot by the cycle of the engine that uses them
+  localparam int unsigned FRACTION_STAGES = SEARCH_MOVES + 1;
+  localparam int unsigned FRACTION_LAG = 3;
+  localparam int unsigned FINAL_BASE_LAG = SEARCH_MOVES + 3;
 
   // Cycles from the issue of a pair in the initialization unit to its load
   localparam int unsigned INIT_LATENCY = 26;
@@ -56,29 +76,47 @@ package ubf_delay_pkg;
     return (cycles + ubf_pkg::SLOTS - 1) / ubf_pkg::SLOTS;
   endfunction
 
-  // One step moves K by less than 16 (dr + |T1|) + 2 including the engine's own
-  // rounding, and the search reaches 2^SEARCH_MOVES - 1 either way, so the
-  // descriptor must keep 16 (dr + |T1|) <= 2^SEARCH_MOVES - 2. The sum is formed
-  // in units of 2^-32 sample.
-  function automatic bit search_bound_ok(input logic [ubf_pkg::RANGE_STEP_W-1:0] range_step,
-                                         input logic [ubf_pkg::TX_T1_W-1:0] tx_slope);
-    logic [ubf_pkg::TX_T1_W-1:0] slope_abs;
-    logic [ubf_pkg::TX_T1_W+1:0] total;
-    slope_abs = tx_slope[ubf_pkg::TX_T1_W-1] ? -tx_slope : tx_slope;
-    total = (ubf_pkg::TX_T1_W + 2)'(range_step) << (ubf_pkg::TX_T1_FRAC - ubf_pkg::RANGE_STEP_FRAC);
-    total = total + (ubf_pkg::TX_T1_W + 2)'(slope_abs);
-    return total <= ((ubf_pkg::TX_T1_W + 2)'((1 << SEARCH_MOVES) - 2) << (ubf_pkg::TX_T1_FRAC - 4));
+  // A step moves K by less than 16 dr + 3/2 beside the centre move, so with
+  // dr <= 3/4 every step stays inside the reach of the search.
+  function automatic bit range_step_ok(input logic [ubf_pkg::RANGE_STEP_W-1:0] range_step);
+    return range_step <= ubf_pkg::RANGE_STEP_W'(RANGE_STEP_MAX);
   endfunction
 
-  // Per-slot terms broadcast to every delay engine
+  // The centre move m_c = round(16 T1), ties up, and c = 32 T1 - 2 m_c in 2^-27.
+  // With T1 in 2^-32, c is the low 28 bits of T1 taken as a signed number.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The integer bits of T1 only set m_c.
+  function automatic logic signed [CENTRE_SLOPE_W-1:0] centre_slope(
+      input logic [ubf_pkg::TX_T1_W-1:0] tx_slope);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return signed'(tx_slope[CENTRE_SLOPE_W-1:0]);
+  endfunction
+
+  function automatic logic signed [CENTRE_MOVE_W-1:0] centre_move(
+      input logic [ubf_pkg::TX_T1_W-1:0] tx_slope);
+    return CENTRE_MOVE_W'(signed'(tx_slope[ubf_pkg::TX_T1_W-1:CENTRE_SLOPE_W])) +
+        CENTRE_MOVE_W'(tx_slope[CENTRE_SLOPE_W-1]);
+  endfunction
+
+  // Per-slot terms broadcast to every delay engine. The slot fields describe
+  // the slot of this cycle, and the others the slot broadcast as many cycles
+  // earlier as the engine stage that uses them.
   typedef struct packed {
-    logic                       valid;
-    logic                       step;
-    logic                       first;
-    logic                       active;
-    logic [ubf_pkg::SLOT_W-1:0] slot;
-    logic [TX16_W-1:0]          tx16;
-    logic [BEAM_TERM_W-1:0]     beam_term;
+    logic                                           valid;
+    logic                                           step;
+    logic                                           first;
+    logic                                           active;
+    logic [ubf_pkg::SLOT_W-1:0]                     slot;
+    // one cycle late
+    logic [TAP_POS_W-1:0]                           base;
+    // two cycles late
+    logic [BEAM_TERM_W-1:0]                         beam_term;
+    // the same for every slot of a firing
+    logic [CENTRE_TERM_W-1:0]                       centre_term;
+    // FRACTION_LAG to FRACTION_LAG + SEARCH_MOVES cycles late, one entry per stage
+    logic [FRACTION_STAGES-1:0][FRACTION_W-1:0]     fraction;
+    // FINAL_BASE_LAG cycles late
+    logic [TAP_POS_W-1:0]                           final_base;
   } delay_bcast_t;
 
   // State of one pair at the start depth, from the initialization unit
@@ -88,8 +126,7 @@ package ubf_delay_pkg;
     logic [ubf_pkg::SLOT_W-1:0] slot;
     logic [TAP_POS_W-1:0]       tap;
     logic [TERM_W-1:0]          term;
-    logic [PRODUCT_W-1:0]       product;
-    logic [CHANNEL_TERM_W-1:0]  channel_term;
+    logic [PAIR_TERM_W-1:0]     pair_term;
     logic [ubf_pkg::POS_W-1:0]  element_pos;
   } delay_load_t;
 

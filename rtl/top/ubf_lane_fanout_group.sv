@@ -95,14 +95,16 @@ module ubf_lane_fanout_group
   logic [WINDOW_WORD_INDEX_W-1:0] window_word_q;
   logic [WINDOW_DEAD_W-1:0] window_dead_q;
   logic [WINDOW_WORD_WEIGHTS-1:0][LANE_WEIGHT_W-1:0] window_weight_q;
-  logic [ubf_delay_pkg::TX16_W-1:0] bcast_tx16_q;
+  logic [ubf_delay_pkg::TAP_POS_W-1:0] bcast_base_q;
   logic [ubf_delay_pkg::BEAM_TERM_W-1:0] bcast_beam_term_q;
+  logic [ubf_delay_pkg::CENTRE_TERM_W-1:0] bcast_centre_term_q;
+  logic [ubf_delay_pkg::FRACTION_STAGES-1:0][ubf_delay_pkg::FRACTION_W-1:0] bcast_fraction_q;
+  logic [ubf_delay_pkg::TAP_POS_W-1:0] bcast_final_base_q;
   logic [6:0] load_lane_q;
   logic [SLOT_W-1:0] load_slot_q;
   logic [ubf_delay_pkg::TAP_POS_W-1:0] load_tap_q;
   logic [ubf_delay_pkg::TERM_W-1:0] load_term_q;
-  logic [ubf_delay_pkg::PRODUCT_W-1:0] load_product_q;
-  logic [ubf_delay_pkg::CHANNEL_TERM_W-1:0] load_channel_term_q;
+  logic [ubf_delay_pkg::PAIR_TERM_W-1:0] load_pair_term_q;
   logic [POS_W-1:0] load_element_pos_q;
   ubf_apod_bcast_t apod_bcast_q;
 
@@ -115,14 +117,16 @@ module ubf_lane_fanout_group
     window_word_q <= lane_ctx_i.window_load.word;
     window_dead_q <= lane_ctx_i.window_load.dead;
     window_weight_q <= lane_ctx_i.window_load.weight;
-    bcast_tx16_q <= delay_bcast_i.tx16;
+    bcast_base_q <= delay_bcast_i.base;
     bcast_beam_term_q <= delay_bcast_i.beam_term;
+    bcast_centre_term_q <= delay_bcast_i.centre_term;
+    bcast_fraction_q <= delay_bcast_i.fraction;
+    bcast_final_base_q <= delay_bcast_i.final_base;
     load_lane_q <= delay_load_i.lane;
     load_slot_q <= delay_load_i.slot;
     load_tap_q <= delay_load_i.tap;
     load_term_q <= delay_load_i.term;
-    load_product_q <= delay_load_i.product;
-    load_channel_term_q <= delay_load_i.channel_term;
+    load_pair_term_q <= delay_load_i.pair_term;
     load_element_pos_q <= delay_load_i.element_pos;
     apod_bcast_q <= apod_bcast_i;
   end
@@ -140,16 +144,18 @@ module ubf_lane_fanout_group
     delay_bcast_o.first = bcast_first_q;
     delay_bcast_o.active = bcast_active_q;
     delay_bcast_o.slot = bcast_slot_q;
-    delay_bcast_o.tx16 = bcast_tx16_q;
+    delay_bcast_o.base = bcast_base_q;
     delay_bcast_o.beam_term = bcast_beam_term_q;
+    delay_bcast_o.centre_term = bcast_centre_term_q;
+    delay_bcast_o.fraction = bcast_fraction_q;
+    delay_bcast_o.final_base = bcast_final_base_q;
 
     delay_load_o.valid = load_valid_q;
     delay_load_o.lane = load_lane_q;
     delay_load_o.slot = load_slot_q;
     delay_load_o.tap = load_tap_q;
     delay_load_o.term = load_term_q;
-    delay_load_o.product = load_product_q;
-    delay_load_o.channel_term = load_channel_term_q;
+    delay_load_o.pair_term = load_pair_term_q;
     delay_load_o.element_pos = load_element_pos_q;
   end
 

@@ -136,6 +136,7 @@ module tb_delay_bench
     real   slope;        // 1 / (2 F#)
     real   min_half;     // h_min in samples
     int    reset_at;     // steps before a reset, -1 for a reset during initialization
+    int    reach;        // change of K beside m_c the line must reach, 0 for any
   } geometry_t;
 
   // Physical transmit and probe of one firing, for the reference
@@ -216,8 +217,8 @@ module tb_delay_bench
     ctx.tx_offset = TX_T0_W'(t0);
     ctx.tx_beam_offset = TX_DT0_W'(dt0);
     ctx.tx_slope = TX_T1_W'(t1);
-    if (!search_bound_ok(ctx.range_step, ctx.tx_slope)) begin
-      $display("ERROR: %s is outside the search bound", g.name);
+    if (!range_step_ok(ctx.range_step)) begin
+      $display("ERROR: %s is outside the range-step bound", g.name);
     end
   endfunction
 
@@ -291,15 +292,26 @@ module tb_delay_bench
   typedef struct {
     longint tap;
     longint term;
-    longint product;
-    longint channel_term;
+    longint pair_term;
     longint element_pos;
   } load_model_t;
+
+  // Centre move m_c = round(16 T1), ties up, and c = 32 T1 - 2 m_c in 2^-27
+  function automatic longint field_centre_move(input ubf_lane_ctx_t ctx);
+    wide_t slope;
+    slope = wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W));
+    return longint'((slope + (wide_t'(1) <<< 27)) >>> 28);
+  endfunction
+
+  function automatic wide_t field_centre_slope(input ubf_lane_ctx_t ctx);
+    return wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W)) -
+        (wide_t'(field_centre_move(ctx)) <<< 28);
+  endfunction
 
   function automatic load_model_t expected_load(input ubf_lane_ctx_t ctx, input int channel,
                                                 input int beam);
     load_model_t model;
-    wide_t square, transmit, y, term, m, pitch, step_sin;
+    wide_t square, transmit, y, term, m, pitch, step_sin, channel_term;
     longint root, tap;
     square = field_square(ctx, channel, beam, 0);
     root = isqrt(longint'(square >>> 44));
@@ -313,14 +325,16 @@ module tb_delay_bench
     step_sin = wide_t'(ctx.range_step) * wide_t'(sext(longint'(ctx.sin_theta), SIN_W));
     model.tap = wrap(wide_t'(tap), TAP_POS_W);
     model.term = wrap(term, TERM_W);
-    model.product = wrap(wide_t'(tap) * wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W)), PRODUCT_W);
-    model.channel_term = wrap(((-step_sin * m * pitch) + (wide_t'(1) <<< 12)) >>> 13,
-                              CHANNEL_TERM_W);
+    channel_term = ((-step_sin * m * pitch) + (wide_t'(1) <<< 12)) >>> 13;
+    model.pair_term = wrap(wide_t'(tap) * field_centre_slope(ctx) + (channel_term <<< 3),
+                           PAIR_TERM_W);
     model.element_pos = wrap((m * pitch + (wide_t'(1) <<< 17)) >>> 18, POS_W);
     return model;
   endfunction
 
-  // Broadcast update term of step j and beam b, rounded to 2^-24
+  // Broadcast update term of step j and beam b, rounded to 2^-24: the first
+  // difference of 256 d^2 without its channel part, minus c (16 T(j - 1) + 1/2)
+  // and c^2 / 4, in 2^-56 before the rounding
   function automatic longint expected_beam_term(input ubf_lane_ctx_t ctx, input int beam,
                                                 input int index);
     wide_t k, n, sin_k, origin, slope, value;
@@ -329,9 +343,10 @@ module tb_delay_bench
     sin_k = k * wide_t'(sext(longint'(ctx.sin_theta), SIN_W));
     origin = wide_t'(sext(longint'(ctx.beam_origin), POS_W)) +
         wide_t'(beam) * wide_t'(sext(longint'(ctx.beam_spacing), POS_W));
-    slope = wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W));
-    value = ((k * k * (2 * n - 1)) <<< 48) + ((sin_k * origin) <<< 37) - (slope <<< 28) -
-        ((slope * field_transmit(ctx, beam, index)) <<< 1) + slope * slope;
+    slope = field_centre_slope(ctx);
+    value = ((k * k * (2 * n - 1)) <<< 48) + ((sin_k * origin) <<< 37) -
+        ((slope * (field_transmit(ctx, beam, index - 1) + (wide_t'(1) <<< 27))) <<< 1) -
+        slope * slope;
     return wrap((value + (wide_t'(1) <<< 31)) >>> 32, BEAM_TERM_W);
   endfunction
 
@@ -376,8 +391,8 @@ module tb_delay_bench
   // Broadcast slot and step flag of the last LOAD_LAG cycles
   logic [LOAD_LAG-1:0][SLOT_W:0] bcast_history;
   always_ff @(posedge clk) begin
-    bcast_history <= {bcast_history[LOAD_LAG-2:0], {delay_bcast.valid && delay_bcast.step,
-                                                    delay_bcast.slot}};
+    bcast_history[0] <= {delay_bcast.valid && delay_bcast.step, delay_bcast.slot};
+    for (int age = 1; age < LOAD_LAG; age++) bcast_history[age] <= bcast_history[age-1];
   end
 
   longint unsigned checked = 0;
@@ -393,6 +408,14 @@ module tb_delay_bench
   real case_field_worst = 0.0;
   int errors = 0;
   int apod_checked = 0;
+  // Change of K beside the centre move, per pair from one step to the next
+  longint last_tap[Lanes][SLOTS];
+  int last_index[Lanes][SLOTS];
+  int case_offset_high = 0;
+  longint unsigned case_off_rounded = 0;
+  int case_offset_low = 0;
+  int offset_high = 0;
+  int offset_low = 0;
   int case_loads = 0;
 
   task automatic fail(input string reason);
@@ -436,8 +459,21 @@ module tb_delay_bench
           if (field_error < 0.0) field_error = -field_error;
           checked++;
           case_checked++;
+          if (last_index[lane][tag.slot] == index - 1) begin
+            int offset;
+            offset = int'(tap_pos - last_tap[lane][tag.slot] - field_centre_move(lane_ctx));
+            if (offset > case_offset_high) case_offset_high = offset;
+            if (offset < case_offset_low) case_offset_low = offset;
+            if (offset > offset_high) offset_high = offset;
+            if (offset < offset_low) offset_low = offset;
+          end
+          last_tap[lane][tag.slot] = tap_pos;
+          last_index[lane][tag.slot] = index;
           if (error <= 1.0 / 32.0) within_half++;
-          if (tap_pos != longint'($floor(16.0 * expected + 0.5))) off_rounded++;
+          if (tap_pos != longint'($floor(16.0 * expected + 0.5))) begin
+            off_rounded++;
+            case_off_rounded++;
+          end
           if (error > worst_error) worst_error = error;
           if (error > case_worst) case_worst = error;
           if (field_error > worst_field_error) worst_field_error = field_error;
@@ -474,24 +510,76 @@ module tb_delay_bench
 
 `endif
 
-  // Broadcasts
+  // Broadcasts. The slot fields describe the slot of the cycle, and the other
+  // fields the slot as many cycles earlier as the engine stage that uses them.
+  typedef struct {
+    bit     valid;
+    int     beam;
+    int     index;
+    longint base;
+    longint fraction;
+    longint term;
+  } bcast_model_t;
+
+  localparam int BcastAges = FINAL_BASE_LAG + 1;
+  bcast_model_t bcast_models[BcastAges];
+
+  always @(negedge clk) begin
+    bcast_model_t now;
+    now.valid = 1'b0;
+    if (rst_n && slot_tag.valid) begin
+      wide_t transmit;
+      now.valid = 1'b1;
+      now.beam = int'(slot_beam(Cfg, 32'(slot_tag.slot)));
+      now.index = int'(slot_tag.index);
+      transmit = field_transmit(lane_ctx, now.beam, now.index) + (wide_t'(1) <<< 27);
+      now.base = wrap(transmit >>> 28, TAP_POS_W);
+      now.fraction = wrap(transmit, FRACTION_W);
+      now.term = expected_beam_term(lane_ctx, now.beam, now.index);
+    end
+    for (int age = BcastAges - 1; age > 0; age--) bcast_models[age] = bcast_models[age-1];
+    bcast_models[0] = now;
+    if (!rst_n) begin
+      for (int age = 0; age < BcastAges; age++) bcast_models[age].valid = 1'b0;
+    end else begin
+      bcast_model_t late;
+      late = bcast_models[1];
+      if (late.valid) begin
+        bcast_checked++;
+        if (longint'(delay_bcast.base) != late.base ||
+            longint'(delay_bcast.centre_term) !=
+            wrap(field_centre_slope(lane_ctx) * wide_t'(field_centre_move(lane_ctx)),
+                 CENTRE_TERM_W)) begin
+          fail($sformatf("step %0d beam %0d: base %h centre %h, expected %h", late.index,
+                         late.beam, delay_bcast.base, delay_bcast.centre_term, late.base));
+        end
+      end
+      late = bcast_models[2];
+      if (late.valid && longint'(delay_bcast.beam_term) != late.term) begin
+        fail($sformatf("step %0d beam %0d: beam term %h, expected %h", late.index, late.beam,
+                       delay_bcast.beam_term, late.term));
+      end
+      for (int stage = 0; stage < FRACTION_STAGES; stage++) begin
+        late = bcast_models[FRACTION_LAG+stage];
+        if (late.valid && longint'(delay_bcast.fraction[stage]) != late.fraction) begin
+          fail($sformatf("step %0d beam %0d: fraction %0d is %h, expected %h", late.index,
+                         late.beam, stage, delay_bcast.fraction[stage], late.fraction));
+        end
+      end
+      late = bcast_models[FINAL_BASE_LAG];
+      if (late.valid && longint'(delay_bcast.final_base) != late.base) begin
+        fail($sformatf("step %0d beam %0d: final base %h, expected %h", late.index, late.beam,
+                       delay_bcast.final_base, late.base));
+      end
+    end
+  end
+
   always @(negedge clk) begin
     if (rst_n && slot_tag.valid) begin
-      longint centre, term, transmit;
+      longint centre;
       int mant, shift, beam, index;
       beam = int'(slot_beam(Cfg, 32'(slot_tag.slot)));
       index = int'(slot_tag.index);
-      bcast_checked++;
-      transmit = wrap(field_transmit(lane_ctx, beam, index), TX16_W);
-      term = expected_beam_term(lane_ctx, beam, index);
-      if (longint'(delay_bcast.tx16) != transmit) begin
-        fail($sformatf("step %0d beam %0d: tx16 %h, expected %h", index, beam, delay_bcast.tx16,
-                       transmit));
-      end
-      if (longint'(delay_bcast.beam_term) != term) begin
-        fail($sformatf("step %0d beam %0d: beam term %h, expected %h", index, beam,
-                       delay_bcast.beam_term, term));
-      end
       if (delay_bcast.first !== slot_tag.first) fail("broadcast first flag");
 
       reference_apod(lane_ctx, beam, index, centre, mant, shift);
@@ -541,22 +629,19 @@ module tb_delay_bench
         loads_checked++;
         case_loads++;
         if (longint'(delay_load.tap) != model.tap || longint'(delay_load.term) != model.term ||
-            longint'(delay_load.product) != model.product ||
-            longint'(delay_load.channel_term) != model.channel_term ||
+            longint'(delay_load.pair_term) != model.pair_term ||
             longint'(delay_load.element_pos) != model.element_pos) begin
           fail($sformatf(
-               "load channel %0d beam %0d: K %h h %h R %h D %h pos %h, expected %h %h %h %h %h",
+               "load channel %0d beam %0d: K %h h %h P %h pos %h, expected %h %h %h %h",
                channel,
                beam,
                delay_load.tap,
                delay_load.term,
-               delay_load.product,
-               delay_load.channel_term,
+               delay_load.pair_term,
                delay_load.element_pos,
                model.tap,
                model.term,
-               model.product,
-               model.channel_term,
+               model.pair_term,
                model.element_pos
                ));
         end
@@ -601,6 +686,9 @@ module tb_delay_bench
     case_loads = 0;
     case_worst = 0.0;
     case_field_worst = 0.0;
+    case_offset_high = 0;
+    case_offset_low = 0;
+    case_off_rounded = 0;
 
     wait_slot(15);
     #0.1;
@@ -669,8 +757,13 @@ module tb_delay_bench
     step.first = 1'b0;
     step.last  = 1'b0;
     for (int period = 0; period < 4; period++) wait_slot(15);
-    $display("%-32s %6d steps %9d taps, error %.6f before and %.5f after rounding", g.name,
-             g.steps, case_checked, case_field_worst, case_worst);
+    $display("%-36s %5d steps %8d taps, error %.7f before, %.5f after rounding, %0d off it, K - m_c %0d to %0d",
+             g.name, g.steps, case_checked, case_field_worst, case_worst, case_off_rounded,
+             case_offset_low, case_offset_high);
+    if (g.reach != 0 && case_offset_high != g.reach) begin
+      fail($sformatf("%s: K moved at most %0d beside m_c, expected %0d", g.name, case_offset_high,
+                     g.reach));
+    end
   endtask
 
   function automatic geometry_t geometry(input string name, input real origin, input real spacing,
@@ -696,6 +789,7 @@ module tb_delay_bench
     g.slope = 0.25;
     g.min_half = 2.0;
     g.reset_at = 0;
+    g.reach = 0;
     return g;
   endfunction
 
@@ -726,21 +820,30 @@ module tb_delay_bench
     cases.push_back(geometry("focused n0 3000 c 1480", -9.7, spread, 0.0, 0.5, 3000, short_line));
     cases[$].sound = 1480.0;
     // Deepest line a descriptor allows (n0 + N = 16384) at the widest range step
-    g = geometry("largest depth dr max", 1.1, spread, 0.0, 511.0 / 256.0, 16384 - short_line,
-                 short_line);
+    g = geometry("largest depth dr max", 1.1, spread, 0.0, 0.75, 16384 - short_line, short_line);
     g.slope_sign = 0.94;
+    cases.push_back(g);
+    // Transmit slope of zero, and falling with depth
+    g = geometry("T1 zero", -0.4, spread, 10.0, 0.5, 200, short_line);
+    g.slope_sign = 0.0;
+    cases.push_back(g);
+    g = geometry("T1 negative", 0.9, spread, -5.0, 0.625, 1500, short_line);
+    g.slope_sign = -0.8;
     cases.push_back(g);
     // Receive steering
     cases.push_back(geometry("steered +20", -6.0, spread, 20.0, 0.75, 100, short_line));
     cases.push_back(geometry("steered -20", 6.0, spread, -20.0, 0.75, 600, short_line));
-    cases.push_back(geometry("steered +45 dr 1", -20.0, spread, 45.0, 1.0, 50, short_line));
+    cases.push_back(geometry("steered +45 dr 3/4", -20.0, spread, 45.0, 0.75, 50, short_line));
     cases.push_back(geometry("steered -45 dr 1/256", 20.0, 1.5 * spread, -45.0, 1.0 / 256.0, 2,
                              short_line));
     // Plane waves with matched range step and step rate
-    g = plane("plane 0", 0.0, 0.0, 1.0, 0, short_line);
+    g = plane("plane 0", 0.0, 0.0, 0.75, 0, short_line);
     cases.push_back(g);
     g = plane("plane +30", 30.0, 0.0, 0.54, 64, LongLine);
     g.rate = 1.0 / (0.54 * (1.0 + $cos(Pi / 6.0)));
+    cases.push_back(g);
+    g = plane("plane +30 dr 3/4", 30.0, 0.0, 0.75, 0, LongLine);
+    g.rate = 1.0 / (0.75 * (1.0 + $cos(Pi / 6.0)));
     cases.push_back(g);
     g = plane("plane -30 steer -20", -30.0, -20.0, 0.55, 2000, short_line);
     g.rate = 0.95;
@@ -751,12 +854,13 @@ module tb_delay_bench
     g = plane("plane -45 steer +45", -45.0, 45.0, 0.5, 300, short_line);
     g.rate = 0.5;
     cases.push_back(g);
-    // Transmit slope at the ends of its range
-    g = plane("slope +1.875 dr 1.875", 0.0, 0.0, 1.875, 500, short_line);
+    // Transmit slope near the ends of its range, which the search no longer bounds
+    g = plane("slope +1.875 dr 3/4", 0.0, 0.0, 0.75, 500, short_line);
+    g.slope_sign = 2.5;
     g.tx_lag = -40.0;
     cases.push_back(g);
-    g = plane("slope -1.875 dr 1.875", 0.0, 0.0, 1.875, 8000, short_line);
-    g.slope_sign = -1.0;
+    g = plane("slope -1.875 dr 3/4", 0.0, 0.0, 0.75, 8000, short_line);
+    g.slope_sign = -2.5;
     g.tx_lag = 200.0;
     cases.push_back(g);
     // Skin line: beams on elements (pitch 7.3125 samples), and a few LSBs beside them
@@ -773,6 +877,18 @@ module tb_delay_bench
     g.origin_lsb = -2;
     g.steer_deg = 45.0;
     g.range_step = 1.0 / 256.0;
+    cases.push_back(g);
+    // Range step at its bound with a beam on an element from depth 0, where d
+    // grows by the whole range step; then 16 T1 just below a rounding tie, so that
+    // K moves 13 beside m_c, the most the bound allows
+    g = geometry("dr 3/4 beside the focal point", -1.0, 1.0, 0.0, 0.75, 0, short_line);
+    g.pitch_mm = 7.3125 * 1540.0 / SampleRate * 1.0e3;
+    g.plane = 1'b1;
+    g.tx_lag = 0.0;
+    cases.push_back(g);
+    g.name = "largest offset from m_c";
+    g.slope_sign = 0.4873 / 16.0 / 0.75;
+    g.reach = 13;
     cases.push_back(g);
     // Resets during initialization and in the middle of a line, each followed by a clean line
     g = geometry("reset in initialization", 0.0, spread, 10.0, 0.5, 300, 100);
@@ -802,6 +918,7 @@ module tb_delay_bench
       cases.push_back(g);
     end
 
+    foreach (last_index[lane, slot]) last_index[lane][slot] = -2;
     step = '0;
     init_ctx = '0;
     lane_ctx = '0;
