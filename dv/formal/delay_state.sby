@@ -12,7 +12,7 @@ smtbmc yices
 read_slang -D SYNTHESIS -D FORMAL -G CheckState=1 -G CheckIdle=0 ubf_pkg.sv ubf_delay_pkg.sv ubf_ram_1r1w.sv ubf_delay_engine.sv ubf_formal_delay_state.sv --top ubf_formal_delay_state
 prep -top ubf_formal_delay_state
 flatten
-cutpoint w:u_dut.write_term_q w:u_dut.write_tap_q w:u_dut.write_offset_q w:u_dut.write_pair_q w:u_dut.pair_early_q
+cutpoint w:u_dut.write_term_q w:u_dut.write_tap_q w:u_dut.write_offset_q w:u_dut.write_pair_q
 opt_clean
 setundef -anyseq
 

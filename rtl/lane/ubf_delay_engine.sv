@@ -116,7 +116,7 @@ module ubf_delay_engine
   ) u_pair_ram (
       .clk    (clk),
       .we_i   (pair_we),
-      .waddr_i(AddrW'(pass_q[2].slot)),
+      .waddr_i(AddrW'(pass_q[1].slot)),
       .wdata_i(pair_wdata),
       .wmask_i('1),
       .re_i   (pair_re),
@@ -151,8 +151,6 @@ module ubf_delay_engine
   logic [KW-1:0] read_tap;
   term_t read_term;
   logic [PW-1:0] read_pair;
-  logic signed [OW-1:0] read_offset;
-  logic read_moved;
 
   assign load_hit = delay_load_i.valid && (7'(lane_index_i) == delay_load_i.lane);
 
@@ -161,11 +159,10 @@ module ubf_delay_engine
       read_tap = delay_load_i.tap;
       read_term = delay_load_i.term;
       read_pair = delay_load_i.pair_term;
-      read_offset = '0;
-      read_moved = 1'b0;
     end else begin
-      {read_pair[PW-1:PEarlyW], read_moved, read_offset, read_term, read_tap} = state_rdata;
-      read_pair[PEarlyW-1:0] = pair_rdata;
+      read_tap = state_rdata[KW-1:0];
+      read_term = state_rdata[KW+:HW];
+      read_pair = {state_rdata[StateW-1-:PLateW], pair_rdata};
     end
   end
 
@@ -175,23 +172,15 @@ module ubf_delay_engine
   logic signed [CENTRE_SLOPE_W-1:0] slope;
   logic signed [CENTRE_MOVE_W-1:0] centre;
   logic signed [KW-1:0] z_int;
-  logic signed [LW-1:0] limit;
   logic [KW-1:0] base;
   logic [KW-1:0] landing_move;
-
-  localparam logic signed [KW-1:0] LimitMax = KW'(1 << Moves);
 
   assign slope = centre_slope(lane_ctx_i.tx_slope);
   assign centre = centre_move(lane_ctx_i.tx_slope);
   assign base = pass_q[0].search ? delay_bcast_i.base : '0;
   assign landing_move = pass_q[0].stepping ? KW'(centre) : '0;
 
-  always_comb begin
-    z_int = base - read_tap - landing_move;
-    if (z_int > LimitMax) limit = LW'(LimitMax);
-    else if (z_int < -LimitMax) limit = -LW'(LimitMax);
-    else limit = LW'(z_int);
-  end
+  assign z_int = base - read_tap - landing_move;
 
   // The previous step moved K by m_c (unless it was step 0) plus its offset o, so
   // P takes delta = c m_c + c o. Every pass applies this and clears o, so a pass
@@ -200,17 +189,23 @@ module ubf_delay_engine
 
   typedef logic [DeltaW-1:0] delta_t;
 
+  // The rows take o and the flag from the file directly, and a load clears the
+  // result in cycle 2 instead, to keep the load select off this path.
   logic update;
+  logic signed [OW-1:0] stored_offset;
+  logic stored_moved;
   delta_t delta_row[OW+1];
 
   assign update = pass_q[0].access;
+  assign stored_offset = state_rdata[KW+HW+:OW];
+  assign stored_moved = state_rdata[KW+HW+OW];
 
   always_comb begin
-    delta_row[0] = (update && read_moved) ? delta_t'(signed'(delay_bcast_i.centre_term)) : '0;
+    delta_row[0] = (update && stored_moved) ? delta_t'(signed'(delay_bcast_i.centre_term)) : '0;
     for (int index = 0; index < OW - 1; index++) begin
-      delta_row[index+1] = (update && read_offset[index]) ? delta_t'(slope) << index : '0;
+      delta_row[index+1] = (update && stored_offset[index]) ? delta_t'(slope) << index : '0;
     end
-    delta_row[OW] = (update && read_offset[OW-1]) ? ~(delta_t'(slope) << (OW - 1)) : '0;
+    delta_row[OW] = (update && stored_offset[OW-1]) ? ~(delta_t'(slope) << (OW - 1)) : '0;
   end
 
   // Carry-save reduction of the rows
@@ -257,7 +252,7 @@ module ubf_delay_engine
         // The carry of the first group takes the +1 of the inverted top offset row
         if (group == 0) begin : g_cin
           assign row[2*group+1] = (((a & b) | (a & c) | (b & c)) << 1) |
-              delta_t'((level == 1) && update && read_offset[OW-1]);
+              delta_t'((level == 1) && update && stored_offset[OW-1]);
         end else begin : g_plain
           assign row[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
         end
@@ -272,20 +267,37 @@ module ubf_delay_engine
   term_t read_term_q;
   logic [PW-1:0] read_pair_q;
   delta_t delta_q;
+  logic loaded_q;
   logic signed [KW-1:0] landing_z_q;
-  logic signed [LW-1:0] landing_limit_q;
 
   always_ff @(posedge clk) begin
     read_term_q <= read_term;
     read_pair_q <= read_pair;
     delta_q <= g_tree[DeltaLevels].row[0] + g_tree[DeltaLevels].row[1];
+    loaded_q <= load_hit;
     landing_z_q <= z_int;
-    landing_limit_q <= limit;
   end
 
   // ---------------------------------------------------------------------------
-  // c2: P + delta, and the step h + P + delta + beam term
+  // c2: P + delta, written back at once, and the step h + P + delta + beam term
   // ---------------------------------------------------------------------------
+
+  logic [PW-1:0] pair_next;
+
+  assign pair_next = read_pair_q + (loaded_q ? '0 : PW'(signed'(delta_q)));
+  assign pair_we = pass_q[1].access && rst_n;
+  assign pair_wdata = pair_next[PEarlyW-1:0];
+
+  // Offsets are compared with floor(Z0) held to the reach of the search
+  logic signed [LW-1:0] limit;
+
+  localparam logic signed [KW-1:0] LimitMax = KW'(1 << Moves);
+
+  always_comb begin
+    if (landing_z_q > LimitMax) limit = LW'(LimitMax);
+    else if (landing_z_q < -LimitMax) limit = -LW'(LimitMax);
+    else limit = LW'(landing_z_q);
+  end
 
   logic stepping;
   term_t pair_step;
@@ -318,23 +330,15 @@ module ubf_delay_engine
   logic signed [LW-1:0] search_limit_q[Moves+1];
   logic search_z_nonneg_q[Moves+1];
   logic [PLateW-1:0] search_pair_q[Moves+1];
-  logic [PEarlyW-1:0] pair_early_q;
 
   always_ff @(posedge clk) begin
-    logic [PW-1:0] pair_next;
-    pair_next = read_pair_q + PW'(signed'(delta_q));
     search_term_q[0] <= step_sum + step_carry;
     search_z_q[0] <= landing_z_q;
     search_offset_q[0] <= '0;
-    search_limit_q[0] <= landing_limit_q;
-    search_z_nonneg_q[0] <= landing_limit_q >= 0;
+    search_limit_q[0] <= limit;
+    search_z_nonneg_q[0] <= landing_z_q >= 0;
     search_pair_q[0] <= pair_next[PW-1:PEarlyW];
-    pair_early_q <= pair_next[PEarlyW-1:0];
   end
-
-  // The low part of P goes back in c3
-  assign pair_we = pass_q[2].access && rst_n;
-  assign pair_wdata = pair_early_q;
 
   // ---------------------------------------------------------------------------
   // c3 to c6: non-restoring moves
@@ -528,8 +532,8 @@ module ubf_delay_engine
         state_age[AddrW'(write_pass.slot)] <= '0;
       end
       if (pair_we) begin
-        pair_shadow[AddrW'(pass_q[2].slot)] <= pair_wdata;
-        pair_valid[AddrW'(pass_q[2].slot)] <= 1'b1;
+        pair_shadow[AddrW'(pass_q[1].slot)] <= pair_wdata;
+        pair_valid[AddrW'(pass_q[1].slot)] <= 1'b1;
       end
       state_expect_valid_q <= state_re && state_valid[AddrW'(delay_bcast_i.slot)];
       state_expect_q <= state_shadow[AddrW'(delay_bcast_i.slot)];
