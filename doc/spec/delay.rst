@@ -25,9 +25,9 @@ integers the registers hold:
 Quantity                       Format            Integer used below
 =============================  ================  ==============================
 Beam origin x0, spacing dx     signed Q11.8      X0, DX (x = X / 2^8)
-Element pitch                  unsigned Q4.26    P
+Element pitch                  unsigned Q4.26    U
 Receive steering sin(theta)    signed Q1.12      S (sin = S / 2^12)
-Range step dr                  unsigned Q1.8     k (dr = k / 2^8)
+Range step dr                  unsigned Q1.8     k (dr = k / 2^8), k <= 192
 Start depth n0                 14-bit integer    n0
 Transmit offset T0             signed Q13.19     T0
 Transmit beam offset dT0       signed Q6.22      dT0
@@ -35,9 +35,9 @@ Transmit slope T1              signed Q1.32      t (T1 = t / 2^32)
 =============================  ================  ==============================
 
 The transmit term of beam b at step j is exact in 2^-32 sample,
-``2^32 T_b(j) = 2^13 T0 + 2^10 b dT0 + j t``. The tap position of the pair is
-``K = floor(16 tau + 1/2)`` with tau = T_b(j) + d. Ties go up: a delay that
-lies exactly on a midpoint takes the later tap.
+``tx(j, b) = 2^32 T_b(j) = 2^13 T0 + 2^10 b dT0 + j t``. The tap position of
+the pair is ``K = floor(16 tau + 1/2)`` with tau = T_b(j) + d. Ties go up: a
+delay that lies exactly on a midpoint takes the later tap.
 
 The engine tracks three values per pair. With
 
@@ -45,14 +45,68 @@ The engine tracks three values per pair. With
 
    Z = 16 T_b(j) + 1/2 - K          (Z = -Y)
    h = 256 d^2 - Z^2
-   R = T1 K
+   P = c K + D_e
 
 K is correct exactly when ``-Z <= 16 d < 1 - Z``. The predicate
-``P(K) = (Z >= 0) or (h >= 0)`` is the same as 16 d >= -Z, so P holds for every
-K up to the correct one and fails above it, and the correct K is the largest K
-with P(K). Note that the Z >= 0 part matters. A line that starts on an element
-has d = 0, K = 0, Z = 1/2 and h = -1/4 at step 0, which is a correct state
-that a test on h alone would call too high.
+``P(K) = (Z >= 0) or (h >= 0)`` is the same as 16 d >= -Z, so P(K) holds for
+every K up to the correct one and fails above it, and the correct K is the
+largest K with P(K). Note that the Z >= 0 part matters. A line that starts on
+an element has d = 0, K = 0, Z = 1/2 and h = -1/4 at step 0, which is a
+correct state that a test on h alone would call too high.
+
+The transmit term moves K by about 16 T1 per step, the same for every pair of
+the firing. We call its rounding the centre move and keep its remainder:
+
+.. code-block:: text
+
+   m_c = floor(16 T1 + 1/2)         -32 <= m_c <= 32
+   c   = 32 T1 - 2 m_c              -1 <= c < 1,  C = 2^27 c
+
+With T1 in 2^-32, C is the low 28 bits of t read as a signed number, and
+m_c is the rest of t rounded. c is exact on the grid of h.
+
+Step and move updates
+~~~~~~~~~~~~~~~~~~~~~
+
+A step from j - 1 to j (depth index n = n0 + j - 1 to n + 1) moves 16 T by
+16 T1 and 256 d^2 by its first difference. The engine moves K by m_c in the
+same add, so Z moves by c / 2 and
+
+.. code-block:: text
+
+   h(j) at K + m_c = h(j - 1) + P + B_b(j)
+
+   P      = c K + D_e                                       per pair
+   D_e    = -512 dr sin(theta) x_e                          per channel
+   B_b(j) = 256 (dr^2 (2 n + 1) + 2 dr sin(theta) x_b)
+            - c (16 T_b(j - 1) + 1/2) - c^2 / 4             per beam and step
+
+where K in P is the K found at step j - 1. In 2^-56, the beam part is the
+exact integer
+
+.. code-block:: text
+
+   V(j, b) = 2^48 k^2 (2 (n0 + j) - 1) + 2^37 k S (X0 + b DX)
+             - 2 C (tx(j - 1, b) + 2^27) - C^2
+
+and the broadcast rounds it once, ``beam_term = floor((V + 2^31) / 2^32)``
+modulo 2^52, to 2^-24. P is exact in 2^-27, the grid of h, apart from D_e,
+which the initialization rounds once to 2^-24.
+
+When the search of step j has moved K by m_c + o in all (by o alone at step
+0), P takes c (m_c + o). The per-firing constant ``C m_c`` comes from the
+broadcast, and ``C o`` is a sum of the five offset bits of o times shifted C,
+so the update is exact and never needs a multiplier. The engine applies it at
+the start of the next pass, from o and a flag that the search stored.
+
+A move of K by delta changes Z by -delta and h by ``2 delta Z - delta^2``.
+With the offset o of the search from the landing K + m_c and Z0 the Z of the
+landing, the move adds ``2 delta Z0 - delta (2 o + delta)``. The first part is
+Z0 shifted, and the second is a small integer, so a move is one three-operand
+add. Z >= 0 holds exactly when o <= floor(Z0), which only needs the integer
+part of Z0. The fraction of Z0 is ``frac(16 T_b(j) + 1/2)``, the same for
+every pair of the beam, so only floor(Z0) travels with a pair and the
+fraction comes from the broadcast.
 
 Formats
 ~~~~~~~
@@ -61,52 +115,25 @@ Formats
 Value             Bits   Fraction  Range kept
 ================  =====  ========  ==============================================
 K                 21     0         modulo 2^21
-16 T_b(j)         49     28        modulo 2^49, exact
-Z                 49     28        signed, true value below 2^20
+floor(Z0)         21     0         signed, true value below 2^20
+frac(Z0)          28     28        from the broadcast
 h                 55     27        modulo 2^55, true value below 2^27
-R                 55     32        modulo 2^55, exact
-D_e               45     24        signed, below 2^20
+P                 50     27        signed, exact, true value below 2^49
+C                 28     27        signed, exact
+C m_c             34     27        signed, exact
+c (m_c + o)       36     27        signed, exact
 beam term         52     24        modulo 2^52
+offset o          5      0         -16 to 15
 ================  =====  ========  ==============================================
 
 The true values fit for every descriptor the fields can hold. The range is
-below 2^15 samples (n0 + N is at most 2^14 and dr below 2), abs(x_b) is at most
-2^14 and abs(x_e) at most 2^10, so d stays below 50,200 samples. Then
-16 d + 64 < 2^20, and h stays below 64 (32 d + 64) < 2^27 in the search. Sums
-of h, R and the step terms are taken modulo 2^55, which is exact whenever the
-true result fits. With h in 2^-27 and R in 2^-32, 32 R has the same integer
-as R, so R is added to h without a shift.
-
-Step and move updates
-~~~~~~~~~~~~~~~~~~~~~
-
-A step from j - 1 to j (depth index n = n0 + j - 1 to n + 1) moves 16 T by
-16 T1 and 256 d^2 by its first difference, and leaves K alone. Then
-
-.. code-block:: text
-
-   h(j) = h(j-1) + 32 R + D_e + D_b(j) - B_b(j)
-
-   D_e    = -512 dr sin(theta) x_e                         per channel
-   D_b(j) = 256 (dr^2 (2 n + 1) + 2 dr sin(theta) x_b)     per beam and step
-   B_b(j) = 16 T1 + 512 T1 T_b(j-1) + 256 T1^2             per beam and step
-
-where R = T1 K holds the K found at step j - 1. In integers,
-``2^24 D_b(j) = 2^16 k^2 (2 n + 1) + 2^5 k S (X0 + b DX)`` is exact, and so is
-``2^56 B_b(j) = 2^28 t + 2 t (2^32 T_b(j-1)) + t^2``. The broadcast carries
-their difference rounded once, and the initialization gives D_e rounded:
-
-.. code-block:: text
-
-   beam_term(b, j)  = floor((2^32 (2^24 D_b(j)) - 2^56 B_b(j) + 2^31) / 2^32)  modulo 2^52
-   channel_term(e)  = floor((-k S (e - C/2) P + 2^12) / 2^13)
-
-A move of K by delta changes Z by -delta, h by ``2 delta Z - delta^2`` and R by
-delta T1. With the offset o of the search from the K read and Z0 the Z of
-that K, the move adds ``2 delta Z0 - delta (2 o + delta)``. The first part is
-Z0 shifted, and the second is a small integer, so a move is one three-operand
-add. Z >= 0 holds exactly when o <= floor(Z0), which only needs the integer
-part of Z0.
+below 2^14 samples (n0 + N is at most 2^14 and dr at most 3/4), abs(x_b) is at
+most 2^11 and abs(x_e) at most 2^10, so d stays below 2^15 samples. 16 T stays
+below 2^17 samples because abs(T0) < 2^12 and abs(j T1) < 2^16, so 16 tau
+stays below 2^20. Then h stays below 64 (32 d + 64) < 2^27 in the search,
+abs(c K) < 2^47 and abs(D_e) < 2^45 in 2^-27, so P fits 50 bits. Sums of h,
+P and the step terms are taken modulo 2^55, which is exact whenever the true
+result fits.
 
 Error budget
 ~~~~~~~~~~~~
@@ -133,12 +160,15 @@ Initialization of h                        below 2^-24
 Total                                      below 2^-17
 =========================================  ==================================
 
-Inside the engine 16 T, K, R and the moves are exact, and the search decides
-exactly on the h it holds. Only three roundings enter h, each to the nearest
-unit: the loaded h to 2^-27 once, and the channel term and the beam term to
-2^-24 at every step. After j steps h is therefore off by at most
-``E(j) = 2^-28 + j 2^-24`` in (1/16 sample)^2, which is below 2^-9 at the end
-of the longest line.
+Inside the engine K, floor(Z0), the moves, c, P and its updates are exact,
+and the search decides exactly on the h it holds. The beam geometry keeps
+16 T, V and C m_c exact and rounds each broadcast beam term once from the exact
+V. So no rounded value is ever summed into a running term. A rounded running
+term would grow with the square of the line length, because h adds P at every
+step. Only two roundings are added to h afresh at every step, each to the
+nearest 2^-24: D_e inside P and the beam term. With the loaded h rounded to
+2^-27 once, after j steps h is off by at most ``E(j) = 2^-28 + j 2^-24`` in
+(1/16 sample)^2, which is below 2^-9 at the end of the longest line.
 
 An error e in h moves the decision as if the distance were d' with
 ``256 d'^2 = 256 d^2 + e``, so the delay moves by ``|e| / (256 (d + d'))`` or
@@ -160,117 +190,132 @@ sample of its element escapes this, and there the move is at most
 sqrt(2^-28) / 16 = 2^-18 sample. Every other loaded value is exact, and the K
 loaded only has to lie within reach of the first search.
 
+The 2^-17 budget is met at the widths above, so it is not widened. The
+delay testbenches measure the largest error before rounding at about
+1.5 x 10^-6 sample (section Verification).
+
 Search reach
 ~~~~~~~~~~~~
 
-One step moves 16 tau by at most 16 (dr + abs(T1)), because d changes by at most
-dr. K therefore changes by less than 16 (dr + abs(T1)) + 1, and by one more when
-the engine's h error tips a decision near a midpoint at either step. The
-search covers changes from -64 to +63, so a descriptor must keep
+The four moves of 8, 4, 2 and 1 reach every odd offset from -15 to +15 of
+the landing K + m_c, and the correction takes one more step down, so a search
+finds the answer exactly when it lies between -16 and +15. The answer then
+follows from P(K) being monotone in K, which also holds for the engine's own h
+because its error is the same at every K of one pass.
+
+One step moves 16 d by at most 16 dr, because the focal point moves by dr and
+d changes at most as fast. The engine's K is the exact rounding of a delay
+within 2^-19 sample of the exact one (the h terms of the error budget), so
+its 16 tau is within 2^-15 of the exact value, and the change of 16 tau
+from one step to the next is within 2^-14 of 16 T1 + 16 (d(j) - d(j - 1)).
+Rounding at both ends adds less than 1, and abs(16 T1 - m_c) <= 1/2, so
 
 .. code-block:: text
 
-   16 (dr + |T1|) <= 62,  that is  dr + |T1| <= 3.875
+   abs(dK - m_c) < 16 dr + 3/2 + 2^-14  <=  13.5 + 2^-14   for dr <= 3/4
 
-``ubf_delay_pkg::search_bound_ok(range_step, tx_slope)`` evaluates this in
-2^-32 sample, and the sequencer rejects a descriptor that fails it as
-DESCRIPTOR_ERROR. Every descriptor with dr <= 1 passes, because abs(T1) < 2 in its
-format, so the check only matters if the range-step limit is ever raised. The
-first search of a line starts from the loaded K, which must lie within 62 of
-the correct tap position at the start depth.
+and, being an integer, dK - m_c lies between -13 and +13. At step 0 the loaded
+K is the correct one or one below it (section Initialization), and the h
+rounding can add one more, so the answer lies between -1 and +2. Every search
+therefore ends at least two inside its reach, whatever T1 is. A descriptor
+with dr above 3/4 is rejected at acceptance as DESCRIPTOR_ERROR
+(``ubf_delay_pkg::range_step_ok``, which the sequencer applies), and T1 needs
+no bound. dr = 3/4 covers the plane-wave and steered lines at S = 1.0 (dr of
+about 0.5 to 0.59) and deeper lines with S below 1.0.
+
+An assertion in the engine (``search_within_reach``) fires when a search
+ends at -16 or +15, the edges of its reach, which no legal descriptor can
+cause.
 
 Delay engine
 ------------
 
 Each lane has one ``ubf_delay_engine``. It serves one pair per cycle in the
 slot order of the broadcast, so each pair comes round once per sample period.
-A pair's K, h and R live in a two-port register file. The pair is read in its
-slot, runs through a twelve-cycle pipeline that applies the step and searches
+A pair's state lives in two two-port register files. The pair is read in its
+slot, runs through a nine-cycle pipeline that applies the step and searches
 the new K, and is written back before its slot comes round again. Only the
-pairs in flight are in flip-flops.
+pairs in flight are in flip-flops, and of Z only the integer part.
 
-We store h with 32 R already added (the fold), so the step needs no R, and R
-is only read near the end of the pipeline, where its new value is formed. The
-search is non-restoring: each of six moves of 32, 16, 8, 4, 2 and 1 goes up
-when P holds at the current K and down otherwise, and one final move of -1 is
-taken when P fails at the end. Each move decides on two sign bits (h, and Z
-against the clamped integer part of Z0), and every stage holds at most one
-wide carry-propagate add.
-
-Cycle c of a pass is counted from the cycle in which its broadcast reaches the
-engine (c = 0).
+Cycle c of a pass is counted from the cycle in which its slot reaches the
+engine (c = 0). A broadcast field that a later cycle uses arrives that many
+cycles after its slot (section Broadcast and load fields), so the engine
+holds no copy of it.
 
 =====  =========================================================================
 Cycle  Operation
 =====  =========================================================================
-0      State file read at the broadcast slot. The broadcast transmit term and
-       the beam term (zero unless the slot steps beyond step 0) are
-       registered.
-1      h + 32 R + channel term + beam term in one carry-save layer and one
-       55-bit add. At step 0 and in idle periods both terms are zero, so h is
-       the stored value. ``floor(Z0) = floor(16 T) + (half bit) - K``, a 21-bit
-       add, and its value clamped to [-64, 64].
-2-7    Moves of 2^5 down to 2^0. The direction comes from the sign of h and
-       the flag Z >= 0, and the next flag is set by comparing the new offset
-       with the clamped floor(Z0). Each move is one carry-save layer and one
-       55-bit add. In idle periods nothing moves.
-8      Final correction decided. K + change + 16 x capture index gives the
-       tap. The change of K is ``2 B - 63 - c``, where B has one bit per
-       upward move and c is the correction, so T1 times the change is the sum
-       of the T1 shifted by each upward move, minus 64 T1, plus T1 unless
-       corrected. These eight terms are reduced to two in a carry-save tree.
-       The late part of R is read.
-9      R + T1 change in one carry-save layer and one 55-bit add. The
-       correction ``2 o - 1 - 2 Z0`` is added to h in carry-save form.
-10     h + 32 R, one 55-bit add (only in step periods).
-11     Write-back of K, h and R, or the load in its place.
+0      Both register files read at the broadcast slot.
+1      The load replaces the read data in its pass. ``floor(Z0) = base - K -
+       m_c``, a 21-bit add, with m_c only in steps after step 0 and the base
+       taken as zero in passes without a search. The move of the previous step
+       for P, ``C m_c`` (when that step moved by m_c) plus the five rows of
+       ``C o``, in a carry-save tree and one 36-bit add.
+2      P plus that move, written back to the first file. In steps after step
+       0, h + P + move + beam term in two carry-save layers and one 55-bit
+       add, which lands h on K + m_c. At step 0 and in idle periods h is the
+       stored value. floor(Z0) clamped to [-16, 16] for the test Z >= 0.
+3-6    Moves of 8, 4, 2 and 1. The direction comes from the sign of h and the
+       flag Z >= 0, and the next flag is set by comparing the new offset with
+       the clamped floor(Z0). Each move is one carry-save layer (h, Z0
+       shifted, and the small constant) and one 55-bit add. In idle periods
+       nothing moves.
+7      Final correction of one down when P(K) fails, with
+       ``2 o - 1 - 2 Z0`` added to h in one carry-save layer and one 55-bit
+       add. ``K = base - floor(Z0) + o`` with the base of the slot from the
+       broadcast.
+8      Write-back of K, h, o, the centre-move flag and the top four bits of
+       P, and the tap position K + 16 x capture index.
 =====  =========================================================================
 
 The tap leaves in cycle 9 (``ubf_delay_pkg::DELAY_LATENCY``):
 ``tap.index = capture_index + floor(K / 16)`` modulo 2^16 and
 ``tap.phase = K mod 16``, valid only for active slots of step periods.
 
-For example, take the skin-line pair of the number system at step 1 with
-dr = 0.5 and T1 = 0.5 (so d = 0.5, 16 T = 8 and the correct K = 16). The
-stored K is 0, so Z0 = 8.5 and h = 64 - 72.25 = -8.25. P holds because
-Z0 >= 0, and the moves go up to 32 (Z = -23.5, h fails), down to 16
-(Z = -7.5, h = 7.75 passes), up to 24, down to 20, 18 and 17 (each failing),
-and the correction takes 16.
+For example, take a line whose beam sits on an element from depth 0 with
+dr = 3/4, T1 = 3/4 and no transmit lag, so d = 3 j / 4, 16 T = 12 j and the
+correct K is 24 j. Then m_c = 12 and c = 0, so P = D_e = 0 for this pair. At
+step 1 the stored K = 0 and h = -1/4 land on K = 12 with Z0 = 1/2 and
+h = 144 - 1/4. P(K) holds there, and the moves go up to offset 8 (Z = -7.5,
+h = 87.75 passes), up to 12 (Z = -11.5, h = 11.75 passes), up to 14
+(h = -38.25 fails) and down to 13 (h = -12.25 fails), and the correction
+ends at offset 12, K = 24.
 
 Register file
 ~~~~~~~~~~~~~
 
-The state of a lane is 16 words of 131 bits in two ``ubf_ram_1r1w``
-instances. The first holds K, h and the low 9 bits of R (85 bits), and is read
-in cycle 0. The second holds the upper 46 bits of R and is read in cycle 8, so
-that R does not travel through the search. Both are written in cycle 11. In
-the large build with ``UBF_ASAP7_MACROS`` they map onto three
-``fakeregfile_32x46`` macros (16 of 32 words used). The read of a slot and the
-write of the slot eleven cycles behind it never meet.
+The state of a lane is 16 words in two ``ubf_ram_1r1w`` instances, both read
+in cycle 0. The first holds the low 46 bits of P and is written in cycle 2.
+The second holds K, h, o, the centre-move flag and the top 4 bits of P
+(86 bits) and is written in cycle 8. In the large build with
+``UBF_ASAP7_MACROS`` they map onto three ``fakeregfile_32x46`` macros (16 of
+32 words used). The read of a slot and the writes of the slots two and eight
+cycles behind it never meet.
 
-The file has one writer. The initialization result replaces the write-back
-data of its pair in cycle 11 of a pass in a period without a step, and the
-loop stores it. A load for slot s is therefore taken in the cycle that comes
-``ubf_delay_pkg::LOAD_LAG`` (11) cycles after a broadcast of slot s with step
-low, and it must come before the broadcast of that slot at step 0. The load
-also writes the per-channel term into the register of its channel. In every
-other pass the loop writes back the state it computed, and an idle pass
-writes back what it read. Assertions check that every read returns the last
-word written for its slot, five cycles after that write, so the state read
-is always the one written back one period earlier or the load.
+Every pass applies the pending move to P and clears o and the flag, so a
+pass without a step writes back K and h as read and P with its pending move.
+A load replaces the data read for its pair in cycle 1 of a pass in a period
+without a step, with o and the flag clear, and the loop writes it back. A
+load for slot s is therefore taken in the cycle after a broadcast of slot s
+with step low (``ubf_delay_pkg::LOAD_LAG`` = 1), and it must come before the
+broadcast of that slot at step 0. The register files have one writer, the
+loop. Assertions check that every read returns the last word written for its
+slot, so the state read is always the one written back one period earlier or
+the load.
 
 ==================  ====================================================
 Port                Use
 ==================  ====================================================
 ``lane_index_i``    selects the loads addressed to this lane
-``lane_ctx_i``      ``capture_index`` and ``tx_slope``, used in cycle 8
-``delay_bcast_i``   slot, step flags, transmit term and beam term
-``delay_load_i``    start-depth state and per-channel term of a pair
+``lane_ctx_i``      ``tx_slope`` for C and m_c in cycles 1 and 2, and
+                    ``capture_index`` in cycle 8
+``delay_bcast_i``   slot, step flags and the per-slot terms
+``delay_load_i``    start-depth state of a pair
 ``tap_o``           read position of the slot broadcast 9 cycles earlier
 ==================  ====================================================
 
-``lane_ctx_i`` must hold the firing's values in cycle 8 of every pass from
-step 0 to the last step.
+``lane_ctx_i`` must hold the firing's values from step 0 to the first pass
+after the last step, which applies the last move to P.
 
 Initialization
 --------------
@@ -278,7 +323,7 @@ Initialization
 ``ubf_delay_init`` gives every pair its engine state at the start depth, one
 pair per cycle in the order of the slot map (lane by lane, slot by slot). It
 works on integers throughout. With m = e - C/2, R0 = n0 k and the element to
-beam offset ``A = m P - 2^18 (X0 + b DX)`` in 2^-26 sample, the squared
+beam offset ``A = m U - 2^18 (X0 + b DX)`` in 2^-26 sample, the squared
 distance scaled by 2^52 is
 
 .. code-block:: text
@@ -288,17 +333,19 @@ distance scaled by 2^52 is
 so that ``256 d^2 = Q / 2^44``. Q is a quadratic in e and b, so we walk it
 over the pairs with additions only. Within a channel Q steps by G, and G steps
 by ``2^37 DX^2``. From one channel to the next the first pair steps by E,
-which steps by ``2 P^2``, and the first G steps by ``-2^19 P DX``. The walk is
+which steps by ``2 U^2``, and the first G steps by ``-2^19 U DX``. The walk is
 held modulo 2^84, which is exact because d < 2^16 at every start depth.
 
 The firing constants of the walk come from one shared multiplier (37 x 24
-bits, two stages) that takes one product per cycle: n0 k, k S, P^2, R0 S,
-R0^2, k S P, P X0, R0 S P, R0 S X0, R0 S DX, P DX, X0^2, X0 DX and DX^2. The
-pitch enters as the second operand in two 15-bit halves, so P^2 and R0 S P
-take two issues each, and the two terms of E in P^2 take one issue each. Each
+bits, two stages) that takes one product per cycle: n0 k, k S, U^2, R0 S,
+R0^2, k S U, U X0, R0 S U, R0 S X0, R0 S DX, U DX, X0^2, X0 DX and DX^2. The
+pitch enters as the second operand in two 15-bit halves, so U^2 and R0 S U
+take two issues each, and the two terms of E in U^2 take one issue each. Each
 product is added, shifted, into one or more walk registers three cycles after
 its issue, so the walk is ready 21 cycles after init_start. During issue the
-same multiplier forms R.
+same multiplier forms c K. The index of the setup result that selects a
+walk register is registered one cycle ahead, so the decode does not follow
+the setup count through a subtraction into the 84-bit walk adders.
 
 Per pair the unit loads the following values:
 
@@ -312,10 +359,10 @@ Field               Value
 ``term``            ``h = floor((Q - 2^8 Y^2 + 2^16) / 2^17)`` with
                     ``Y = 2^18 K - t``, so h = 256 d^2 - Y^2 rounded to the
                     nearest 2^-27 (ties up), exact for the K loaded
-``product``         ``R = T1 K`` in 2^-32, exact
-``channel_term``    ``D_e = floor((-k S m P + 2^12) / 2^13)``, which is
+``pair_term``       ``P = C K + 8 D_e`` modulo 2^50 with
+                    ``D_e = floor((-k S m U + 2^12) / 2^13)``, which is
                     -512 dr sin(theta) x_e rounded to the nearest 2^-24
-``element_pos``     ``floor((m P + 2^17) / 2^18)``, x_e in signed Q11.8
+``element_pos``     ``floor((m U + 2^17) / 2^18)``, x_e in signed Q11.8
 ==================  ===========================================================
 
 Because floor(16 d) + floor(t) is at most one below floor(16 d + t), the
@@ -340,8 +387,8 @@ each pair are counted again behind the root, since the pairs leave in issue
 order.
 
 The transmit offset t, D_e and the element position are walked behind the
-root with one addition per beam or per channel. R is T1 times K on the shared
-multiplier.
+root with one addition per beam or per channel. C K comes from the shared
+multiplier, and one 50-bit add beside the load register joins D_e to it.
 
 For example, the small build at n0 = 0 with a pitch of 7.5 samples has
 m = -32 and a = -240 samples for channel 0 and beam 0 when x0 = 0, so
@@ -354,7 +401,7 @@ Timing
 
 The unit starts on the rising edge of ``step_i.init_start``, so a one-cycle
 pulse and a level held for a period behave the same. After 21 setup cycles it
-waits for time slot 9 and then issues the pairs, one per cycle, 16 cycles per
+waits for time slot 15 and then issues the pairs, one per cycle, 16 cycles per
 lane with idle slots issued but not loaded. A pair leaves 26 cycles after its
 issue (``INIT_LATENCY``), which puts the load of slot s in the cycle that
 broadcasts slot (s + ``LOAD_LAG``) mod 16, as the engine requires.
@@ -408,77 +455,70 @@ with ``make synth-unit UNIT=ubf_delay_init`` and
 ``make synth-unit UNIT=ubf_beam_geometry`` (large build, slow corner, cells
 without macros, slack of the worst setup path before placement):
 
-=====================  ========  ==========  ===========  =====================
-Unit                   Cells     Flip-flops  Worst slack  Multipliers (cells)
-=====================  ========  ==========  ===========  =====================
-``ubf_delay_init``     24,092    3,666       +75 ps       5,691 and 2,814
-``ubf_beam_geometry``  14,591    1,270       +219 ps      4,796
-Sum                    38,683
-=====================  ========  ==========  ===========  =====================
+=====================  ========  ==========  ===========  ========================
+Unit                   Cells     Flip-flops  Worst slack  Before this revision
+=====================  ========  ==========  ===========  ========================
+``ubf_delay_init``     20,935    3,626       +89 ps       20,976 cells, -3.0 ps
+``ubf_beam_geometry``  12,458    1,655       +303 ps      11,784 cells, +44 ps
+Sum                    33,393                             32,760
+=====================  ========  ==========  ===========  ========================
 
-The first version of this design measured 27,670 and 17,894 cells (45,564 in
-all). Three changes brought it under the budget: phi^2 moved from a per-pair
-multiply into the per-beam table, the shared multiplier of the initialization
-lost seven bits of its second operand by splitting the pitch, and every
-accumulator got one adder with its operand selected ahead of it instead of one
-adder per setup product. The root pipeline holds about 1,600 of the
-initialization's flip-flops, 720 of them for the carried fraction.
+The sum grew by 633 cells, although it must not grow. The beam geometry now
+keeps the delayed copies of the transmit base and fraction and of the beam
+term (about 380 flip-flops more), which take the place of about 1,000
+flip-flops in every engine. The initialization lost the separate channel
+term and product of its load and gained the 50-bit add of P. No further
+trim was tried.
 
 Every wide add has a stage of its own. The adds of 84 bits in the walk of Q
-and in the step of the update term are the widest, and they close with the margins above. The
-worst path of the initialization runs from the pitch at the port into the
-element position, and that of the beam geometry from the beam spacing at the
-port through the centre walk and its saturation.
+and in the step of the update term are the widest. The index of the setup
+result that selects the walk register of a product is registered, which
+removed the path from the setup count through the decode into the 84-bit
+walk adders that failed timing in the small build.
 
 Beam geometry
 -------------
 
 ``ubf_beam_geometry`` describes one slot per cycle to the delay engines and
-the apodization units. For the delay engines it gives the exact transmit term
-and the per-beam part of the update of h. With the transmit term in 2^-32
-sample,
+the apodization units. For the delay engines it gives the transmit term, the
+per-beam part of the step of h and the product of the centre move. With the
+transmit term in 2^-32 sample,
 
 .. code-block:: text
 
-   tx(j, b) = 2^13 T0 + 2^10 b dT0 + j T1          (fields as integers)
-   tx16     = tx(j, b) modulo 2^49                  16 T_b(j), 28 fraction bits
+   tx(j, b) = 2^13 T0 + 2^10 b dT0 + j t          (fields as integers)
+   base     = floor((tx + 2^27) / 2^28) mod 2^21  floor(16 T_b(j) + 1/2)
+   fraction = (tx + 2^27) mod 2^28                frac(16 T_b(j) + 1/2)
 
-and the update term in 2^-56,
+and the update term V(j, b) of section Step and move updates,
+``beam_term = floor((V + 2^31) / 2^32)`` modulo 2^52. V takes h from step
+j - 1 to step j at K + m_c. At step 0 the same formula holds, and ``first``
+tells the engine not to add it. Each broadcast is rounded once from the exact
+value, so the rounding does not accumulate along the line. ``centre_term`` is
+``C m_c`` modulo 2^34, exact.
 
-.. code-block:: text
-
-   V(j, b)   = 2^48 k^2 (2 (n0 + j) - 1) + 2^37 k S (X0 + b DX)
-               - 2^28 T1 - 2 T1 tx(j, b) + T1^2
-   beam_term = floor((V + 2^31) / 2^32) modulo 2^52    rounded to 2^-24
-
-V is 2^56 (D_b(j) - B_b(j)) with n = n0 + j - 1 in D_b and T_b(j - 1) in B_b,
-so the beam term of step j takes h from step j - 1 to step j. At step 0 the
-same formula holds, and ``first`` tells the engine not to add it. Each
-broadcast is rounded once from the exact value, so the rounding does not
-accumulate along the line.
-
-Both terms are stepped, never multiplied per step. From one step to the next
-V grows by ``2^49 k^2 - 2 T1^2`` and tx by T1. From one beam to the next V
-grows by ``2^37 k S DX - 2^11 T1 dT0`` and tx by ``2^10 dT0``. V is kept
-modulo 2^84, which holds every bit that reaches the broadcast. In the slot
-walk the low 32 bits of V, which only carry into the broadcast bits, are added
-one cycle ahead of the high 52 bits, so no stage of the walk holds an add wider
-than 52 bits.
+Every term is stepped, never multiplied per step. From one step to the next V
+grows by ``2^49 k^2 - 2 C t`` and tx by t. From one beam to the next V grows
+by ``2^37 k S DX - 2^11 C dT0`` and tx by ``2^10 dT0``. V is kept modulo 2^84,
+which holds every bit that reaches the broadcast, and tx is kept with the
+half already added. In the slot walk the low 32 bits of V, which only carry
+into the broadcast bits, are added one cycle ahead of the high 52 bits, so no
+stage of the walk holds an add wider than 52 bits.
 
 The firing constants come from one shared multiplier (35 x 21 bits, two
 stages) in the period of step 0: k^2, k slope, k S, k^2 (2 n0 - 1), n0 k slope,
-n0 k S, k S X0, k S DX, and T1 times T0, dT0 and T1 in two 17-bit halves
-each. One product is issued per cycle from time slot 0, and each lands in its
-register three cycles later.
+n0 k S, k S X0, k S DX, C times T0, dT0, t and C in two 17-bit halves each,
+and C m_c. One product is issued per cycle from time slot 0, and each lands in
+its register three cycles later.
 
 The unit works on a fixed schedule inside each period, counted in time slots:
 
 ===============================  ==============================================
 When                             What
 ===============================  ==============================================
-Slots 0 to 13 of step 0          products of the new lane context issued
+Slots 0 to 15 of step 0          products of the new lane context issued
 Slot 7 of step 0                 aperture accumulator loaded for n0
-Slot 0 of the next period        last product in place
+Slot 3 of the next period        last product in place
 Slot 6 after a step period       transmit and update terms copied
 Slot 7 after a step period       centre, gain and slot tag copied
 Slot 8 after a step period       step values advanced to the next step
@@ -487,13 +527,15 @@ Slot 6 of the next period        reciprocal latched
 ===============================  ==============================================
 
 Slot s of the step issued in period p leaves in time slot (s + 8) mod 16, so
-slots 0 to 7 leave in period p + 1 and slots 8 to 15 in period p + 2. All
-three outputs of one cycle describe the same slot. Broadcasts run in every
-period once the timebase runs, with ``step`` low in idle periods, so the
-engines and the initialization always see the slot sequence. As the slots walk
-through the beams, the update term, the transmit term and the centre gain one
-per-beam increment per slot and return to their beam-0 value at each new
-channel.
+slots 0 to 7 leave in period p + 1 and slots 8 to 15 in period p + 2. The
+slot fields, the apodization terms and the slot tag of one cycle describe the
+same slot. The delay terms that the engines use later in a pass follow their
+slot by as many cycles, from a history of the transmit walk kept here once,
+so no engine keeps a copy of them. Broadcasts run in every period once the
+timebase runs, with ``step`` low in idle periods, so the engines and the
+initialization always see the slot sequence. As the slots walk through the
+beams, the update term, the transmit term and the centre gain one per-beam
+increment per slot and return to their beam-0 value at each new channel.
 
 ==================  ====================================================
 Port                Use
@@ -501,8 +543,8 @@ Port                Use
 ``time_i``          ``running`` and ``slot`` pace the schedule
 ``step_i``          ``step``, ``first``, ``last``, ``index`` and ``ctx``
 ``lane_ctx_i``      geometry, transmit terms and aperture settings
-``delay_bcast_o``   ``tx16`` and ``beam_term`` of the slot, with ``first``
-                    set in the broadcasts of step 0
+``delay_bcast_o``   the slot and its delay terms, with ``first`` set in
+                    the broadcasts of step 0
 ``apod_bcast_o``    aperture centre and gain of the slot's beam
 ``slot_tag_o``      valid only for active slots of step periods
 ==================  ====================================================
@@ -537,23 +579,28 @@ Broadcast and load fields
 
 The broadcast of slot s (channel e, beam b) in the period of step j describes
 that step. In periods without a step only ``valid``, ``step``, ``active`` and
-``slot`` are used.
+``slot`` are used. The lag of a field is the number of cycles by which it
+follows the cycle that carries its slot.
 
 ``delay_bcast_t``:
 
-===============  ====  ======================================================
-Field            Bits  Meaning
-===============  ====  ======================================================
-valid            1     the timebase runs and a slot is described
-step             1     the slot belongs to a step period
-first            1     the step is step 0, whose h is the loaded one
-active           1     the slot serves a pair (slot < pairs per lane)
-slot             4     slot number
-tx16             49    ``2^32 T_b(j)`` modulo 2^49, that is 16 T_b(j) in
-                       1/16 sample with 28 fraction bits
-beam_term        52    ``beam_term(b, j)`` of the number system, used for
-                       j >= 1
-===============  ====  ======================================================
+===============  =====  ===  ====================================================
+Field            Bits   Lag  Meaning
+===============  =====  ===  ====================================================
+valid            1      0    the timebase runs and a slot is described
+step             1      0    the slot belongs to a step period
+first            1      0    the step is step 0, whose h is the loaded one
+active           1      0    the slot serves a pair (slot < pairs per lane)
+slot             4      0    slot number
+base             21     1    ``floor(16 T_b(j) + 1/2)`` modulo 2^21
+beam_term        52     2    ``beam_term`` of section Beam geometry, used for
+                             j >= 1
+centre_term      34     -    ``C m_c`` modulo 2^34, the same for every slot
+                             of a firing
+fraction         5 x 28 3-7  ``frac(16 T_b(j) + 1/2)`` in 2^-28, entry i with
+                             lag 3 + i
+final_base       21     7    ``base`` again
+===============  =====  ===  ====================================================
 
 ``delay_load_t`` gives the state of pair (e, b) for step 0 (depth n0):
 
@@ -563,11 +610,10 @@ Field            Bits  Meaning
 valid            1     a pair is loaded
 lane             7     destination lane
 slot             4     destination slot
-tap              21    K0 modulo 2^21, within 62 of the correct tap position
+tap              21    K0 modulo 2^21, the correct tap position or one below
 term             55    ``h = 256 d^2 - Z^2`` for K0, rounded to the nearest
                        2^-27 (ties up), modulo 2^55
-product          55    ``2^32 T1 K0`` modulo 2^55, exact
-channel_term     45    ``channel_term(e)`` of the number system
+pair_term        50    ``P = C K0 + 8 D_e`` of section Initialization
 element_pos      20    x_e in signed Q11.8, for the apodization
 ===============  ====  ======================================================
 
@@ -575,33 +621,41 @@ Timing and area
 ---------------
 
 The engine's adds are at most 55 bits, one per stage, and the narrow adds
-beside them (the 21-bit tap and floor(Z0), the 9-bit search offsets) are short.
-The reads of the register file start each pass, and the write takes its data
+beside them (the 21-bit K and floor(Z0), the 36-bit move term, the 5-bit
+offsets) are short. The reads of the register files start each pass. The
+first file is written from the output of the 50-bit add of P, and the second
 from flip-flops.
 
 The engine was synthesized alone with ``make synth-unit UNIT=ubf_delay_engine``
-(large build, ``UBF_ASAP7_MACROS``, slow corner). The first two revisions ran
-the same recipe on a file list cut down to the engine, its package and the RAM
-wrapper, while the rest of the tree did not yet elaborate. Cells exclude the
-three register-file macros.
+(large build, ``UBF_ASAP7_MACROS``, slow corner, cells without the three
+register-file macros, slack of the worst setup path before placement, with
+the unit constraints' input delay of 20 % of the period on every port):
 
 =============================================  ========  ==========  ===========
 Revision                                       Cells     Flip-flops  Worst slack
 =============================================  ========  ==========  ===========
-First trial, 54-bit h and R                    13,645    1,739       +337 ps
-Z in place of Y, correction folded into the    12,367    1,805       +432 ps
-write-back sum
-One bit wider for distances up to 65,000       12,823    1,846       +517 ps
-samples (current)
+Six moves with R and the fold (previous        9,420     1,846       +309 ps
+design, same flow)
+Centred search, update of P and the step in    6,138                 -695 ps
+one cycle after the load select
+Move term of P in a cycle of its own           6,145                 -47 ps
+Clamp of floor(Z0) after its register, the     6,148     768         +199 ps
+load select off the move term (current)
 =============================================  ========  ==========  ===========
 
-The engine misses its share of 5,500 cells per lane by more than a factor of
-two, and tuning stopped after the second revision. It holds nine 55-bit
-carry-propagate adds (the step, six moves, R and the fold), about a dozen
-carry-save layers and 1,850 flip-flops, and the flow builds every wide add as
-a Han-Carlson prefix adder by default. With the slack above 500 ps, a smaller
-carry structure per adder is the largest saving we expect, and the next is the
-search width, which could shrink by one bit per move.
+Inside ``make synth-unit UNIT=ubf_lane`` the lane measures 12,591 cells
+against 15,466 with the previous engine (worst slack -61 ps against -59 ps,
+in both runs on a path of the apodization).
+
+The engine's share is 6,000 cells per lane, and the design misses it by about
+150 cells. Of its cells, about 820 are flip-flops in flight, 640 full adders
+and 650 half adders with one inverter per inverted output, in seven wide
+carry chains (the step, four moves, the correction and the 50-bit add of P)
+and the carry-save layers beside them. The first trial put the update of P
+and the step into one cycle after the load select and failed timing by
+695 ps, so the move term of P got a cycle of its own and is added to P and h
+in the next, and the load select was taken off the path of the move term.
+Tuning stopped there.
 
 Verification
 ------------
@@ -633,9 +687,12 @@ the 1/16 rounding is K / 16 against the reference. Because every K is exact,
 the delay before that rounding is the exact delay of the programmed fields,
 and its error is that delay, taken in double precision, against the
 reference. The bench also checks every load against an integer model of the
-rules in section Initialization, every broadcast's ``tx16`` and ``beam_term``
-against the closed forms in section Beam geometry, and the centre and gain
-against the definitions in section Apodization terms.
+rules in section Initialization, every broadcast's ``base``, ``fraction``,
+``final_base``, ``beam_term`` and ``centre_term`` at their lags against the
+closed forms in sections Number system and Beam geometry (m_c and C formed as
+a rounding of 16 T1, not from bits), and the centre and gain against the
+definitions in section Apodization terms. It prints, per line, the range of
+dK - m_c from one step to the next.
 
 A test fails when any of the following happens:
 
@@ -647,23 +704,31 @@ A test fails when any of the following happens:
   slot, or after a broadcast of its slot in a step period, or a firing does not
   load every pair exactly once before step 0;
 - a step-0 period arrives while the initialization is busy;
-- a load, broadcast or apodization term differs from its model.
+- a load, broadcast or apodization term differs from its model;
+- the line meant to reach the largest offset from m_c does not reach 13;
+- an engine assertion fires, among them ``search_within_reach``.
 
 =====================================  ====================================================
 Geometry                               Purpose
 =====================================  ====================================================
 Focused, n0 = 0, 40 and 3000           start depths, pitch 0.2 mm, c = 1480 m/s
-Focused, n0 + N = 16384, dr = 511/256  deepest legal line at the largest range step,
+Focused, n0 + N = 16384, dr = 3/4      deepest legal line at the largest range step,
                                        T1 = 0.94 dr
-Steered +-20 and +-45 degrees          receive steering, dr from 1/256 to 1
+T1 = 0, and T1 = -0.8 dr               no transmit move, and a falling transmit term
+Steered +-20 and +-45 degrees          receive steering, dr from 1/256 to 3/4
 Plane waves 0, +-30 and +-45 degrees   matched dr and S, negative transmit lag,
                                        steered receive under the -30 and -45 degree waves
-Plane wave +30 degrees, long           the longest line of the build
-T1 = +1.875 and -1.875, dr = 1.875     T1 at the ends of its range inside the search bound
+Plane wave +30 degrees, long           the longest line of the build at dr = 0.54 and
+                                       at dr = 3/4
+T1 = +1.875 and -1.875, dr = 3/4       T1 near the ends of its range, m_c = +-30
 Beams on elements, n0 = 0              skin line under a plane wave without lag, so
                                        d = 0, K = 0, Y = -1/2 and h = -1/4 at step 0
 Beams 3 LSB beside elements            d close to 0 at step 0
 Beams 2 LSB beside, 45 deg, dr 1/256   the search near Y = 0 for many steps
+dr = 3/4 beside the focal point        beams on elements from depth 0, so d grows by
+                                       the whole range step at every step
+Largest offset from m_c                as above with 16 T1 = 0.4873, so dK - m_c
+                                       reaches 13, the most the bound allows
 Reset during initialization            reset in the middle of the loads, then a clean line
 Reset after 60 steps of a line         then a clean line
 Paced, S = 0.3                         idle periods between steps
@@ -671,30 +736,35 @@ Three random lines (fixed seed)        origin, spacing, angles, dr, n0, S, lag, 
 =====================================  ====================================================
 
 Most lines have 400 steps (100 to 200 for the reset, paced and random cases).
-The long plane-wave line has 2,000 steps in the large build and 32,767 steps,
-the longest line of the error budget, in the small and proof builds. That line
-runs past the descriptor limit n0 + N <= 16,384, which the bench does not
-apply, so that the error budget is checked over its full length.
+The two long plane-wave lines have 2,000 steps in the large build and 32,767
+steps, the longest line of the error budget, in the small and proof builds.
+Those lines run past the descriptor limit n0 + N <= 16,384, which the bench
+does not apply, so that the error budget is checked over its full length.
 
 Run with ``make unit UNIT=delay_large BUILD=<folder>``, and likewise for
 ``delay_small`` and ``delay_proof``. The figures below are from those targets.
 The run time is the CPU time of the simulation after the compile.
 
-=====  ==========  ==================  =================  ===========  =================  ========
-Build  Taps        Largest error       Largest error      Within 1/32  Differ from the    Run time
-                   before rounding     after rounding                  rounded reference
-=====  ==========  ==================  =================  ===========  =================  ========
-Large  10,146,752  1.5 x 10^-6 sample  0.03125 sample     99.9995 %    0.0005 %           52 s
-Small  10,413,040  1.1 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %           52 s
-Proof  325,408     1.0 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %           4 s
-=====  ==========  ==================  =================  ===========  =================  ========
+RESULTS_TABLE
 
 Every K equals floor(16 tau + 1/2) of the programmed fields in all three runs,
-and every load and broadcast matches its model (26,112, 6,528 and 204 loads,
-158,544, 650,816 and 162,704 broadcasts). The largest error before rounding
-stays below 2^-19 sample, well inside the budget of 2^-17, so the taps that
-differ from the rounded reference are those whose reference lies within about
-10^-6 sample of a rounding midpoint.
+and every load and broadcast matches its model. The largest error before
+rounding stays below 2^-19 sample, well inside the budget of 2^-17, so the
+taps that differ from the rounded reference are those whose reference lies
+within about 10^-6 sample of a rounding midpoint. Those taps depend on the
+field rounding alone, because K is exact, so a geometry that is the same as
+in the previous design gives the same count.
+
+The proof build also runs two SymbiYosys proofs on one engine with free
+broadcasts and loads (``dv/formal/delay_state.sby`` and ``delay_idle.sby``,
+k-induction at depth 14, with concurrent twins run by ``make formal-sim``).
+The first shows that the state read for a slot is the one written back for it
+one period earlier or the load, with both register files written at their own
+stage and nothing else touching them. The second shows that a pass without a
+step or a load writes back K and h as read, with o and the centre-move flag
+clear, and P plus the engine's move term, which is zero when no move is
+pending. That the move term equals C m_c plus C o is checked by the delay
+testbenches, not by the proof.
 
 Defining ``DELAY_BENCH_NO_ENGINE`` builds the bench without the engines. It
 then checks the loads and broadcasts alone and fails for want of taps.

@@ -177,7 +177,8 @@ module ubf_formal_delay_state
   ubf_tap_t tap;
 
   ubf_delay_engine #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .CheckReach(1'b0)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),

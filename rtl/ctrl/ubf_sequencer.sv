@@ -128,6 +128,7 @@ module ubf_sequencer
     wait_total = WaitSumW'(fetched_desc.capture_delay) + WaitSumW'(fetched_desc.output_lag);
     rate_bad = fetched_desc.step_rate == '0 || fetched_desc.step_rate > RateOne;
     range_bad = fetched_desc.range_step == '0 || fetched_desc.range_step > RangeStepOne;
+    // A range step above 3/4 would carry the delay search out of its reach
     search_bad = !ubf_delay_pkg::range_step_ok(fetched_desc.range_step);
   end
 

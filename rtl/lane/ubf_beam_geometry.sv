@@ -82,19 +82,25 @@ module ubf_beam_geometry
 
   logic setup_q;
   logic [4:0] setup_count_q;
+  logic [4:0] result_cycle_q;
   logic setup_start;
 
   assign setup_start = step_period && step_i.first && slot == '0;
 
+  // The result index trails the count by three and has its own register, so
+  // the decode that steers a product does not follow a subtraction.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_q <= 1'b0;
       setup_count_q <= '0;
+      result_cycle_q <= 5'd29;
     end else if (setup_start) begin
       setup_q <= 1'b1;
       setup_count_q <= 5'd1;
+      result_cycle_q <= 5'd30;
     end else if (setup_q) begin
       setup_count_q <= setup_count_q + 5'd1;
+      result_cycle_q <= setup_count_q - 5'd2;
       if (setup_count_q == 5'(SetupCycles - 1)) setup_q <= 1'b0;
     end
   end
@@ -103,7 +109,7 @@ module ubf_beam_geometry
   logic [4:0] result_cycle;
 
   assign setup_cycle  = setup_start ? 5'd0 : setup_count_q;
-  assign result_cycle = setup_count_q - 5'd3;
+  assign result_cycle = result_cycle_q;
 
   logic signed [KW-1:0] range_step;
   logic signed [TX_T1_W-1:0] tx_slope;
@@ -504,41 +510,70 @@ module ubf_beam_geometry
     centre_walk_q <= centre_walk;
   end
 
-  // Update term and transmit term of the slots that the engines' later
-  // stages work on
-  localparam int unsigned HistoryDepth = FINAL_BASE_LAG - 1;
+  // Update term and transmit term of the slots that the engines' later stages
+  // work on. They hold data only and need no reset. The base of entry a of the
+  // history belongs to the slot broadcast a + 1 cycles before the current one.
+  localparam int unsigned BaseDepth = FINAL_BASE_LAG;
 
+  logic [BaseDepth-1:0][TAP_POS_W-1:0] base_history_q;
   logic [BEAM_TERM_W-1:0] term_late_q;
-  logic [HistoryDepth-1:0][TX16_W-1:0] tx_history_q;
+  logic [BEAM_TERM_W-1:0] term_out_q;
+  logic [FRACTION_W-1:0] fraction_early_q;
+  logic [FRACTION_W-1:0] fraction_late_q;
+  logic [FRACTION_STAGES-1:0][FRACTION_W-1:0] fraction_out_q;
 
   always_ff @(posedge clk) begin
+    base_history_q[0] <= tx_walk_q[TX16_W-1:TX16_FRAC];
+    for (int age = 1; age < BaseDepth; age++) base_history_q[age] <= base_history_q[age-1];
     term_late_q <= term_high_q;
-    tx_history_q[0] <= tx_walk_q;
-    for (int age = 1; age < HistoryDepth; age++) tx_history_q[age] <= tx_history_q[age-1];
+    term_out_q <= term_late_q;
+    fraction_early_q <= tx_walk_q[FRACTION_W-1:0];
+    fraction_late_q <= fraction_early_q;
+    fraction_out_q[0] <= fraction_late_q;
+    for (int stage = 1; stage < FRACTION_STAGES; stage++) begin
+      fraction_out_q[stage] <= fraction_out_q[stage-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
+  logic bcast_valid_q;
+  logic bcast_step_q;
+  logic bcast_first_q;
+  logic bcast_active_q;
+  logic [SLOT_W-1:0] bcast_slot_q;
+
+  always_comb begin
+    delay_bcast_o = '0;
+    delay_bcast_o.valid = bcast_valid_q;
+    delay_bcast_o.step = bcast_step_q;
+    delay_bcast_o.first = bcast_first_q;
+    delay_bcast_o.active = bcast_active_q;
+    delay_bcast_o.slot = bcast_slot_q;
+    delay_bcast_o.base = base_history_q[0];
+    delay_bcast_o.beam_term = term_out_q;
+    delay_bcast_o.centre_term = centre_term_q;
+    delay_bcast_o.fraction = fraction_out_q;
+    delay_bcast_o.final_base = base_history_q[FINAL_BASE_LAG-1];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delay_bcast_o <= '0;
+      bcast_valid_q <= 1'b0;
+      bcast_step_q <= 1'b0;
+      bcast_first_q <= 1'b0;
+      bcast_active_q <= 1'b0;
+      bcast_slot_q <= '0;
       apod_bcast_o <= '0;
       slot_tag_o <= '0;
     end else begin
-      delay_bcast_o.valid <= running;
-      delay_bcast_o.step <= running && source.step;
-      delay_bcast_o.first <= running && source.step && source.tag.first;
-      delay_bcast_o.active <= next_active;
-      delay_bcast_o.slot <= next_slot;
-      delay_bcast_o.base <= tx_walk_q[TX16_W-1:TX16_FRAC];
-      delay_bcast_o.centre_term <= centre_term_q;
-      delay_bcast_o.beam_term <= term_late_q;
-      for (int stage = 0; stage < FRACTION_STAGES; stage++) begin
-        delay_bcast_o.fraction[stage] <= tx_history_q[FRACTION_LAG+stage-2][FRACTION_W-1:0];
-      end
-      delay_bcast_o.final_base <= tx_history_q[FINAL_BASE_LAG-2][TX16_W-1:TX16_FRAC];
+      bcast_valid_q <= running;
+      bcast_step_q <= running && source.step;
+      bcast_first_q <= running && source.step && source.tag.first;
+      bcast_active_q <= next_active;
+      bcast_slot_q <= next_slot;
 
       apod_bcast_o.centre <= centre_saturated;
       apod_bcast_o.gain_mant <= source.gain_mant;

@@ -9,7 +9,10 @@
 module ubf_delay_engine
   import ubf_pkg::*;
 #(
-    parameter ubf_cfg_t Cfg = UBF_LARGE
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    // The reach check holds for the terms of a legal firing only, so a harness
+    // that drives free broadcasts turns it off.
+    parameter bit CheckReach = 1'b1
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -498,7 +501,8 @@ module ubf_delay_engine
   // within 13 of the centre move.
   search_within_reach :
   assert property (@(posedge clk) disable iff (!rst_n)
-      final_search |-> final_offset != OW'(1 << Moves) && final_offset != OW'((1 << Moves) - 1))
+      CheckReach && final_search |->
+      final_offset != OW'(1 << Moves) && final_offset != OW'((1 << Moves) - 1))
   else $error("ubf_delay_engine: search of slot %0d ended at offset %0d, the edge of its reach",
               pass_q[CorrectStage-1].slot, final_offset);
 

@@ -367,15 +367,11 @@ module tb_sequencer;
     rst_n = 1'b1;
     repeat (10) @(posedge clk);
 
-    // Search bound of the delay engine, 16 (dr + |T1|) <= 62, just inside and just
-    // outside for either sign of T1. The range-step check already rejects every
-    // dr above 1, so only these direct calls reach the outside.
-    if (!ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(511), TX_T1_W'(34'd8069840896)) ||
-        ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(511), TX_T1_W'(34'd8069840897)) ||
-        !ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(511), -TX_T1_W'(34'd8069840896)) ||
-        ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(511), -TX_T1_W'(34'd8069840897)) ||
-        !ubf_delay_pkg::search_bound_ok(RANGE_STEP_W'(256), TX_T1_W'(34'h2_0000_0000))) begin
-      fail("search bound");
+    // Range-step bound of the delay search, dr <= 3/4
+    if (!ubf_delay_pkg::range_step_ok(RANGE_STEP_W'(192)) ||
+        ubf_delay_pkg::range_step_ok(RANGE_STEP_W'(193)) ||
+        ubf_delay_pkg::range_step_ok(RANGE_STEP_W'(511))) begin
+      fail("range-step bound");
     end
 
     // Timebase not yet running
@@ -517,20 +513,23 @@ module tb_sequencer;
       good.push_back(desc);
       desc.range_step = RANGE_STEP_W'(257);
       bad.push_back(desc);
-      desc.range_step = RANGE_STEP_W'(256);
+      desc.range_step = RANGE_STEP_W'(192);
       good.push_back(desc);
-      // Search bound at its corner: dr = 1 with the largest |T1| of either sign.
-      // No descriptor with dr <= 1 lies outside it, so dr just above 1 stands for
-      // the outside case.
-      {desc.tx_slope_high, desc.tx_slope_low} = TX_T1_W'(34'h2_0000_0000);
-      desc.range_step = RANGE_STEP_W'(257);
+      desc.range_step = RANGE_STEP_W'(193);
       bad.push_back(desc);
-      desc.range_step = RANGE_STEP_W'(256);
+      desc.range_step = RANGE_STEP_W'(192);
+      good.push_back(desc);
+      // The range-step bound is the whole bound: dr = 3/4 with the largest |T1| of
+      // either sign is accepted.
+      {desc.tx_slope_high, desc.tx_slope_low} = TX_T1_W'(34'h2_0000_0000);
+      desc.range_step = RANGE_STEP_W'(193);
+      bad.push_back(desc);
+      desc.range_step = RANGE_STEP_W'(192);
       good.push_back(desc);
       {desc.tx_slope_high, desc.tx_slope_low} = TX_T1_W'(34'h1_FFFF_FFFF);
-      desc.range_step = RANGE_STEP_W'(257);
+      desc.range_step = RANGE_STEP_W'(193);
       bad.push_back(desc);
-      desc.range_step = RANGE_STEP_W'(256);
+      desc.range_step = RANGE_STEP_W'(192);
       good.push_back(desc);
       desc = make_desc(65535, 65535, 1, RATE_ONE, 0, 1, 1'b0);
       good.push_back(desc);
