@@ -48,11 +48,11 @@ The engine tracks three values per pair. With
    P = c K + D_e
 
 K is correct exactly when ``-Z <= 16 d < 1 - Z``. The predicate
-``P(K) = (Z >= 0) or (h >= 0)`` is the same as 16 d >= -Z, so P(K) holds for
-every K up to the correct one and fails above it, and the correct K is the
-largest K with P(K). Note that the Z >= 0 part matters. A line that starts on
-an element has d = 0, K = 0, Z = 1/2 and h = -1/4 at step 0, which is a
-correct state that a test on h alone would call too high.
+``pass(K) = (Z >= 0) or (h >= 0)`` is the same as 16 d >= -Z, so pass(K)
+holds for every K up to the correct one and fails above it, and the correct K
+is the largest K with pass(K). Note that the Z >= 0 part matters. A line that
+starts on an element has d = 0, K = 0, Z = 1/2 and h = -1/4 at step 0, which
+is a correct state that a test on h alone would call too high.
 
 The transmit term moves K by about 16 T1 per step, the same for every pair of
 the firing. We call its rounding the centre move and keep its remainder:
@@ -128,12 +128,13 @@ offset o          5      0         -16 to 15
 
 The true values fit for every descriptor the fields can hold. The range is
 below 2^14 samples (n0 + N is at most 2^14 and dr at most 3/4), abs(x_b) is at
-most 2^11 and abs(x_e) at most 2^10, so d stays below 2^15 samples. 16 T stays
+most 2^11 and abs(x_e) at most 2^10, so d stays below 2^15 samples. T stays
 below 2^17 samples because abs(T0) < 2^12 and abs(j T1) < 2^16, so 16 tau
-stays below 2^20. Then h stays below 64 (32 d + 64) < 2^27 in the search,
-abs(c K) < 2^47 and abs(D_e) < 2^45 in 2^-27, so P fits 50 bits. Sums of h,
-P and the step terms are taken modulo 2^55, which is exact whenever the true
-result fits.
+and K stay below 2^21 in magnitude and Z, which is close to -16 d, below
+2^20. Then h stays below 64 (32 d + 64) < 2^27 in the search, and in 2^-27
+abs(c K) < 2^48 and abs(D_e) < 2^46, so P fits 50 bits. Sums of h, P and the
+step terms are taken modulo 2^55, which is exact whenever the true result
+fits.
 
 Error budget
 ~~~~~~~~~~~~
@@ -200,8 +201,8 @@ Search reach
 The four moves of 8, 4, 2 and 1 reach every odd offset from -15 to +15 of
 the landing K + m_c, and the correction takes one more step down, so a search
 finds the answer exactly when it lies between -16 and +15. The answer then
-follows from P(K) being monotone in K, which also holds for the engine's own h
-because its error is the same at every K of one pass.
+follows from pass(K) being monotone in K, which also holds for the engine's
+own h because its error is the same at every K of one pass.
 
 One step moves 16 d by at most 16 dr, because the focal point moves by dr and
 d changes at most as fast. The engine's K is the exact rounding of a delay
@@ -260,7 +261,7 @@ Cycle  Operation
        the clamped floor(Z0). Each move is one carry-save layer (h, Z0
        shifted, and the small constant) and one 55-bit add. In idle periods
        nothing moves.
-7      Final correction of one down when P(K) fails, with
+7      Final correction of one down when pass(K) fails, with
        ``2 o - 1 - 2 Z0`` added to h in one carry-save layer and one 55-bit
        add. ``K = base - floor(Z0) + o`` with the base of the slot from the
        broadcast.
@@ -276,7 +277,7 @@ For example, take a line whose beam sits on an element from depth 0 with
 dr = 3/4, T1 = 3/4 and no transmit lag, so d = 3 j / 4, 16 T = 12 j and the
 correct K is 24 j. Then m_c = 12 and c = 0, so P = D_e = 0 for this pair. At
 step 1 the stored K = 0 and h = -1/4 land on K = 12 with Z0 = 1/2 and
-h = 144 - 1/4. P(K) holds there, and the moves go up to offset 8 (Z = -7.5,
+h = 144 - 1/4. pass(K) holds there, and the moves go up to offset 8 (Z = -7.5,
 h = 87.75 passes), up to 12 (Z = -11.5, h = 11.75 passes), up to 14
 (h = -38.25 fails) and down to 13 (h = -12.25 fails), and the correction
 ends at offset 12, K = 24.
@@ -584,23 +585,23 @@ follows the cycle that carries its slot.
 
 ``delay_bcast_t``:
 
-===============  =====  ===  ====================================================
-Field            Bits   Lag  Meaning
-===============  =====  ===  ====================================================
-valid            1      0    the timebase runs and a slot is described
-step             1      0    the slot belongs to a step period
-first            1      0    the step is step 0, whose h is the loaded one
-active           1      0    the slot serves a pair (slot < pairs per lane)
-slot             4      0    slot number
-base             21     1    ``floor(16 T_b(j) + 1/2)`` modulo 2^21
-beam_term        52     2    ``beam_term`` of section Beam geometry, used for
-                             j >= 1
-centre_term      34     -    ``C m_c`` modulo 2^34, the same for every slot
-                             of a firing
-fraction         5 x 28 3-7  ``frac(16 T_b(j) + 1/2)`` in 2^-28, entry i with
-                             lag 3 + i
-final_base       21     7    ``base`` again
-===============  =====  ===  ====================================================
+===============  ======  ====  ==================================================
+Field            Bits    Lag   Meaning
+===============  ======  ====  ==================================================
+valid            1       0     the timebase runs and a slot is described
+step             1       0     the slot belongs to a step period
+first            1       0     the step is step 0, whose h is the loaded one
+active           1       0     the slot serves a pair (slot < pairs per lane)
+slot             4       0     slot number
+base             21      1     ``floor(16 T_b(j) + 1/2)`` modulo 2^21
+beam_term        52      2     ``beam_term`` of section Beam geometry, used for
+                               j >= 1
+centre_term      34            ``C m_c`` modulo 2^34, the same for every slot
+                               of a firing
+fraction         5 x 28  3-7   ``frac(16 T_b(j) + 1/2)`` in 2^-28, entry i with
+                               lag 3 + i
+final_base       21      7     ``base`` again
+===============  ======  ====  ==================================================
 
 ``delay_load_t`` gives the state of pair (e, b) for step 0 (depth n0):
 
@@ -745,7 +746,18 @@ Run with ``make unit UNIT=delay_large BUILD=<folder>``, and likewise for
 ``delay_small`` and ``delay_proof``. The figures below are from those targets.
 The run time is the CPU time of the simulation after the compile.
 
-RESULTS_TABLE
+=====  ==========  ==================  =================  ===========  =================  ========
+Build  Taps        Largest error       Largest error      Within 1/32  Differ from the    Run time
+                   before rounding     after rounding                  rounded reference
+=====  ==========  ==================  =================  ===========  =================  ========
+Large  13,833,152  1.5 x 10^-6 sample  0.03125 sample     99.9996 %    0.0004 %           58 s
+Small  19,210,992  1.1 x 10^-6 sample  0.03125 sample     99.9997 %    0.0003 %           103 s
+Proof  600,344     1.0 x 10^-6 sample  0.03125 sample     99.9998 %    0.0002 %           10 s
+=====  ==========  ==================  =================  ===========  =================  ========
+
+The loads checked are 31,232, 7,808 and 244, and the broadcasts 216,144,
+1,200,688 and 300,172. Every line reaches dK - m_c between -8 and +13, and the
+line meant to reach +13 does.
 
 Every K equals floor(16 tau + 1/2) of the programmed fields in all three runs,
 and every load and broadcast matches its model. The largest error before

@@ -4,7 +4,8 @@ package ubf_delay_pkg;
   // Tap position K in 1/16 sample, modulo 2^21
   localparam int unsigned TAP_POS_W = 21;
 
-  // Transmit term 16 T in 1/16 sample, exact: tx16 = 2^32 T, modulo 2^49
+  // Transmit walk 2^32 T + 2^27 of the beam geometry, that is 16 T + 1/2 in 1/16
+  // sample with 28 fraction bits, modulo 2^49
   localparam int unsigned TX16_W = 49;
   localparam int unsigned TX16_FRAC = 28;
 
