@@ -157,12 +157,11 @@
 #define UBF_DESC_STEP_RATE_SHIFT       16 /* unsigned Q1.15, 1 to 0x8000 */
 #define UBF_DESC_STEP_RATE_MASK        0xFFFFu
 
-/* Search bound of the delay engine: 16 (dr + |T1|) <= 62, in 2^-32 sample */
-#define UBF_SEARCH_BOUND               (62ull << 28)
 
 #define UBF_DEPTH_MAX                  16384u
 #define UBF_STEP_RATE_ONE              0x8000u
 #define UBF_RANGE_STEP_ONE             256u
+#define UBF_RANGE_STEP_MAX             192u /* dr <= 3/4 */
 
 /* Line block header, beat 0 of every line block */
 #define UBF_LINE_HEADER_BYTES          16u

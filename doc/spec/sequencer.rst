@@ -71,15 +71,14 @@ Field                           Rejected when
 ``capture_delay`` W,            W + L < ``ubf_delay_pkg::init_periods(Cfg)``, with
 ``output_lag`` L                W + L computed on 17 bits
 ``step_rate`` S                 S = 0 or S > 0x8000 (1.0 in unsigned Q1.15)
-``range_step`` dr               dr = 0 or dr > 256 (1.0 in unsigned Q1.8)
-``range_step`` dr,              ``ubf_delay_pkg::search_bound_ok(range_step, T1)``
-``tx_slope`` T1                 is false, that is 16 (dr + abs(T1)) > 62
+``range_step`` dr               dr = 0 or dr > 192 (3/4 in unsigned Q1.8), that is
+                                ``ubf_delay_pkg::range_step_ok(range_step)`` is false
 ==============================  =====================================================
 
-The search bound keeps one step of the delay engine within the reach of its
-search (Delay generator specification, section Search reach). With dr at
-most 1.0 and abs(T1) below 2 it never fails, so it only guards a later widening
-of the range step. No other field is checked. W + L can be as large as 131,070 periods, which is
+The range-step bound keeps one step of the delay engine within the reach of
+its search (Delay generator specification, section Search reach). T1 is not
+checked, because the search is centred on the transmit move. No other field is
+checked. W + L can be as large as 131,070 periods, which is
 longer than the 16-bit period counter, so the sequencer counts periods down
 instead of comparing period numbers.
 
