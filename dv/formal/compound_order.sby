@@ -1,14 +1,24 @@
-# Compounding on the proof build: a read of a line never passes a write of an earlier line to its slot (bounded, 16 cycles)
+# Compounding on the proof build: a read of a line never passes a write of an earlier line to its slot (k-induction)
 [options]
-mode bmc
-depth 16
+mode prove
+depth 2
+timeout 1200
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
+# The read buffer's room is cut to a free value, so a read may leave whether
+# or not the buffer has space. That keeps the write path out of the induction,
+# and the order of reads does not depend on it.
 [script]
 read_slang -D SYNTHESIS -D FORMAL ubf_pkg.sv ubf_ram_1r1w.sv ubf_flop_fifo.sv ubf_compound.sv ubf_formal_compound.sv --top ubf_formal_compound
 prep -top ubf_formal_compound
+flatten
+cutpoint w:u_dut.buffer_room
+memory_map
+opt_clean
+setundef -anyseq
+opt -fast
 
 [files]
 rtl/pkg/ubf_pkg.sv

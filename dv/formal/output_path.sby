@@ -2,6 +2,7 @@
 [options]
 mode bmc
 depth 24
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

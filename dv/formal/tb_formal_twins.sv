@@ -160,6 +160,7 @@ module tb_formal_twins;
   logic rd_beat;
   logic rd_error;
   logic [AXI_DATA_W-1:0] rd_data;
+  logic [CONTEXT_INDEX_W-1:0] watch_ctx;
 
   ubf_formal_compound u_compound (
       .clk              (clk),
@@ -188,7 +189,8 @@ module tb_formal_twins;
       .rd_cmd_ready_i   (compound_rd_ready),
       .rd_beat_i        (rd_beat),
       .rd_error_i       (rd_error),
-      .rd_data_i        (rd_data)
+      .rd_data_i        (rd_data),
+      .watch_ctx_i      (watch_ctx)
   );
 
   // ---------------------------------------------------------------------------
@@ -297,6 +299,7 @@ module tb_formal_twins;
     rd_beat = ($urandom_range(3, 0) != 0);
     rd_error = ($urandom_range(31, 0) == 0);
     rd_data = {$urandom, $urandom, $urandom, $urandom};
+    if (!rst_n) watch_ctx = CONTEXT_INDEX_W'($urandom);
   endtask
 
   // Non-vacuity counts

@@ -33,7 +33,9 @@ module ubf_formal_compound
     input logic                       rd_cmd_ready_i,
     input logic                       rd_beat_i,
     input logic                       rd_error_i,
-    input logic [     AXI_DATA_W-1:0] rd_data_i
+    input logic [     AXI_DATA_W-1:0] rd_data_i,
+    // Watched context, taken while reset is held
+    input logic [CONTEXT_INDEX_W-1:0] watch_ctx_i
 );
 
   localparam ubf_cfg_t Cfg = UBF_PROOF;
@@ -114,6 +116,14 @@ module ubf_formal_compound
   logic started_q = 1'b0;
 
   always_ff @(posedge clk) started_q <= 1'b1;
+
+  // The induction follows the reads of one context, chosen freely, so the
+  // proof holds for every context
+  logic [CONTEXT_INDEX_W-1:0] watch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) watch_q <= watch_ctx_i;
+  end
 
 `ifdef FORMAL
   reset_first_cycle :
@@ -238,14 +248,25 @@ module ubf_formal_compound
   logic data_response_legal;
   logic header_response_legal;
 
-  assign data_response_legal = !response_header_i && outstanding_q[response_ctx_i] != '0;
   // B comes after the last W beat, so a header is answered only once every
   // commanded beat has left
   logic [7:0] beats_owed_q;
 
+`ifdef FORMAL
+  // The proof answers a data burst at any time and the header of any live
+  // line, an accumulating one once sums_done_o is up, but not in the cycle
+  // its line opens at the unit. That covers every order the writer and AXI
+  // can produce and keeps the write path out of the induction.
+  assign data_response_legal = !response_header_i;
+  assign header_response_legal = response_header_i && live_q[response_ctx_i] &&
+      (!line_ctx[response_ctx_i].accumulate || sums_done[response_ctx_i]) &&
+      !(open_q && open_ctx_q == response_ctx_i);
+`else
+  assign data_response_legal = !response_header_i && outstanding_q[response_ctx_i] != '0;
   assign header_response_legal = response_header_i && header_out_q[response_ctx_i] &&
       outstanding_q[response_ctx_i] == '0 && queued_q[response_ctx_i] == '0 &&
       beats_owed_q == '0;
+`endif
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) beats_owed_q <= '0;
@@ -337,7 +358,14 @@ module ubf_formal_compound
 
   assign read_taken = rd_cmd_valid && rd_cmd_ready_i;
   assign rd_data_valid = rd_beat_i && reads_q != '0;
+`ifdef FORMAL
+  // The proof ends each burst where the unit's read order expects it, which
+  // spares the induction a second record of the lengths. The twin keeps its
+  // own record, and the unit checks RLAST against its order in simulation.
+  assign read_burst_done = rd_data_valid && u_dut.return_burst_done;
+`else
   assign read_burst_done = rd_data_valid && read_beat_q == read_len_q[read_head_q];
+`endif
 
   always_comb begin
     rd_data = '0;
@@ -365,6 +393,195 @@ module ubf_formal_compound
   end
 
   // ---------------------------------------------------------------------------
+  // Unit state for the induction helpers
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned QueueDepth = CONTEXTS;
+  localparam int unsigned ReadCountW = $clog2(MaxReads + 1);
+
+  typedef struct packed {
+    logic                       header;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+    logic [3:0]                 len;
+  } read_order_t;
+
+  logic [CONTEXTS-1:0] unit_open;
+  logic [CONTEXTS-1:0][CONTEXTS-1:0] unit_hazard;
+  logic unit_issuer_loaded;
+  logic [CONTEXT_INDEX_W-1:0] unit_issuer_ctx;
+  logic [CONTEXTS-1:0] unit_reads_finished;
+  logic [CONTEXTS-1:0][ReadCountW-1:0] unit_reads_open;
+  logic [3:0] unit_return_beat;
+  logic unit_read_push;
+  logic unit_read_pop;
+  logic [CONTEXT_INDEX_W-1:0] unit_pop_ctx;
+  logic [QueueDepth-1:0][CONTEXT_INDEX_W-1:0] unit_queue;
+  logic [CONTEXT_INDEX_W-1:0] unit_queue_head;
+  logic [CONTEXT_INDEX_W-1:0] unit_queue_tail;
+  logic [CONTEXT_INDEX_W:0] unit_queue_count;
+  read_order_t [MaxReads-1:0] unit_order;
+  logic [ReadIndexW-1:0] unit_order_head;
+  logic [ReadIndexW-1:0] unit_order_tail;
+  logic [ReadIndexW:0] unit_order_count;
+
+  assign unit_open = u_dut.open_q;
+  assign unit_hazard = u_dut.hazard_q;
+  assign unit_issuer_loaded = u_dut.issuer_loaded_q;
+  assign unit_issuer_ctx = u_dut.issuer_ctx_q;
+  assign unit_reads_finished = u_dut.reads_finished_q;
+  assign unit_reads_open = u_dut.reads_open_q;
+  assign unit_return_beat = u_dut.return_beat_q;
+  assign unit_read_push = u_dut.read_issue;
+  assign unit_read_pop = u_dut.return_burst_done;
+  assign unit_pop_ctx = u_dut.return_ctx;
+  assign unit_queue_head = u_dut.u_read_queue.read_pointer_q;
+  assign unit_queue_tail = u_dut.u_read_queue.write_pointer_q;
+  assign unit_queue_count = u_dut.u_read_queue.count_q;
+  assign unit_order_head = u_dut.u_read_order.read_pointer_q;
+  assign unit_order_tail = u_dut.u_read_order.write_pointer_q;
+  assign unit_order_count = u_dut.u_read_order.count_q;
+
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_queue
+    assign unit_queue[entry] = u_dut.u_read_queue.storage_q[entry];
+  end
+
+  for (genvar entry = 0; entry < MaxReads; entry++) begin : g_order
+    assign unit_order[entry] = read_order_t'(u_dut.u_read_order.storage_q[entry]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Induction helpers
+  // ---------------------------------------------------------------------------
+
+  logic lines_linked;
+  logic read_queue_linked;
+  logic read_order_linked;
+  logic read_command_linked;
+
+  // A line is open at the unit from the cycle after its open, its earlier
+  // lines are all still live, and its hazard bits are those of its slot
+  always_comb begin
+    lines_linked = !open_q || (live_q[open_ctx_q] &&
+        older_q[open_ctx_q] == (live_q & ~(CONTEXTS'(1) << open_ctx_q)));
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      if (unit_open[ctx] != (live_q[ctx] && !(open_q && open_ctx_q == CONTEXT_INDEX_W'(ctx)))) begin
+        lines_linked = 1'b0;
+      end
+      if (live_q[ctx] && (older_q[ctx] & ~live_q) != '0) lines_linked = 1'b0;
+      if (unit_open[ctx] &&
+          unit_hazard[ctx] != (older_q[ctx] & live_q & same_slot_of(CONTEXT_INDEX_W'(ctx)))) begin
+        lines_linked = 1'b0;
+      end
+    end
+  end
+
+  // The read queue holds distinct open accumulating lines whose reads are not
+  // finished, and a loaded issuer works on its head
+  always_comb begin
+    read_queue_linked = 32'(unit_queue_count) <= QueueDepth &&
+        unit_queue_tail == unit_queue_head + CONTEXT_INDEX_W'(unit_queue_count);
+    for (int index = 0; index < QueueDepth; index++) begin
+      logic [CONTEXT_INDEX_W-1:0] ctx;
+      ctx = unit_queue[unit_queue_head+CONTEXT_INDEX_W'(index)];
+      if (index < 32'(unit_queue_count)) begin
+        if (!unit_open[ctx] || !line_ctx[ctx].accumulate || unit_reads_finished[ctx]) begin
+          read_queue_linked = 1'b0;
+        end
+        for (int other = 0; other < index; other++) begin
+          if (unit_queue[unit_queue_head+CONTEXT_INDEX_W'(other)] == ctx) begin
+            read_queue_linked = 1'b0;
+          end
+        end
+      end
+    end
+    if (unit_issuer_loaded && (unit_queue_count == '0 ||
+        unit_queue[unit_queue_head] != unit_issuer_ctx ||
+        unit_hazard[unit_issuer_ctx] != '0)) begin
+      read_queue_linked = 1'b0;
+    end
+  end
+
+  // The bursts of one line sit together in the unit's read order, because
+  // the issuer finishes a line before it loads the next. We follow where each
+  // line's run starts, so the unit's per-line count can be checked entry by
+  // entry. A sum over the queue window proved far too hard for the solver.
+  logic [CONTEXTS-1:0][ReadIndexW-1:0] run_start_q;
+
+  always_ff @(posedge clk) begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      logic pushes;
+      logic pops;
+      pushes = unit_read_push && unit_issuer_ctx == CONTEXT_INDEX_W'(ctx);
+      pops = unit_read_pop && unit_pop_ctx == CONTEXT_INDEX_W'(ctx);
+      if (pops) run_start_q[ctx] <= unit_order_head + 1'b1;
+      else if (pushes && unit_reads_open[ctx] == '0) run_start_q[ctx] <= unit_order_tail;
+    end
+  end
+
+  // Every read burst in flight at the unit is either taken and owed data by
+  // the harness or the read command still waiting. The twin also compares
+  // the burst lengths, which the proof takes from the unit.
+  always_comb begin
+    read_order_linked = 32'(unit_order_count) <= MaxReads &&
+        unit_order_tail == unit_order_head + ReadIndexW'(unit_order_count) &&
+        read_tail_q == read_head_q + ReadIndexW'(reads_q) &&
+        32'(unit_order_count) == 32'(reads_q) + 32'(rd_cmd_valid);
+`ifndef FORMAL
+    if (unit_return_beat != read_beat_q) read_order_linked = 1'b0;
+    for (int entry = 0; entry < MaxReads; entry++) begin
+      logic [ReadIndexW-1:0] offset;
+      offset = ReadIndexW'(entry) - unit_order_head;
+      if ({1'b0, offset} < reads_q && unit_order[entry].len != read_len_q[read_head_q+offset]) begin
+        read_order_linked = 1'b0;
+      end
+    end
+`endif
+  end
+
+  // A line's bursts are exactly the entries of its run, and only an open
+  // accumulating line has any. A line waiting in the read queue has none yet,
+  // and the run of the line being read ends at the newest burst. Stated for
+  // the watched context only, which keeps the solver's work small.
+  logic runs_linked;
+  logic [ReadCountW-1:0] watch_reads;
+  logic [ReadIndexW-1:0] watch_start;
+
+  assign watch_reads = unit_reads_open[watch_q];
+  assign watch_start = run_start_q[watch_q];
+
+  always_comb begin
+    runs_linked = watch_reads == '0 || (unit_open[watch_q] && line_ctx[watch_q].accumulate &&
+        32'(watch_reads) <= MaxReads &&
+        32'(ReadIndexW'(watch_start - unit_order_head)) + 32'(watch_reads) <=
+        32'(unit_order_count) &&
+        (!unit_issuer_loaded || unit_issuer_ctx != watch_q ||
+         watch_start + ReadIndexW'(watch_reads) == unit_order_tail) &&
+        (unit_order[unit_order_head].ctx != watch_q || watch_start == unit_order_head));
+    for (int entry = 0; entry < MaxReads; entry++) begin
+      logic in_window;
+      logic in_run;
+      in_window = {1'b0, ReadIndexW'(entry) - unit_order_head} < unit_order_count;
+      in_run = {1'b0, ReadIndexW'(entry) - watch_start} < watch_reads;
+      if (in_run != (in_window && unit_order[entry].ctx == watch_q)) runs_linked = 1'b0;
+    end
+    for (int index = 0; index < QueueDepth; index++) begin
+      if (index < 32'(unit_queue_count) &&
+          unit_queue[unit_queue_head+CONTEXT_INDEX_W'(index)] == watch_q && watch_reads != '0 &&
+          !(unit_issuer_loaded && index == 0)) begin
+        runs_linked = 1'b0;
+      end
+    end
+  end
+
+  // A waiting read command of the watched context belongs to an open
+  // accumulating line without a hazard and is the newest burst in flight
+  assign read_command_linked = !rd_cmd_valid || read_tag.ctx != watch_q ||
+      (unit_open[read_tag.ctx] && line_ctx[read_tag.ctx].accumulate &&
+       unit_hazard[read_tag.ctx] == '0 &&
+       unit_order[unit_order_tail-1'b1].ctx == read_tag.ctx &&
+       unit_order[unit_order_tail-1'b1].len == rd_cmd.len);
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -387,9 +604,16 @@ module ubf_formal_compound
   endfunction
 
   always_ff @(posedge clk) begin
-    if (rst_n && started_q) begin
+    if (rst_n && started_q && read_tag.ctx == watch_q) begin
       read_never_passes_write : assert (!read_passes);
       read_only_accumulating : assert (!read_of_plain);
+    end
+    if (rst_n && started_q) begin
+      lines_link : assert (lines_linked);
+      read_queue_link : assert (read_queue_linked);
+      read_order_link : assert (read_order_linked);
+      runs_link : assert (runs_linked);
+      read_command_link : assert (read_command_linked);
     end
   end
 
@@ -401,6 +625,22 @@ module ubf_formal_compound
   read_only_accumulating_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_taken |-> live_q[read_tag.ctx] && line_ctx[read_tag.ctx].accumulate);
+
+  lines_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> lines_linked);
+
+  read_queue_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> read_queue_linked);
+
+  read_order_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> read_order_linked);
+
+  runs_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> runs_linked);
+
+  read_command_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_cmd_valid && read_tag.ctx == watch_q |-> read_command_linked);
 `endif
 
   // A read that waited for an earlier line of its slot
