@@ -25,6 +25,13 @@ the repository root and fails if any of them does not pass. Paths in the
 ``[files]`` section are relative to the repository root, because the installed
 sby resolves them from the working directory and not from the ``.sby`` file.
 
+The compounding order and output path proofs carry a time limit of 1,200 s of
+wall-clock time (``timeout`` in the ``[options]`` of their ``.sby``). A proof
+that reaches it ends as TIMEOUT, and a proof that ends undecided ends as
+UNKNOWN. ``make formal`` passes a proof only when sby returns zero and its log
+ends in ``DONE (PASS``, so both count as failures. The other proof files carry
+no limit of their own.
+
 Yosys reads the RTL with ``read_slang -D SYNTHESIS -D FORMAL``. Defining
 SYNTHESIS is needed because Yosys accepts only immediate assertions and a
 clocked ``assert property`` of one expression, and the units carry concurrent
@@ -35,7 +42,11 @@ A proof in prove mode is unbounded. With smtbmc it is a k-induction, and the
 depth given for it is k. Where induction needs to know how the unit's state
 relates to the harness, the harness states that relation as one more
 assertion (a helper), which is proved like the others. A proof in bmc mode is
-bounded and holds for the given number of cycles from reset only.
+bounded and holds for the given number of cycles from reset only. Note that
+an immediate assertion in a clocked block is checked on the values of the
+cycle before the edge, so an induction of depth 1 assumes nothing about the
+state it starts from. Depth 2 is the smallest useful one (the helpers are
+assumed in one cycle and proved in the next).
 
 Each property has a concurrent SVA twin in the harness under
 ``ifndef FORMAL``. ``tb_formal_twins`` instantiates the harnesses of the slot
@@ -204,13 +215,14 @@ priority over the clear, and the proof passes.
 Compounding order
 -----------------
 
-``ubf_formal_compound`` runs ``ubf_compound`` of the proof build against a
-free writer and a free AXI side. The writer side keeps the writer's own order
-(data bursts and headers in line order, a header of an accumulating line only
-with ``sums_done_o``, a data burst only within ``sums_ready_o``), and a header
-is answered only after every data burst of its line and every commanded beat.
-Contexts are reserved in order and their lines open a cycle later, with a line
-slot of one bit.
+``compound_order.sby`` proves by k-induction of depth 2 that a compounding
+read never passes a write of an earlier line to its slot. The harness
+``ubf_formal_compound`` runs ``ubf_compound`` of the proof build against a free
+line source, writer and AXI side. Contexts are reserved in order and their
+lines open at the unit a cycle later, with a line slot of one bit, so four
+contexts share two slots. For each live line the harness keeps the set of
+lines that were live when it was reserved, and a read command that the AXI
+side takes is compared with that set.
 
 ============================  ==============================================================
 Assertion                     Meaning
@@ -219,10 +231,90 @@ Assertion                     Meaning
                               slot is open (a write queued or outstanding, or its header not
                               yet answered).
 ``read_only_accumulating``    Reads leave only for open accumulating lines.
+``lines_link``                Helper: the unit's open lines are the live lines of the harness
+                              but the one opening this cycle, every earlier line of a live
+                              line is live, and the unit's hazard bits of a line are its
+                              earlier live lines of the same slot.
+``read_queue_link``           Helper: the read queue holds distinct open accumulating lines
+                              whose reads are not finished, and a loaded issuer works on its
+                              head, which has no hazard.
+``read_order_link``           Helper: the read order holds the bursts that the AXI side owes
+                              data for, followed by the read command still waiting.
+``runs_link``                 Helper: the bursts of the watched line are exactly one run of
+                              consecutive read order entries, whose length is the unit's
+                              count for the line (``reads_open_q``). Only an open accumulating
+                              line has bursts, a line still in the read queue has none, the
+                              run of the line being read ends at the newest burst, and a run
+                              that holds the oldest burst starts there.
+``read_command_link``         Helper: a waiting read command of the watched line belongs to an
+                              open accumulating line without a hazard and is the newest burst
+                              in the read order.
 ============================  ==============================================================
 
-Data never steers a read, so the proof holds the data at zero, and the twin
-runs with random data.
+The environment of the proof is wider than the writer. A data burst can be
+answered at any time, and the header of any live line too, except in the
+cycle its line opens at the unit and, for an accumulating line, before
+``sums_done_o`` is up. The writer sends an accumulating header only with
+``sums_done_o``, which stays up until the release, so every order the writer
+and the AXI side can produce is included, and the write path drops out of the
+induction. The twin keeps the writer's order (data bursts and headers in line
+order, a data burst within ``sums_ready_o``, a header answered only after
+every data burst of its line and every commanded beat).
+
+Four more choices keep the induction small. The unit's read buffer room
+(``buffer_room``) is cut to a free value, so a read may leave whether or not
+the buffer has space. Data are held at zero, because data never steer a read,
+and the proof ends each R burst where the unit's read order expects it. The
+twin uses random data and its own record of the burst lengths, which it
+compares with the read order. Finally, the harness watches one context,
+chosen freely while reset is held, and the two properties and the last two
+helpers are asserted for that context only. The choice is free, so the proof
+covers every context.
+
+The per-line count of bursts in flight was the hard part. The issuer
+finishes one line before it loads the next, so the bursts of a line sit
+together in the read order. The harness records where the run of each line
+starts, and ``runs_link`` checks, entry by entry, that the entries of the
+watched line's run are exactly those of that line, and that a run holding the
+oldest entry starts there. A helper that summed the read order entries of
+each line instead had not finished after nine minutes, and the run form
+stated for all four contexts had not finished after eight. Stated for the
+watched context, the induction closes in under two minutes.
+
+The helpers read these names inside the unit: ``open_q``, ``hazard_q``,
+``issuer_loaded_q``, ``issuer_ctx_q``, ``reads_finished_q``, ``reads_open_q``,
+``read_issue``, ``return_burst_done``, ``return_ctx`` and ``buffer_room``,
+and the pointers, counts and entries of ``u_read_queue`` and ``u_read_order``.
+They are gathered in one block at the top of the helper section.
+
+As a check that the proof can fail, a copy of the unit whose issuer loads a
+line without looking at its hazard bits was run through the same harness. The
+induction no longer closes, and a bounded run from reset (abc bmc3) fails
+``read_queue_link`` at cycle 6.
+
+Output path
+-----------
+
+``output_path.sby`` is still a bounded proof of 24 cycles from reset, with the
+harness ``ubf_formal_output_path`` and the properties described in the Output
+path specification. The shortest trace in which one line is written in full,
+header included, and the path is idle again is 23 cycles, so the bound covers
+one short line end to end but not two lines in the FIFO at once.
+
+An unbounded proof was tried and not reached. Run as it is, abc pdr proved
+one of the five properties within three minutes and had not decided the
+other four when it was stopped after five. A deeper bound is out of reach
+too. The smtbmc run takes 150 to 210 s for 24 cycles, with each further cycle
+costing 1.5 to 2 times the one before, and abc bmc3 reached 17 cycles in
+51 s, growing about 2.5 times a cycle. A second line in the FIFO needs its
+own samples, packing and header on top of the first line's 23 cycles.
+
+An induction needs helpers that place the marker in exactly one of the
+packer, the FIFO RAM, the RAM's read register, the beat buffer and the AXI
+master's W queue, with no other valid entry holding it. It also needs the
+FIFO's fill against the beats that the burst former still owes, which ties
+the writer's per-line counts to the life of each context, and a mark for
+header beats. Those helpers are not written yet.
 
 Delay state
 -----------
@@ -325,8 +417,8 @@ build. The twins are the concurrent SVA forms run in Verilator.
      - ``watch_held_in_ram_sva``, ``valid_tap_data_sva`` (``make formal-sim``)
    * - No output word lost or duplicated under backpressure
      - ``ubf_formal_output_path`` (``output_path.sby``, smtbmc bitwuzla)
-     - bounded, 24 cycles
-     - 436 s
+     - bounded, 24 cycles, limit 1,200 s
+     - 146 s (131 s of solver time), in a run of this proof alone
      - ``marker_once``, ``marker_caused``, ``marker_delivered``, ``aw_stable``, ``w_stable``
        (``make unit UNIT=output_formal``)
    * - The accumulators cannot overflow
@@ -358,11 +450,12 @@ build. The twins are the concurrent SVA forms run in Verilator.
      - 312 s
      - ``idle_pass_keeps_state_sva`` (``make formal-sim``)
    * - A compounding read never passes a write of an earlier line to its slot
-     - ``ubf_formal_compound`` (``compound_order.sby``, smtbmc bitwuzla)
-     - bounded, 16 cycles
-     - 182 s, in an earlier run of this proof alone
-     - ``read_never_passes_write_sva``, ``read_only_accumulating_sva``
-       (``make formal-sim``)
+     - ``ubf_formal_compound`` (``compound_order.sby``, smtbmc yices)
+     - proved, k-induction 2, limit 1,200 s
+     - 74 s (67 s of solver time), in a run of this proof alone
+     - ``read_never_passes_write_sva``, ``read_only_accumulating_sva``, ``lines_link_sva``,
+       ``read_queue_link_sva``, ``read_order_link_sva``, ``runs_link_sva``,
+       ``read_command_link_sva`` (``make formal-sim``)
 
 The whole ``make formal`` run took 7 minutes 18 s of wall-clock time with every
 proof in parallel.
@@ -371,18 +464,20 @@ proof in parallel.
 every 5,000, and fails if fewer than its minimum number of tag windows, valid
 taps, shadow changes, watched delay-state reads, idle passes and loads were
 checked, and likewise for compounding reads and reads after a hold. The last
-run checked 1,633 tag windows with a step, 5,596 valid
-taps (40 of the watched sample), 150 shadow changes, 2,479 reads of the
-watched delay pair, 574 idle passes and 789 loads.
+run checked 1,664 tag windows with a step, 5,540 valid taps (47 of the
+watched sample), 160 shadow changes, 197 compounding reads (157 of them after
+a hold on their slot), 2,478 reads of the watched delay pair, 636 idle passes
+and 842 loads.
 
 Not covered
 -----------
 
-The compounding order proof is bounded at 16 cycles, which covers one held
-read (about 12 cycles) but not long histories, and the read data path is
-left to the unit test. The slot coverage proof takes the step sequence as given and does
-not include the sequencer. The output path proof is bounded at 24 cycles from
-reset. The sample buffer and delay state proofs run on the behavioural array
+The compounding order proof says nothing about the data that reads return,
+the read buffer or the write path, which are left to the unit test, and it
+does not check that a read leaves at all. The slot coverage proof takes the
+step sequence as given and does not include the sequencer. The output path
+proof is bounded at 24 cycles from reset and covers one line end to end, not
+two lines in the FIFO at once. The sample buffer and delay state proofs run on the behavioural array
 of ``ubf_ram_1r1w``, not on the macro mapping used for synthesis, which the
 unit test ``ram_wrappers`` compares against an array model instead. The
 delay state proofs do not check the values the search computes, which the
