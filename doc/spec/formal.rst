@@ -290,7 +290,10 @@ They are gathered in one block at the top of the helper section.
 As a check that the proof can fail, a copy of the unit whose issuer loads a
 line without looking at its hazard bits was run through the same harness. The
 induction no longer closes, and a bounded run from reset (abc bmc3) fails
-``read_queue_link`` at cycle 6.
+``read_queue_link`` at cycle 6, or ``read_never_passes_write`` at cycle 9 with
+the helpers left out. As a check that the wider environment still holds reads
+back, a cover run of the same ``.sby`` reaches ``read_after_hold`` (a read that
+waited for an earlier line of its slot) at cycle 9.
 
 Output path
 -----------
