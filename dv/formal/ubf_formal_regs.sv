@@ -67,7 +67,8 @@ module ubf_formal_regs
   ubf_line_settings_t line_settings;
   logic enable;
   logic [DC_SHIFT_W-1:0] dc_shift;
-  logic [Cfg.channels-1:0] sat_clear;
+  logic sat_req;
+  logic [clog2_min1(Cfg.channels)-1:0] sat_req_channel;
   logic irq;
 
   ubf_regs #(
@@ -89,8 +90,12 @@ module ubf_formal_regs
       .write_error_capture_i(write_error_capture_i),
       .read_error_capture_i (read_error_capture_i),
       .align_error_i        (align_error_i),
-      .sat_count_i          (sat_count_i),
-      .sat_clear_o          (sat_clear),
+      // Counts are answered in the first cycle of their request
+      .sat_req_o            (sat_req),
+      .sat_req_channel_o    (sat_req_channel),
+      .sat_req_clear_o      (),
+      .sat_ack_i            (sat_req),
+      .sat_count_i          (sat_count_i[sat_req_channel]),
       .idle_i               (idle_i),
       .busy_i               (busy_i),
       .timebase_running_i   (timebase_running_i),

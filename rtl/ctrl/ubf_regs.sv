@@ -8,7 +8,8 @@
 module ubf_regs
   import ubf_pkg::*;
 #(
-    parameter ubf_cfg_t Cfg = UBF_LARGE
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    localparam int unsigned ChannelW = clog2_min1(Cfg.channels)
 ) (
     input  logic                                                     clk,
     // The assertions read rst_n in disable iff, which Verilator counts as synchronous use.
@@ -29,8 +30,11 @@ module ubf_regs
     input  ubf_error_capture_t                                       write_error_capture_i,
     input  ubf_error_capture_t                                       read_error_capture_i,
     input  logic               [  Cfg.channels-1:0]                  align_error_i,
-    input  logic               [  Cfg.channels-1:0][SAT_COUNT_W-1:0] sat_count_i,
-    output logic               [  Cfg.channels-1:0]                  sat_clear_o,
+    output logic                                                     sat_req_o,
+    output logic               [      ChannelW-1:0]                  sat_req_channel_o,
+    output logic                                                     sat_req_clear_o,
+    input  logic                                                     sat_ack_i,
+    input  logic               [   SAT_COUNT_W-1:0]                  sat_count_i,
     input  logic                                                     idle_i,
     input  logic                                                     busy_i,
     input  logic                                                     timebase_running_i,
@@ -41,7 +45,6 @@ module ubf_regs
 
   localparam int unsigned Channels = Cfg.channels;
   localparam int unsigned ChannelWords = (Channels + 31) / 32;
-  localparam int unsigned ChannelW = clog2_min1(Channels);
   localparam int unsigned StatusW = 11;
   localparam int unsigned CounterW = 32;
   localparam int unsigned Counters = 5;
@@ -97,7 +100,8 @@ module ubf_regs
   typedef enum logic [1:0] {
     AccessIdle,
     AccessDesc,
-    AccessMerge
+    AccessMerge,
+    AccessCount
   } access_state_e;
 
   // ---------------------------------------------------------------------------
@@ -212,7 +216,6 @@ module ubf_regs
   logic [DC_SHIFT_W-1:0] dc_shift_q;
   ubf_test_pattern_t test_pattern_q;
   logic [Channels-1:0] align_q;
-  logic [Channels-1:0] sat_clear_q;
   logic irq_q;
   ubf_lane_settings_t lane_live_q;
   ubf_line_settings_t line_live_q;
@@ -277,7 +280,6 @@ module ubf_regs
       dc_shift_q <= '0;
       test_pattern_q <= '0;
       align_q <= '0;
-      sat_clear_q <= '0;
       irq_q <= 1'b0;
     end else begin
       if (local_write && hit_ctrl && reg_req_i.strb[0]) enable_q <= reg_req_i.wdata[0];
@@ -311,9 +313,6 @@ module ubf_regs
       end
 
       align_q <= (align_q & ~align_clear) | align_error_i;
-
-      sat_clear_q <= '0;
-      if (local_write && hit_saturation) sat_clear_q[ChannelW'(saturation_index)] <= 1'b1;
 
       irq_q <= |(status_q & irq_enable_q);
     end
@@ -477,7 +476,6 @@ module ubf_regs
     if (hit_filter) local_rdata[FILTER_COEF_W-1:0] = line_live_q.filter_coef[filter_index];
     if (hit_align) local_rdata = align_words[channel_word];
     if (hit_window) local_rdata[WEIGHT_W-1:0] = lane_live_q.window[window_index];
-    if (hit_saturation) local_rdata[SAT_COUNT_W-1:0] = sat_count_i[ChannelW'(saturation_index)];
   end
 
   // ---------------------------------------------------------------------------
@@ -502,6 +500,9 @@ module ubf_regs
               desc_req_q.wdata <= reg_req_i.wdata;
               access_state_q <= (reg_req_i.write && reg_req_i.strb != 4'b1111) ?
                   AccessMerge : AccessDesc;
+            end else if (!is_desc && hit_saturation && (!reg_req_i.write || write_strobed)) begin
+              // The count lives in the ingress, which answers within a sample period
+              access_state_q <= AccessCount;
             end else begin
               rsp_q.ready <= 1'b1;
               rsp_q.error <= is_desc ? !desc_in_range : !hit_local;
@@ -525,6 +526,14 @@ module ubf_regs
             access_state_q <= AccessIdle;
           end
         end
+        AccessCount: begin
+          if (sat_ack_i) begin
+            rsp_q.ready <= 1'b1;
+            rsp_q.error <= 1'b0;
+            rsp_q.rdata <= reg_req_i.write ? '0 : 32'(sat_count_i);
+            access_state_q <= AccessIdle;
+          end
+        end
         default: access_state_q <= AccessIdle;
       endcase
     end
@@ -541,7 +550,10 @@ module ubf_regs
   assign test_pattern_o = test_pattern_q;
   assign lane_settings_o = lane_shadow_q;
   assign line_settings_o = line_shadow_q;
-  assign sat_clear_o = sat_clear_q;
+  // Any strobed write clears the count, and a read leaves it.
+  assign sat_req_o = (access_state_q == AccessCount);
+  assign sat_req_channel_o = ChannelW'(saturation_index);
+  assign sat_req_clear_o = reg_req_i.write;
   assign irq_o = irq_q;
 
 `ifndef SYNTHESIS

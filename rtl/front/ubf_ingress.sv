@@ -1,15 +1,17 @@
 // AFE sample ingress: strobe alignment, test pattern, DC-offset removal and saturation counts.
 //
-// Every channel's strobe is taken straight into its capture register in a window of slots,
-// and a channel without one is cleared to zero in slot 13. In slot 14 the whole frame is
-// corrected by the rounded means and held for the lanes. The means and the pattern
-// generator states live in a register file, one word per group of channels, and one shared
-// two-stage datapath updates a group per cycle over the following period. It also writes
-// the group's test-pattern samples of the next frame into the capture registers.
+// Every strobe writes its channel's capture register directly, and a channel without one
+// is cleared in slot 13. The running means, pattern generator states and saturation counts
+// live in a register file, one word per channel group, and one shared two-stage datapath
+// updates a group per cycle. A ring of group registers carries the rounded means into slot
+// 14, where every channel subtracts its own in parallel, and then carries the corrected
+// frame, which leaves in slot 15 and is read back by the datapath group by group while the
+// new rounded means are written in behind it.
 module ubf_ingress
   import ubf_pkg::*;
 #(
-    parameter ubf_pkg::ubf_cfg_t Cfg = ubf_pkg::UBF_LARGE
+    parameter ubf_pkg::ubf_cfg_t Cfg = ubf_pkg::UBF_LARGE,
+    localparam int unsigned ChannelW = clog2_min1(Cfg.channels)
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -23,14 +25,19 @@ module ubf_ingress
     output logic              [SAMPLE_INDEX_W-1:0]                  frame_index_o,
     output logic              [  Cfg.channels-1:0][   SAMPLE_W-1:0] frame_sample_o,
     output logic              [  Cfg.channels-1:0]                  align_error_o,
-    output logic              [  Cfg.channels-1:0][SAT_COUNT_W-1:0] sat_count_o,
-    input  logic              [  Cfg.channels-1:0]                  sat_clear_i
+    input  logic                                                sat_req_i,
+    input  logic              [      ChannelW-1:0]                  sat_req_channel_i,
+    input  logic                                                sat_req_clear_i,
+    output logic                                                sat_ack_o,
+    output logic              [   SAT_COUNT_W-1:0]                  sat_count_o
 );
 
   localparam int unsigned Channels = Cfg.channels;
   localparam int unsigned Groups = (Channels < SLOTS) ? Channels : SLOTS;
   localparam int unsigned GroupSize = Channels / Groups;
   localparam int unsigned GroupW = clog2_min1(Groups);
+  localparam int unsigned MemberW = clog2_min1(GroupSize);
+  localparam int unsigned MemberShift = $clog2(GroupSize);
 
   // Pin slots of the arrival window, centred on slot 8 where the first strobe lands
   localparam int unsigned WindowFirst = 4;
@@ -38,7 +45,7 @@ module ubf_ingress
   localparam logic [SLOT_W-1:0] CloseSlot = SLOT_W'(13);
   localparam logic [SLOT_W-1:0] CorrectSlot = SLOT_W'(14);
 
-  // Groups 0 and 1 pass stage 1 in slots 13 and 14, before the corrected frame is held,
+  // Groups 0 and 1 pass stage 1 in slots 13 and 14, before the corrected frame exists,
   // so they take their sample from the capture registers.
   localparam int unsigned BypassGroups = 2;
 
@@ -51,14 +58,19 @@ module ubf_ingress
   localparam logic signed [SAMPLE_W-1:0] SampleMax = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam logic signed [SAMPLE_W-1:0] SampleMin = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
-  // One word per group: each member's generator state above its mean. The wrapper hands
-  // the macro seven address bits, so the file is declared at the macro depth.
-  localparam int unsigned EntryW = MeanW + SAMPLE_W;
+  // Ring positions. Group g sits at position (g + 13 - slot) mod Groups, so the head holds
+  // the group that enters stage 1, and a new rounded mean is written in two cycles after
+  // its group left the head.
+  localparam int unsigned FrameOffset = 2;
+  localparam int unsigned InsertPosition = Groups - 3;
+
+  // One word per group, each member's count and generator state above its mean
+  localparam int unsigned EntryW = SAT_COUNT_W + SAMPLE_W + MeanW;
   localparam int unsigned FileWidth = GroupSize * EntryW;
-  localparam int unsigned FileDepth = 128;
-  localparam int unsigned FileAddrW = $clog2(FileDepth);
 
   typedef logic [GroupSize-1:0][SAMPLE_W-1:0] group_samples_t;
+  typedef logic [GroupSize-1:0][DeltaW-1:0] group_delta_t;
+  typedef logic [GroupSize-1:0][SAT_COUNT_W-1:0] group_counts_t;
 
   // ---------------------------------------------------------------------------
   // Slot decode
@@ -124,97 +136,36 @@ module ubf_ingress
   logic s2_valid_q;
   logic [GroupW-1:0] s2_group_q;
   group_samples_t pattern_sample;
+  logic [Groups-1:0] pattern_write;
   logic [Groups-1:0][GroupSize-1:0][SAMPLE_W-1:0] capture_q;
 
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      pattern_write[group] = s2_valid_q && pattern_active && s2_group_q == GroupW'(group);
+    end
+  end
+
+  // The sources never meet, so each bit is an AND-OR of them. A channel that closes
+  // without a strobe selects none of them and is cleared.
   always_ff @(posedge clk) begin
     for (int group = 0; group < Groups; group++) begin
       for (int member = 0; member < GroupSize; member++) begin
         int channel;
+        logic clear;
+        logic take_sample;
+        logic take_pattern;
+        logic hold;
         channel = group * GroupSize + member;
-        if (close && !got_q[channel]) begin
-          capture_q[group][member] <= '0;
-        end else if (accept[channel] && !pattern_active) begin
-          capture_q[group][member] <= afe_sample_i[channel];
-        end else if (s2_valid_q && pattern_active && s2_group_q == GroupW'(group)) begin
-          capture_q[group][member] <= pattern_sample[member];
-        end
+        clear = close && !got_q[channel];
+        take_sample = accept[channel] && !pattern_active;
+        take_pattern = pattern_write[group] && !clear;
+        hold = !take_sample && !take_pattern && !clear;
+        capture_q[group][member] <= ({SAMPLE_W{take_sample}} & afe_sample_i[channel]) |
+            ({SAMPLE_W{take_pattern}} & pattern_sample[member]) |
+            ({SAMPLE_W{hold}} & capture_q[group][member]);
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Frame correction in slot 14
-  // ---------------------------------------------------------------------------
-
-  // Rounded means, rotated so that entry g holds group g in slot 14
-  logic [Groups-1:0][GroupSize-1:0][SAMPLE_W-1:0] rounded_q;
-  logic [Groups-1:0][GroupSize-1:0][DeltaW-1:0] delta_q;
-
-  always_ff @(posedge clk) begin
-    if (correct) begin
-      for (int group = 0; group < Groups; group++) begin
-        for (int member = 0; member < GroupSize; member++) begin
-          delta_q[group][member] <= DeltaW'($signed(capture_q[group][member])) -
-              DeltaW'($signed(rounded_q[group][member]));
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int group = 0; group < Groups; group++) begin
-      for (int member = 0; member < GroupSize; member++) begin
-        logic [DeltaW-1:0] delta;
-        delta = delta_q[group][member];
-        if (delta[DeltaW-1] != delta[DeltaW-2]) begin
-          frame_sample_o[group*GroupSize+member] = delta[DeltaW-1] ? SampleMin : SampleMax;
-        end else begin
-          frame_sample_o[group*GroupSize+member] = SAMPLE_W'(delta);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_valid_o <= 1'b0;
-      frame_index_o <= '0;
-    end else begin
-      frame_valid_o <= correct;
-      if (correct) frame_index_o <= time_i.period;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Saturation counters, counted in slot 14
-  // ---------------------------------------------------------------------------
-
-  // The counters are held inverted and set to ones by reset. The library's reset flip-flop
-  // has only an inverted output, so this way it drives the port without an inverter.
-  logic [Channels-1:0][SAT_COUNT_W-1:0] sat_count_n_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sat_count_n_q <= '1;
-    end else begin
-      for (int group = 0; group < Groups; group++) begin
-        for (int member = 0; member < GroupSize; member++) begin
-          int channel;
-          logic full_scale;
-          channel = group * GroupSize + member;
-          full_scale = capture_q[group][member] == SampleMax ||
-              capture_q[group][member] == SampleMin;
-          if (sat_clear_i[channel]) begin
-            sat_count_n_q[channel] <= '1;
-          end else if (correct && full_scale && sat_count_n_q[channel] != '0) begin
-            sat_count_n_q[channel] <= sat_count_n_q[channel] - SAT_COUNT_W'(1);
-          end
-        end
-      end
-    end
-  end
-
-  assign sat_count_o = ~sat_count_n_q;
 
   // ---------------------------------------------------------------------------
   // Pass control: group g enters stage 1 in slot 13 + g
@@ -266,35 +217,101 @@ module ubf_ingress
   end
 
   // ---------------------------------------------------------------------------
-  // Register file of means and generator states
+  // Ring of rounded means and corrected samples
+  // ---------------------------------------------------------------------------
+
+  // Means are held inverted, so that slot 14 forms x - r as x + ~r + 1 with no inverter
+  // per channel. Until the first pass the ring is filled with the inverse of a zero mean.
+  // It has no reset, and at least 22 rotations (8 of the timebase lead-in, 14 of period 0)
+  // pass before frame 0 is corrected.
+  logic [Groups-1:0][GroupSize-1:0][DeltaW-1:0] ring_q;
+  logic [Groups-1:0][GroupSize-1:0][DeltaW-1:0] ring_rotated;
+  logic insert_valid_q;
+  group_delta_t insert_q;
+
+  always_comb begin
+    for (int position = 0; position < Groups; position++) begin
+      if (position == Groups - 1) begin
+        ring_rotated[position] = (passes_q == '0) ? '1 : ring_q[0];
+      end else if (position == InsertPosition && insert_valid_q) begin
+        ring_rotated[position] = insert_q;
+      end else begin
+        ring_rotated[position] = ring_q[position+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int position = 0; position < Groups; position++) begin
+      for (int member = 0; member < GroupSize; member++) begin
+        // The extra low bit only brings in the carry of the + 1.
+        // verilator lint_off UNUSEDSIGNAL
+        logic [DeltaW:0] sum;
+        // verilator lint_on UNUSEDSIGNAL
+        sum = {DeltaW'($signed(capture_q[(position+FrameOffset)%Groups][member])), 1'b1} +
+            {ring_rotated[position][member], 1'b1};
+        ring_q[position][member] <= correct ? sum[DeltaW:1] : ring_rotated[position][member];
+      end
+    end
+  end
+
+  // Frame in slot 15, clipped to 12 bits
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      for (int member = 0; member < GroupSize; member++) begin
+        logic [DeltaW-1:0] delta;
+        delta = ring_q[(group+Groups-FrameOffset)%Groups][member];
+        if (delta[DeltaW-1] != delta[DeltaW-2]) begin
+          frame_sample_o[group*GroupSize+member] = delta[DeltaW-1] ? SampleMin : SampleMax;
+        end else begin
+          frame_sample_o[group*GroupSize+member] = SAMPLE_W'(delta);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_valid_o <= 1'b0;
+      frame_index_o <= '0;
+    end else begin
+      frame_valid_o <= correct;
+      if (correct) frame_index_o <= time_i.period;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register file of means, generator states and counts
   // ---------------------------------------------------------------------------
 
   logic [FileWidth-1:0] file_rdata;
   logic [FileWidth-1:0] file_wdata;
 
   ubf_ram_1r1w #(
-      .Depth(FileDepth),
+      .Depth(Groups),
       .Width(FileWidth)
   ) u_file (
       .clk    (clk),
       .we_i   (s2_valid_q),
-      .waddr_i(FileAddrW'(s2_group_q)),
+      .waddr_i(s2_group_q),
       .wdata_i(file_wdata),
       .wmask_i('1),
       .re_i   (1'b1),
-      .raddr_i(FileAddrW'(GroupW'(read_offset))),
+      .raddr_i(GroupW'(read_offset)),
       .rdata_o(file_rdata)
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 1: difference from the held frame, or from the capture registers
+  // Stage 1: difference from the ring head, or from the capture registers
   // ---------------------------------------------------------------------------
 
   logic s2_first_q;
-  logic [GroupSize-1:0][DeltaW-1:0] s2_delta_q;
+  group_delta_t s2_delta_q;
   logic [GroupSize-1:0][DcFrac-1:0] s2_low_q;
   logic [GroupSize-1:0][MeanW-1:0] s2_mean_q;
   group_samples_t s2_state_q;
+  group_counts_t s2_count_q;
+  logic [GroupSize-1:0] s2_full_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,48 +326,54 @@ module ubf_ingress
   end
 
   // x * 2^15 + 2^14 - m splits into (x - r - borrow) * 2^15 + low, where r and f are the
-  // top and bottom bits of the biased mean m.
+  // top and bottom bits of the biased mean m. A ring group recovers x as (x - r) + r for
+  // the full-scale test.
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      for (int member = 0; member < GroupSize; member++) begin
-        logic [MeanW-1:0] mean;
-        logic [SAMPLE_W-1:0] rounded;
-        logic [DcFrac-1:0] frac;
-        logic [SAMPLE_W-1:0] sample;
-        logic [DeltaW-1:0] operand_a;
-        logic [DeltaW-1:0] operand_b;
-        logic borrow;
+    for (int member = 0; member < GroupSize; member++) begin
+      logic [EntryW-1:0] entry;
+      logic [MeanW-1:0] mean;
+      logic [SAMPLE_W-1:0] rounded;
+      logic [DcFrac-1:0] frac;
+      logic [SAMPLE_W-1:0] sample;
+      logic [DeltaW-1:0] operand_a;
+      logic [DeltaW-1:0] operand_b;
+      logic borrow;
 
-        mean = s1_first ? MeanBias : file_rdata[member*EntryW+:MeanW];
-        rounded = mean[MeanW-1:DcFrac];
-        frac = mean[DcFrac-1:0];
-        borrow = frac > FracHalf;
+      entry = file_rdata[member*EntryW+:EntryW];
+      mean = s1_first ? MeanBias : entry[MeanW-1:0];
+      rounded = mean[MeanW-1:DcFrac];
+      frac = mean[DcFrac-1:0];
+      borrow = frac > FracHalf;
 
-        sample = s1_group[0] ? capture_q[1][member] : capture_q[0][member];
-        if (!s1_group[0] && !got_q[member]) sample = '0;
+      sample = s1_group[0] ? capture_q[1][member] : capture_q[0][member];
+      if (!s1_group[0] && !got_q[member]) sample = '0;
 
-        if (32'(s1_group) < BypassGroups) begin
-          operand_a = DeltaW'($signed(sample));
-          operand_b = ~DeltaW'($signed(rounded));
-        end else begin
-          operand_a = delta_q[s1_group][member];
-          operand_b = '1;
-        end
-
-        s2_delta_q[member] <= operand_a + operand_b + DeltaW'(!borrow);
-        s2_low_q[member] <= FracHalf - frac;
-        s2_mean_q[member] <= mean;
-        s2_state_q[member] <= file_rdata[member*EntryW+MeanW+:SAMPLE_W];
+      if (32'(s1_group) < BypassGroups) begin
+        operand_a = DeltaW'($signed(sample));
+        operand_b = ~DeltaW'($signed(rounded));
+      end else begin
+        operand_a = ring_q[0][member];
+        operand_b = '1;
+        sample = SAMPLE_W'(ring_q[0][member]) + rounded;
       end
+
+      s2_delta_q[member] <= operand_a + operand_b + DeltaW'(!borrow);
+      s2_low_q[member] <= FracHalf - frac;
+      s2_mean_q[member] <= mean;
+      s2_state_q[member] <= entry[MeanW+:SAMPLE_W];
+      s2_count_q[member] <= s1_first ? '0 : entry[MeanW+SAMPLE_W+:SAT_COUNT_W];
+      s2_full_q[member] <= sample == SampleMax || sample == SampleMin;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: mean update, next generator state and the next frame's pattern
+  // Stage 2: mean update, count, next generator state and the next frame's pattern
   // ---------------------------------------------------------------------------
 
   group_samples_t next_state;
   logic [GroupSize-1:0][MeanW-1:0] next_mean;
+  group_counts_t next_count;
+  logic [GroupSize-1:0] count_clear;
 
   always_comb begin
     for (int member = 0; member < GroupSize; member++) begin
@@ -360,7 +383,15 @@ module ubf_ingress
       step = difference >>> shift_q;
       next_mean[member] = MeanW'($signed(DiffW'(s2_mean_q[member])) + step);
       if (shift_q == '0 || shift_next_q == '0) next_mean[member] = MeanBias;
-      file_wdata[member*EntryW+:EntryW] = {next_state[member], next_mean[member]};
+
+      next_count[member] = s2_count_q[member];
+      if (count_clear[member]) begin
+        next_count[member] = '0;
+      end else if (s2_full_q[member] && s2_count_q[member] != '1) begin
+        next_count[member] = s2_count_q[member] + SAT_COUNT_W'(1);
+      end
+
+      file_wdata[member*EntryW+:EntryW] = {next_count[member], next_state[member], next_mean[member]};
     end
   end
 
@@ -380,20 +411,60 @@ module ubf_ingress
       .sample_o      (pattern_sample)
   );
 
-  // The updated rounded means enter at the top of the ring as their group leaves entry 0.
-  // The ring has no reset. Zeros are shifted in from reset until the first pass, which is
-  // at least 22 rotations (8 of the timebase lead-in, 14 of period 0) before frame 0 is
-  // corrected.
+  // New rounded means enter the ring one cycle later, two places behind the head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) insert_valid_q <= 1'b0;
+    else insert_valid_q <= s2_valid_q;
+  end
+
   always_ff @(posedge clk) begin
-    if (time_i.running || passes_q == '0) begin
-      for (int group = 0; group < Groups - 1; group++) rounded_q[group] <= rounded_q[group+1];
-      for (int member = 0; member < GroupSize; member++) begin
-        if (s2_valid_q) rounded_q[Groups-1][member] <= next_mean[member][MeanW-1:DcFrac];
-        else if (passes_q == '0) rounded_q[Groups-1][member] <= '0;
-        else rounded_q[Groups-1][member] <= rounded_q[0][member];
-      end
+    for (int member = 0; member < GroupSize; member++) begin
+      insert_q[member] <= ~DeltaW'($signed(next_mean[member][MeanW-1:DcFrac]));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Saturation count requests, answered as the channel's group passes stage 2
+  // ---------------------------------------------------------------------------
+
+  logic started_q;
+  logic sat_ack_q;
+  logic [SAT_COUNT_W-1:0] sat_count_q;
+  logic [GroupW-1:0] request_group;
+  logic [MemberW-1:0] request_member;
+  logic request_open;
+  logic request_hit;
+  logic request_idle;
+
+  assign request_group = GroupW'(sat_req_channel_i >> MemberShift);
+  assign request_member = MemberW'(32'(sat_req_channel_i) & (GroupSize - 1));
+  assign request_open = sat_req_i && !sat_ack_q;
+  assign request_hit = request_open && s2_valid_q && s2_group_q == request_group;
+
+  // Before the first pass every count is zero and nothing needs to wait.
+  assign request_idle = request_open && !started_q;
+
+  always_comb begin
+    for (int member = 0; member < GroupSize; member++) begin
+      count_clear[member] = request_hit && sat_req_clear_i && request_member == MemberW'(member);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      sat_ack_q <= 1'b0;
+      sat_count_q <= '0;
+    end else begin
+      if (s1_valid) started_q <= 1'b1;
+      sat_ack_q <= request_hit || request_idle;
+      if (request_hit) sat_count_q <= next_count[request_member];
+      else if (request_idle) sat_count_q <= '0;
+    end
+  end
+
+  assign sat_ack_o = sat_ack_q;
+  assign sat_count_o = sat_count_q;
 
 `ifndef SYNTHESIS
   // Lint reads disable iff on the asynchronous reset as a synchronous use.
@@ -417,14 +488,30 @@ module ubf_ingress
 
   ring_flushed_for_frame_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      correct && passes_q == 2'd1 |-> rounded_q == '0);
+      correct && passes_q == 2'd1 |-> ring_rotated == '1);
 
   group_zero_in_slot_14 :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid_q && time_i.slot == CorrectSlot |-> s2_group_q == '0);
 
+  no_insert_after_last_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert_valid_q && correct |-> Groups == SLOTS);
+
   strobe_seen_once :
   assert property (@(posedge clk) disable iff (!rst_n) seen_q |-> !strobe_seen_o);
+
+  // Count requests are held until answered, and answered once
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sat_req_i && !sat_ack_o |=> sat_req_i && $stable(sat_req_channel_i) &&
+      $stable(sat_req_clear_i));
+
+  ack_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) sat_ack_o |-> sat_req_i);
+
+  ack_is_a_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sat_ack_o |=> !sat_ack_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 

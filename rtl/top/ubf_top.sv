@@ -36,6 +36,7 @@ module ubf_top
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned ChannelsPerLane = channels_per_lane(Cfg);
   localparam int unsigned LaneW = lane_w(Cfg);
+  localparam int unsigned ChannelW = clog2_min1(Cfg.channels);
   localparam int unsigned BeamSumW = beam_sum_w(Cfg);
   localparam int unsigned GroupLanes = (Lanes < 8) ? Lanes : 8;
   localparam int unsigned LaneGroups = Lanes / GroupLanes;
@@ -62,8 +63,11 @@ module ubf_top
   ubf_error_capture_t write_error_capture;
   ubf_error_capture_t read_error_capture;
   logic [Cfg.channels-1:0] align_error;
-  logic [Cfg.channels-1:0][SAT_COUNT_W-1:0] sat_count;
-  logic [Cfg.channels-1:0] sat_clear;
+  logic sat_req;
+  logic [ChannelW-1:0] sat_req_channel;
+  logic sat_req_clear;
+  logic sat_ack;
+  logic [SAT_COUNT_W-1:0] sat_count;
   logic sequencer_busy;
   logic writer_busy;
   logic compound_busy;
@@ -184,8 +188,11 @@ module ubf_top
       .write_error_capture_i(write_error_capture),
       .read_error_capture_i (read_error_capture),
       .align_error_i        (align_error),
+      .sat_req_o            (sat_req),
+      .sat_req_channel_o    (sat_req_channel),
+      .sat_req_clear_o      (sat_req_clear),
+      .sat_ack_i            (sat_ack),
       .sat_count_i          (sat_count),
-      .sat_clear_o          (sat_clear),
       .idle_i               (idle),
       .busy_i               (sequencer_busy),
       .timebase_running_i   (time_now.running),
@@ -219,9 +226,12 @@ module ubf_top
       .frame_valid_o (frame_valid),
       .frame_index_o (frame_index),
       .frame_sample_o(frame_sample),
-      .align_error_o (align_error),
-      .sat_count_o   (sat_count),
-      .sat_clear_i   (sat_clear)
+      .align_error_o    (align_error),
+      .sat_req_i        (sat_req),
+      .sat_req_channel_i(sat_req_channel),
+      .sat_req_clear_i  (sat_req_clear),
+      .sat_ack_o        (sat_ack),
+      .sat_count_o      (sat_count)
   );
 
   // ---------------------------------------------------------------------------

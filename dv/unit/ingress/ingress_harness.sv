@@ -24,14 +24,20 @@ module ingress_harness
   logic [Channels-1:0] afe_valid;
   logic [DC_SHIFT_W-1:0] dc_shift;
   ubf_test_pattern_t test_pattern;
-  logic [Channels-1:0] sat_clear;
+  localparam int ChannelW = clog2_min1(Channels);
+  localparam int GroupSize = (Channels < 16) ? 1 : Channels / 16;
+
+  logic sat_req;
+  logic [ChannelW-1:0] sat_req_channel;
+  logic sat_req_clear;
+  logic sat_ack;
+  logic [SAT_COUNT_W-1:0] sat_count;
   ubf_time_t time_now;
   logic strobe_seen;
   logic frame_valid;
   logic [SAMPLE_INDEX_W-1:0] frame_index;
   logic [Channels-1:0][SAMPLE_W-1:0] frame_sample;
   logic [Channels-1:0] align_error;
-  logic [Channels-1:0][SAT_COUNT_W-1:0] sat_count;
 
   ubf_timebase u_timebase (
       .clk          (clk),
@@ -54,9 +60,12 @@ module ingress_harness
       .frame_valid_o (frame_valid),
       .frame_index_o (frame_index),
       .frame_sample_o(frame_sample),
-      .align_error_o (align_error),
-      .sat_count_o   (sat_count),
-      .sat_clear_i   (sat_clear)
+      .align_error_o    (align_error),
+      .sat_req_i        (sat_req),
+      .sat_req_channel_i(sat_req_channel),
+      .sat_req_clear_i  (sat_req_clear),
+      .sat_ack_o        (sat_ack),
+      .sat_count_o      (sat_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -87,7 +96,7 @@ module ingress_harness
   bit got[Channels];
   int accepted[Channels];
   bit counting[Channels];  // full-scale sample of the frame, counted in count_cycle
-  longint count_cycle = -1;
+  longint count_cycle[Channels];
   int frames_seen = 0;
   int shift_of_frame = 0;
   int shift_ahead = 0;
@@ -96,12 +105,10 @@ module ingress_harness
   int prbs[Channels];
   longint mean[Channels];
   int count[Channels];
-  int count_visible[Channels];
   bit error_expected[longint][int];
   frame_t frames[$];
-  logic [Channels-1:0][SAMPLE_W-1:0] last_frame;
-  logic [Channels-1:0][SAMPLE_W-1:0] previous_frame;
-  logic [Channels-1:0] clear_request = '0;
+  int clear_percent = 5;
+  int request_percent = 10;
   logic [DC_SHIFT_W-1:0] shift_request = '0;
   ubf_test_pattern_t pattern_request = '0;
   int pattern_frames = 0;
@@ -142,7 +149,6 @@ module ingress_harness
     reference = -1;
     frames.delete();
     error_expected.delete();
-    count_cycle = -1;
     frames_seen = 0;
     pattern_of_frame = '0;
     pattern_ahead = '0;
@@ -150,16 +156,15 @@ module ingress_harness
       got[channel] = 1'b0;
       mean[channel] = 0;
       count[channel] = 0;
-      count_visible[channel] = 0;
+      count_cycle[channel] = -1;
       counting[channel] = 1'b0;
     end
   endtask
 
-  // Counters at the end of this cycle
+  // Counters at the end of this cycle. Group g of frame k is counted in slot 14 + g.
   task automatic model_counters();
     for (int channel = 0; channel < Channels; channel++) begin
-      if (sat_clear[channel]) count[channel] = 0;
-      else if (cycle == count_cycle && counting[channel] && count[channel] < 65535)
+      if (cycle == count_cycle[channel] && counting[channel] && count[channel] < 65535)
         count[channel]++;
     end
   endtask
@@ -222,7 +227,8 @@ module ingress_harness
       end
       got[channel] = 1'b0;
     end
-    count_cycle = cycle + 1;
+    for (int channel = 0; channel < Channels; channel++)
+      count_cycle[channel] = cycle + 1 + channel / GroupSize;
     pattern_of_frame = pattern_ahead;
     pattern_ahead = test_pattern;
     frames_seen++;
@@ -269,13 +275,69 @@ module ingress_harness
   // One cycle: check its outputs, drive its inputs, advance the model
   // ---------------------------------------------------------------------------
 
+  // Count requests: one at a time, held until the acknowledge, which comes in the cycle
+  // after the channel's group passes stage 2 (slot 14 + g), or at once before the first
+  // pass (slot 13 of period 0).
+  bit req_open = 1'b0;
+  bit req_release = 1'b0;
+  longint req_hit = -1;
+  int req_value = 0;
+  int checked_requests = 0;
+  int checked_clears = 0;
+  int saturated_reads = 0;
+
+  function automatic longint predict_hit(int channel);
+    longint hit;
+    if (reference < 0 || cycle <= reference + LeadIn + 13) return cycle;
+    hit = cycle;
+    while ((hit - reference - LeadIn) % 16 != (14 + channel / GroupSize) % 16) hit++;
+    return hit;
+  endfunction
+
+  task automatic check_request();
+    if (sat_ack) begin
+      if (!req_open || req_hit != cycle - 1) begin
+        fail("unexpected sat_ack");
+      end else begin
+        if (sat_count !== SAT_COUNT_W'(req_value))
+          fail($sformatf(
+               "sat_count channel %0d is %0d, expected %0d", sat_req_channel, sat_count, req_value
+               ));
+        checked_requests++;
+        if (sat_req_clear) checked_clears++;
+        if (req_value == 65535) saturated_reads++;
+      end
+      req_release = 1'b1;
+    end else if (req_open && req_hit == cycle - 1) begin
+      fail($sformatf("no sat_ack for channel %0d", sat_req_channel));
+    end
+  endtask
+
+  task automatic drive_request();
+    if (!req_open && !req_release && $urandom_range(99) < request_percent) begin
+      sat_req = 1'b1;
+      sat_req_channel = ChannelW'($urandom_range(Channels - 1));
+      sat_req_clear = $urandom_range(99) < clear_percent;
+      req_open = 1'b1;
+      req_hit = predict_hit(int'(sat_req_channel));
+    end
+  endtask
+
+  // The clear wins over the count of the same pass.
+  task automatic model_request();
+    if (req_open && cycle == req_hit) begin
+      if (sat_req_clear) count[sat_req_channel] = 0;
+      req_value = count[sat_req_channel];
+    end
+  endtask
+
   always @(negedge clk) begin
     cycle++;
-    last_frame = previous_frame;
-    previous_frame = frame_sample;
     if (!rst_n) begin
       afe_valid = '0;
-      sat_clear = '0;
+      sat_req = 1'b0;
+      req_open = 1'b0;
+      req_release = 1'b0;
     end else begin
       if (reference >= 0 && cycle == reference + LeadIn) begin
         if (!time_now.running || time_now.slot != 0 || !time_now.period_start)
@@ -293,16 +355,20 @@ module ingress_harness
                ));
         if (expected) checked_errors++;
         if (align_error[channel]) run_errors++;
-        if (sat_count[channel] !== SAT_COUNT_W'(count_visible[channel]))
-          fail($sformatf(
-               "sat_count channel %0d is %0d, expected %0d",
-               channel,
-               sat_count[channel],
-               count_visible[channel]
-               ));
       end
       error_expected.delete(cycle);
 
+      // A request stays up in the cycle of its acknowledge and drops after it.
+      if (req_release) begin
+        sat_req = 1'b0;
+        req_open = 1'b0;
+        req_release = 1'b0;
+        if (sat_ack) fail("sat_ack longer than one cycle");
+      end else begin
+        check_request();
+      end
+
+      // The frame is only valid in the cycle of frame_valid.
       if (frames.size() > 0 && frames[0].cycle < cycle) begin
         fail($sformatf("frame %0d missing", frames[0].index));
         void'(frames.pop_front());
@@ -328,20 +394,17 @@ module ingress_harness
           checked_frames++;
           void'(frames.pop_front());
         end
-      end else if (frame_sample !== last_frame) begin
-        fail("frame_sample changed between frames");
       end
 
       drive_cycle();
-      sat_clear = clear_request;
-      clear_request = '0;
+      drive_request();
       dc_shift = shift_request;
       test_pattern = pattern_request;
 
       model_counters();
+      model_request();
       model_strobes();
       model_load();
-      count_visible = count;
     end
   end
 
@@ -382,7 +445,9 @@ module ingress_harness
     void'($urandom(Seed));
     afe_valid  = '0;
     afe_sample = '0;
-    sat_clear  = '0;
+    sat_req = 1'b0;
+    sat_req_channel = '0;
+    sat_req_clear = 1'b0;
     dc_shift   = '0;
     test_pattern = '0;
 
@@ -406,13 +471,12 @@ module ingress_harness
     shift_request = 15;
     repeat (16 * 100) @(negedge clk);
 
-    // Counter clears, including one that lands on an accept
-    for (int attempt = 0; attempt < 40; attempt++) begin
-      repeat ($urandom_range(40)) @(negedge clk);
-      for (int channel = 0; channel < Channels; channel++)
-      clear_request[channel] = $urandom_range(1);
-    end
-    repeat (16 * 20) @(negedge clk);
+    // Back-to-back count requests, half of them clears
+    request_percent = 100;
+    clear_percent = 50;
+    repeat (16 * 60) @(negedge clk);
+    request_percent = 10;
+    clear_percent = 5;
 
     // Every pattern, changed at random cycles, with the anomalies still on
     for (int change = 0; change < 300; change++) begin
@@ -435,6 +499,7 @@ module ingress_harness
     repeat (16 * 4) @(negedge clk);
 
     // Counter saturation with every channel at full scale
+    clear_percent = 0;
     drop_percent = 0;
     extra_permille = 0;
     fullscale_percent = 100;
@@ -443,17 +508,19 @@ module ingress_harness
     // The pseudo-random pattern after the frame index has wrapped
     fullscale_percent = 5;
     pattern_request = '{mode: TEST_MODE_W'(3), value: '0, interval: '0};
-    repeat (16 * 40) @(negedge clk);
+    repeat (16 * 120) @(negedge clk);
     pattern_request = '0;
 
-    if (count_visible[0] != 65535 || sat_count[Channels-1] != 16'hFFFF)
-      fail("saturation counters did not saturate");
+    for (int channel = 0; channel < Channels; channel++)
+      if (count[channel] != 65535) fail($sformatf("counter %0d did not saturate", channel));
+    if (saturated_reads < 100) fail($sformatf("only %0d reads of a saturated counter", saturated_reads));
+    if (checked_clears < 100) fail($sformatf("only %0d count clears checked", checked_clears));
     if (pattern_frames < 1000) fail($sformatf("only %0d pattern frames checked", pattern_frames));
     if (checked_frames < 1000) fail($sformatf("only %0d frames checked", checked_frames));
     if (checked_errors < 5 * Channels || checked_errors > 1000 * Channels)
       fail($sformatf("%0d align errors is far from the injected rate", checked_errors));
-    $display("%s: %0d frames (%0d with a pattern) and %0d align errors checked", Name,
-             checked_frames, pattern_frames, checked_errors);
+    $display("%s: %0d frames (%0d with a pattern), %0d align errors and %0d count requests (%0d clears) checked",
+             Name, checked_frames, pattern_frames, checked_errors, checked_requests, checked_clears);
     failures_o = failures;
     done_o = 1'b1;
   end

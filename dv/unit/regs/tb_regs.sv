@@ -44,9 +44,13 @@ module tb_regs;
   ubf_error_capture_t write_capture = '0;
   ubf_error_capture_t read_capture = '0;
   logic [Large.channels-1:0] align_error = '0;
-  logic [Large.channels-1:0][SAT_COUNT_W-1:0] sat_count;
-  logic [Large.channels-1:0] sat_clear;
-  logic [Proof.channels-1:0] proof_sat_clear;
+  logic sat_req[2];
+  logic [clog2_min1(Large.channels)-1:0] sat_req_channel;
+  logic [clog2_min1(Proof.channels)-1:0] proof_sat_req_channel;
+  logic sat_req_clear[2];
+  logic sat_ack[2] = '{1'b0, 1'b0};
+  logic [SAT_COUNT_W-1:0] sat_count[2];
+  int unsigned sat_clears[2][int];
   logic idle = 1'b0;
   logic busy = 1'b0;
   logic timebase_running = 1'b0;
@@ -57,9 +61,6 @@ module tb_regs;
   initial begin
     req[0] = '0;
     req[1] = '0;
-    for (int channel = 0; channel < Large.channels; channel++) begin
-      sat_count[channel] = SAT_COUNT_W'(16'h0100 + channel * 3);
-    end
   end
 
   ubf_regs #(
@@ -81,8 +82,11 @@ module tb_regs;
       .write_error_capture_i(write_capture),
       .read_error_capture_i (read_capture),
       .align_error_i        (align_error),
-      .sat_count_i          (sat_count),
-      .sat_clear_o          (sat_clear),
+      .sat_req_o            (sat_req[0]),
+      .sat_req_channel_o    (sat_req_channel),
+      .sat_req_clear_o      (sat_req_clear[0]),
+      .sat_ack_i            (sat_ack[0]),
+      .sat_count_i          (sat_count[0]),
       .idle_i               (idle),
       .busy_i               (busy),
       .timebase_running_i   (timebase_running),
@@ -110,8 +114,11 @@ module tb_regs;
       .write_error_capture_i('0),
       .read_error_capture_i ('0),
       .align_error_i        ('0),
-      .sat_count_i          (sat_count[Proof.channels-1:0]),
-      .sat_clear_o          (proof_sat_clear),
+      .sat_req_o            (sat_req[1]),
+      .sat_req_channel_o    (proof_sat_req_channel),
+      .sat_req_clear_o      (sat_req_clear[1]),
+      .sat_ack_i            (sat_ack[1]),
+      .sat_count_i          (sat_count[1]),
       .idle_i               (1'b1),
       .busy_i               (1'b0),
       .timebase_running_i   (1'b0),
@@ -144,6 +151,36 @@ module tb_regs;
           desc_rsp[d].rdata <= desc_memory[d].exists(
               int'(desc_req[d].word)
           ) ? desc_memory[d][int'(desc_req[d].word)] : 32'hCAFE_0000 + desc_req[d].word;
+        end else begin
+          wait_q <= wait_q - 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Saturation counts, answered after 1 to 18 cycles like the ingress, with count
+  // 0x100 + 3 * channel
+  // ---------------------------------------------------------------------------
+
+  for (genvar d = 0; d < 2; d++) begin : g_count_model
+    int unsigned wait_q = 0;
+    logic active_q = 1'b0;
+    int channel;
+    assign channel = (d == 0) ? int'(sat_req_channel) : int'(proof_sat_req_channel);
+    always @(posedge clk) begin
+      sat_ack[d] <= 1'b0;
+      if (sat_req[d] && !active_q && !sat_ack[d]) begin
+        active_q <= 1'b1;
+        wait_q   <= $urandom_range(0, 17);
+      end else if (active_q) begin
+        if (wait_q == 0) begin
+          active_q <= 1'b0;
+          sat_ack[d] <= 1'b1;
+          sat_count[d] <= SAT_COUNT_W'(16'h0100 + channel * 3);
+          if (sat_req_clear[d]) begin
+            sat_clears[d][channel] = sat_clears[d].exists(channel) ? sat_clears[d][channel] + 1 : 1;
+          end
         end else begin
           wait_q <= wait_q - 1;
         end
@@ -472,21 +509,10 @@ module tb_regs;
     // Saturation counters read and clear
     expect_reg(16'h200, 32'h0000_0100, "SATURATION_COUNT0");
     expect_reg(16'h200 + 4 * 127, 32'(16'h0100 + 127 * 3), "SATURATION_COUNT127");
-    fork
-      write_reg(16'h200 + 4 * 45, 32'h0);
-      begin
-        int unsigned pulses;
-        pulses = 0;
-        repeat (6) begin
-          @(negedge clk);
-          if (sat_clear != '0) begin
-            pulses++;
-            if (sat_clear != (128'(1) << 45)) fail("sat_clear_o channel");
-          end
-        end
-        if (pulses != 1) fail("sat_clear_o pulse count");
-      end
-    join
+    if (sat_clears[0].size() != 0) fail("a read cleared a saturation count");
+    write_reg(16'h200 + 4 * 45, 32'h0);
+    if (sat_clears[0].size() != 1 || !sat_clears[0].exists(45) || sat_clears[0][45] != 1)
+      fail("SATURATION_COUNT45 write did not clear channel 45 once");
 
     // Descriptor words: full write, partial write merged, read, and the build limit
     write_reg(16'h8000 + 32 * 1023 + 4 * 7, 32'h1122_3344);
