@@ -3,10 +3,10 @@
 // Every strobe writes its channel's capture register directly, and a channel without one
 // is cleared in slot 13. The running means, pattern generator states and saturation counts
 // live in a register file, one word per channel group, and one shared two-stage datapath
-// updates a group per cycle. A ring of group registers carries the rounded means into slot
-// 14, where every channel subtracts its own in parallel, and then carries the corrected
-// frame, which leaves in slot 15 and is read back by the datapath group by group while the
-// new rounded means are written in behind it.
+// updates a group per cycle. A ring of group registers carries the rounded means into
+// slots 13 and 14, where each pair of groups subtracts its own through one set of adders,
+// and then carries the corrected frame, which leaves in slot 15 and is read back by the
+// datapath group by group while the new rounded means are written in behind it.
 module ubf_ingress
   import ubf_pkg::*;
 #(
@@ -79,11 +79,13 @@ module ubf_ingress
   logic in_window;
   logic close;
   logic correct;
+  logic correct_first;
 
   assign in_window = time_i.running && 32'(time_i.slot) >= WindowFirst &&
       32'(time_i.slot) <= WindowLast;
   assign close = time_i.running && time_i.slot == CloseSlot;
   assign correct = time_i.running && time_i.slot == CorrectSlot;
+  assign correct_first = close;
 
   // The frame is taken from the slot count, so period_start goes unused.
   // verilator lint_off UNUSEDSIGNAL
@@ -241,16 +243,31 @@ module ubf_ingress
     end
   end
 
+  // The odd positions take the corrected samples, group p + 1 in slot 13 and group p + 2
+  // in slot 14, and the rotation moves the first into the even position below. Both
+  // subtract the mean that the rotation brings into position p, so only the sample needs
+  // a select. In slot 13 the missing strobes are not yet cleared, so got_q masks them.
   always_ff @(posedge clk) begin
     for (int position = 0; position < Groups; position++) begin
-      for (int member = 0; member < GroupSize; member++) begin
-        // The extra low bit only brings in the carry of the + 1.
-        // verilator lint_off UNUSEDSIGNAL
-        logic [DeltaW:0] sum;
-        // verilator lint_on UNUSEDSIGNAL
-        sum = {DeltaW'($signed(capture_q[(position+FrameOffset)%Groups][member])), 1'b1} +
-            {ring_rotated[position][member], 1'b1};
-        ring_q[position][member] <= correct ? sum[DeltaW:1] : ring_rotated[position][member];
+      if (position % 2 == 0) begin
+        ring_q[position] <= ring_rotated[position];
+      end else begin
+        for (int member = 0; member < GroupSize; member++) begin
+          int first;
+          int second;
+          logic [SAMPLE_W-1:0] sample;
+          // The extra low bit only brings in the carry of the + 1.
+          // verilator lint_off UNUSEDSIGNAL
+          logic [DeltaW:0] sum;
+          // verilator lint_on UNUSEDSIGNAL
+          first = (position + 1) % Groups;
+          second = (position + 2) % Groups;
+          sample = ({SAMPLE_W{correct_first && got_q[first*GroupSize+member]}} &
+              capture_q[first][member]) | ({SAMPLE_W{!correct_first}} & capture_q[second][member]);
+          sum = {DeltaW'($signed(sample)), 1'b1} + {ring_rotated[position][member], 1'b1};
+          ring_q[position][member] <= (correct_first || correct) ? sum[DeltaW:1] :
+              ring_rotated[position][member];
+        end
       end
     end
   end
@@ -486,9 +503,17 @@ module ubf_ingress
   assert property (@(posedge clk) disable iff (!rst_n)
       |accept |-> 32'(time_i.slot) >= WindowFirst && 32'(time_i.slot) <= WindowLast);
 
+  logic means_flushed;
+  always_comb begin
+    means_flushed = 1'b1;
+    for (int position = 1; position < Groups; position += 2) begin
+      if (ring_rotated[position] != '1) means_flushed = 1'b0;
+    end
+  end
+
   ring_flushed_for_frame_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      correct && passes_q == 2'd1 |-> ring_rotated == '1);
+      (correct_first && passes_q == 2'd0 || correct && passes_q == 2'd1) |-> means_flushed);
 
   group_zero_in_slot_14 :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,12 +1,12 @@
-// Timebase and ingress in the large and proof builds.
+// Timebase and ingress in the large, small and proof builds.
 module tb_ingress;
   import ubf_pkg::*;
 
   localparam int unsigned WatchdogCycles = 1_400_000;
 
   logic clk = 1'b0;
-  logic [1:0] done;
-  int failures[2];
+  logic [2:0] done;
+  int failures[3];
 
   always #1 clk = !clk;
 
@@ -28,6 +28,16 @@ module tb_ingress;
       .clk       (clk),
       .done_o    (done[1]),
       .failures_o(failures[1])
+  );
+
+  ingress_harness #(
+      .Cfg (UBF_SMALL),
+      .Seed(7717),
+      .Name("small")
+  ) u_small (
+      .clk       (clk),
+      .done_o    (done[2]),
+      .failures_o(failures[2])
   );
 
   initial begin
