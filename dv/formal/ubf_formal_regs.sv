@@ -151,12 +151,14 @@ module ubf_formal_regs
 
   assign shadow_stable = lane_settings == lane_settings_q && line_settings == line_settings_q;
 
-  // A descriptor access or a ready pulse belongs to the held request, which
-  // lets induction close on the pending flag. State 0 is the idle state.
+  // A descriptor access, a count wait or a ready pulse belongs to the held
+  // request, which lets induction close on the pending flag. State 0 is the
+  // idle state and state 3 the wait for a saturation count.
   logic access_consistent;
 
   assign access_consistent = (u_dut.access_state_q == '0 ||
-                              (reg_req_q.valid && reg_req_q.addr[APB_ADDR_W-1])) &&
+                              (reg_req_q.valid && (reg_req_q.addr[APB_ADDR_W-1] ||
+                                                   u_dut.access_state_q == 2'd3))) &&
       (!reg_rsp.ready || reg_req_q.valid);
 
   // ---------------------------------------------------------------------------
@@ -200,7 +202,8 @@ module ubf_formal_regs
     // The expression is repeated because Verilator 5.052 drops the named net from the sampled values
     access_linked_sva :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (u_dut.access_state_q == '0 || (reg_req_q.valid && reg_req_q.addr[APB_ADDR_W-1])) &&
+        (u_dut.access_state_q == '0 || (reg_req_q.valid && (reg_req_q.addr[APB_ADDR_W-1] ||
+                                                             u_dut.access_state_q == 2'd3))) &&
         (!reg_rsp.ready || reg_req_q.valid));
   end
 `endif
