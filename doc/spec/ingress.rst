@@ -86,12 +86,17 @@ Frame delivery
 
 Frame k leaves in slot 15 of period k. ``frame_valid_o`` is high in that
 cycle alone, ``frame_index_o`` is k (modulo 2^16), and ``frame_sample_o``
-holds the DC-corrected samples of every channel. ``frame_sample_o`` and
-``frame_index_o`` stay unchanged until the next ``frame_valid_o``, so a lane
-can write its channels one per cycle over the following period. For example,
-with c0 = 100 a strobe of channel 3 that arrives in cycle 100 + 8 + 16 * 5 + 9
-= 197 belongs to frame 5, and that frame is presented in cycle
-100 + 8 + 80 + 15 = 203 with ``frame_index_o`` = 5.
+holds the DC-corrected samples of every channel. ``frame_sample_o`` is valid
+in that cycle only and changes in the cycles between frames, so a consumer
+must take the whole frame in the ``frame_valid_o`` cycle. ``frame_index_o``
+stays unchanged until the next ``frame_valid_o``. For example, with c0 = 100
+a strobe of channel 3 that arrives in cycle 100 + 8 + 16 * 5 + 9 = 197 belongs
+to frame 5, and that frame is presented in cycle 100 + 8 + 80 + 15 = 203 with
+``frame_index_o`` = 5.
+
+In the block the lane register groups take the frame in that cycle, and every
+lane then holds its own channels for the period (Lane specification, section
+Write schedule).
 
 DC-offset removal
 -----------------
@@ -122,42 +127,75 @@ Implementation
 
 Each strobe is written straight into the channel's capture register at the
 edge that takes it, and in slot 13 the capture registers of channels without a
-strobe are cleared, so the register holds x. In slot 14 all channels subtract
-their rounded mean in parallel, and the 13-bit difference is held for the
-period. ``frame_sample_o`` is that difference clipped to 12 bits.
+strobe are cleared, so the register holds x.
+
+The means, the pattern generator states and the saturation counts are written
+once per period, so they live in a register file (``ubf_ram_1r1w``), one word
+per group of channels (16 groups of 8 channels in the large build, 16 of 4 in
+the small build, 4 of 1 in the proof build). A word holds, per channel, the
+27-bit mean, the 12-bit generator state and the 16-bit count. One shared
+two-stage datapath updates one group per cycle, and group g enters stage 1 in
+slot 13 + g (modulo 16).
 
 Because the corrected sample only needs the rounded mean, the hardware keeps
-each mean biased by one half and reads the rounded mean off its top 12 bits. A
-copy of the rounded means of every channel sits in a flip-flop ring of 16
-groups that rotates once per period and is in order in slot 14. The full means
-and the pattern generator states are written once per period, so they live in a
-register file (``ubf_ram_1r1w``), one word per group of channels (16 groups
-of 8 channels in the large build, 16 of 4 in the small build, 4 of 1 in the
-proof build). One shared two-stage datapath updates one group per cycle.
-Group g enters stage 1 in slot 13 + g (modulo 16). With r and f the top and
-bottom bits of the biased mean, stage 1 forms
+each mean biased by one half and reads the rounded mean r off its top 12 bits.
+The rounded means of every channel also sit in a ring of 16 group registers
+of 13 bits per channel, which rotates by one group every cycle. The ring holds
+each r inverted, so the correction is x + ~r + 1 with no inverter per channel.
+In slots 13 and 14 each odd ring position subtracts, through one adder per
+channel of a group, the mean of the group that the rotation brings to it: one
+group in slot 13 (masked by the strobe flags, since the missing strobes are
+cleared only at the end of that slot) and the next group in slot 14. The
+rotation moves the first result one place on, so after slot 14 the ring holds
+the differences x - r of every channel, one adder serving two groups.
+``frame_sample_o`` is these differences clipped to 12 bits, taken from fixed
+ring positions in slot 15.
+
+With r and f the top and bottom bits of the biased mean, stage 1 forms
 
 .. code-block:: text
 
    x * 2^15 + 2^14 - m  =  (x - r - b) * 2^15 + (2^14 - f) mod 2^15,    b = (f > 2^14)
 
-which needs only a 13-bit adder. Groups 0 and 1 pass stage 1 before the frame
-difference is held, so they take x from the capture registers and subtract r
-themselves, and later groups take x - r from the held difference. Stage 2
-shifts, adds, writes the group's word back and puts its new rounded means at
-the top of the ring. It also computes the group's pattern samples of the next
-frame (Test pattern) and writes them into the capture registers.
+which needs only a 13-bit adder. Groups 0 and 1 pass stage 1 in slots 13 and
+14, before their differences exist, so they take x from the capture registers
+and subtract r themselves. Later groups read x - r at the head of the ring and
+recover x as (x - r) + r for the saturation test. Stage 2 shifts, adds, updates
+the count and writes the group's word back. It also computes the group's
+pattern samples of the next frame (Test pattern) and writes them into the
+capture registers. One cycle later the group's new rounded means enter the
+ring two places behind the head, where its difference was. The last group
+finishes stage 2 in slot 13, so its new means arrive in slot 14 through the
+same path as the rotation and are subtracted there.
 
 Saturation counters
 -------------------
 
-``sat_count_o`` holds one 16-bit counter per channel. It counts accepted
-samples that equal -2048 or +2047 before DC removal, and it stops at 65,535.
-Dropped strobes and the zero of a missing strobe are not counted. The samples
-of frame k are counted at the end of slot 14 of period k, so the count is
-visible from slot 15, together with the frame. ``sat_clear_i`` clears a
-channel's counter at the end of the cycle in which it is high, and wins over a
-count in the same cycle.
+Every channel has a 16-bit counter. It counts accepted samples that equal
+-2048 or +2047 before DC removal, and it stops at 65,535. Dropped strobes and
+the zero of a missing strobe are not counted. The counters live in the
+register file of the group datapath, and the sample of frame k of group g is
+counted when the group passes stage 2, in slot 14 + g of period k (modulo 16,
+so groups 2 to 15 in the next period).
+
+Software reaches a counter through a request port that the register file
+drives (Register specification). A request names a channel and whether it
+reads or clears, and it is held until ``sat_ack_o``, which is high for one
+cycle:
+
+* Before the first pass after reset (up to slot 13 of period 0, or while the
+  timebase waits), every counter is zero. The request is answered in the next
+  cycle with a count of 0 and changes nothing.
+* Otherwise the request waits for the next cycle in which the channel's
+  group is in stage 2, which is at most 16 cycles away. In that cycle a read
+  takes the count as it is written back, including the sample counted in that
+  pass, and a clear writes 0, so a clear wins over the count of the same pass.
+  ``sat_ack_o`` follows in the next cycle with the count on ``sat_count_o``
+  (0 for a clear).
+
+For example, a read of channel 20 (group 2) that arrives in slot 3 waits until
+slot 0 of the next period, and the acknowledge comes in slot 1, 14 cycles
+after the request.
 
 Test pattern
 ------------
@@ -238,8 +276,11 @@ Port                    Direction  Width                            Meaning
 ``frame_index_o``       out        ``SAMPLE_INDEX_W``               Period of the frame
 ``frame_sample_o``      out        channels x ``SAMPLE_W``          Corrected samples of the frame
 ``align_error_o``       out        channels                         ALIGN_ERROR pulses
-``sat_count_o``         out        channels x ``SAT_COUNT_W``       Saturation counters
-``sat_clear_i``         in         channels                         Counter clears, one cycle each
+``sat_req_i``           in         1                                Counter request, held until answered
+``sat_req_channel_i``   in         log2(channels)                   Channel of the request
+``sat_req_clear_i``     in         1                                1 clears the counter, 0 reads it
+``sat_ack_o``           out        1                                Answer, one cycle
+``sat_count_o``         out        ``SAT_COUNT_W``                  Count, valid with ``sat_ack_o``
 ======================  =========  ===============================  ======================================
 
 Reset
@@ -248,24 +289,27 @@ Reset
 A reset of ``clk`` clears the timebase, the window state, the means and the
 counters. The first strobe after reset starts the timebase afresh, so the
 period count starts again at 0 and the frame phase may differ from before.
-``frame_sample_o`` is not reset and keeps its last frame until a new one is
-presented. The register file of means and generator states is not reset
-either. The first pass after reset reads every mean as zero and every
-generator state as its seed instead. The ring of rounded means has no reset,
-and zeros are shifted into it from reset until the first pass. That is at
-least 22 rotations (8 cycles of the timebase lead-in and 14 of period 0)
-before frame 0 is corrected, more than the 16 entries of the ring.
+A request for a count that is open when the reset is asserted is dropped, and
+the register file, which shares the reset, drops it too. The register file of
+means, generator states and counts is not reset. The first pass after reset
+reads every mean and count as zero and every generator state as its seed
+instead. The ring has no reset either, and the inverse of a zero mean is
+shifted into it from reset until the first pass. That is at least 21
+rotations (8 cycles of the timebase lead-in and 13 of period 0) before the
+first subtraction in slot 13 of period 0, more than the 16 entries of the
+ring.
 
 Verification
 ------------
 
 ``make unit UNIT=ingress`` runs the timebase and the ingress of the large and
-proof builds against a cycle model written from this document. The model
-keeps its own means, pattern generators and setting pipeline and shares no
-code with the RTL. It checks every cycle of ``align_error_o``,
-``frame_valid_o``, ``frame_index_o``, ``frame_sample_o`` (which must not
-change between frames) and ``sat_count_o``, and the start of the timebase.
-The runs cover:
+small and proof builds against a cycle model written from this document. The
+model keeps its own means, counters, pattern generators and setting pipeline
+and shares no code with the RTL. It checks every cycle of ``align_error_o``,
+``frame_valid_o`` and ``frame_index_o``, ``frame_sample_o`` in every
+``frame_valid_o`` cycle, the start of the timebase, and the cycle and value of
+every ``sat_ack_o``. It issues count requests at random, with the cycle of
+the answer predicted from the group schedule above. The runs cover:
 
 * skews up to 2 cycles at six reset phases, and up to 4 cycles at three;
 * dropped, doubled and stray strobes at random, with DC removal at shifts 4,
@@ -274,43 +318,61 @@ The runs cover:
   every slot of the period, through every mode including the reserved ones,
   with full-scale values, impulse intervals of 0, 1, 2 to 9 and 10 to 70, DC
   removal switched on and off, and the strobe anomalies still on;
-* random counter clears, some on the cycle of a count;
+* count reads and clears at random throughout, and a stretch of back-to-back
+  requests of which half are clears, so that clears meet the count of the
+  same pass;
 * full-scale input until every counter saturates, then the pseudo-random
   pattern after the frame index has wrapped past 65,535.
 
-About 68,000 frames per build are checked, about 1,000 of them carrying a
-pattern, with no mismatch. The small build has the same group shape as the
-large one and was not simulated on its own. The register fields are checked
-by ``make unit UNIT=regs``.
+About 68,000 frames and 55,000 count requests per build are checked, about
+1,000 of the frames carrying a pattern and about 150 of the requests
+clearing, with no mismatch. The register fields and the wait for the count
+are checked by ``make unit UNIT=regs``, and the path from the APB port by the
+top-level ``register_map`` tests.
 
 Area
 ----
 
 ``make synth-unit UNIT=ubf_ingress`` measures the large build, with the
 synthesis recipe that maps adders onto the platform's adder cells. The share
-of the ingress in the budget of the block is 25,000 cells, and the design
-misses it.
+of the ingress in the budget of the block is 25,000 cells. Every row below
+was measured with that target and that recipe, and the slack is the worst
+setup slack at the slow corner against the 1,667 ps clock.
 
-==================================================  ======  ==========  ======  ==========
-Design                                              Cells   Flip-flops  Macros  Slack (ps)
-==================================================  ======  ==========  ======  ==========
-Means ring, parallel update of the counters         63,171  12,298      0       475
-Register file, capture at the pins                  57,740  7,826       5       10
-Ring without reset, counters inverted (shipped)     54,251  7,832       5       277
-==================================================  ======  ==========  ======  ==========
+==========================================================  ======  ==========  ======  ==========
+Design                                                      Cells   Flip-flops  Macros  Slack (ps)
+==========================================================  ======  ==========  ======  ==========
+Held differences, ring of means, counters in flip-flops     54,251  7,832       5       277
+Counts in the register file, one ring for means and frame   27,627  4,499       10      267
+Two groups per set of correction adders (shipped)           24,851  4,499       10      266
+==========================================================  ======  ==========  ======  ==========
 
-The third row also registers the stage-1 controls a cycle early, which
-repaired a path of -22 ps from ``time_i`` into stage 1. With the earlier
-recipe, which mapped no adder cells, the first two rows measured 59,440 and
-52,667 cells.
+The first row is the previous design. It held the frame three times in the
+ingress (capture, the 13-bit differences held for the period, and the ring
+of rounded means), and its 128 counters were flip-flops with an incrementer
+each, read all at once by the register file.
 
-The register file takes five ``fakeregfile_128x64`` macros, of which 16 rows
-are used. Most of the remaining flip-flops hold per-channel state that the
-timing needs in parallel: the capture registers (1,536), the held differences
-(1,664), the rounded means (1,536) and the saturation counters (2,048, read
-all at once by the register file). The split of the logic between these parts
-was not measured. The counters are held inverted so that the inverted output
-of the library's reset flip-flop drives each port bit, where the first design
-had an inverter per bit. Reaching the share would take a larger change, for
-example the counters behind a read port of the ingress, which changes the
-interface of the register file.
+The second row moved the counters into the register file of the group
+datapath, behind the request port. That removed 2,048 reset flip-flops and
+128 incrementers, and the register file's read multiplexer of 128 counters
+went with them. The differences no longer wait in a register of their own,
+because the consumer takes the frame in slot 15 and the ring is free from the
+moment a group has passed stage 1 until its new means arrive. So one ring
+holds the rounded means and then the frame, and stage 1 reads the ring head
+instead of selecting one of 16 groups.
+
+The third row shares each correction adder between two groups over slots 13
+and 14, which halves the adders and the load selects of the ring.
+
+Of the 4,499 flip-flops, the capture registers take 1,536 and the ring 1,664.
+Each capture bit is one flip-flop and one AND-OR cell of its three sources.
+The rest are the strobe flags and error pulses (384), the stage-2 registers of
+the datapath (672), the new means on their way into the ring (104) and the
+controls.
+
+The register file is 16 words of 440 bits (55 bits per channel). In the
+large build the wrapper maps it onto ten ``fakeregfile_32x46`` macros, and in
+the small build (16 words of 220 bits) onto five. In the proof build it has
+220 bits and stays in flip-flops. The previous design declared the file at
+128 words and took five ``fakeregfile_128x64`` macros, of which 16 rows were
+used. The ten smaller macros have 60 % of their area.

@@ -215,8 +215,15 @@ at 0xFFFF_FFFF. TRIGGER_OVERRUN_COUNT, TRIGGER_DISABLED_COUNT and
 DESCRIPTOR_ERROR_COUNT count triggers, and OVERFLOW_COUNT counts the overflow
 events of the output writer. WINDOW_ERROR_COUNT counts the cycles in which any
 lane reports a window error. A write clears the counter, and a clear in the
-same cycle as an event wins. SATURATION_COUNT is kept in the ingress, and a
-write to it sends a one-cycle clear pulse to that channel's counter.
+same cycle as an event wins.
+
+SATURATION_COUNT is kept in the ingress. An access to it raises
+``sat_req_o`` with the channel, and ``sat_req_clear_o`` set for a write, and
+holds them until ``sat_ack_i``. A read returns ``sat_count_i`` of that cycle,
+and a write with at least one strobe clears the counter and reads as zero. A
+write with no strobes answers at once and changes nothing. The ingress answers
+within 16 cycles (Ingress specification), so the access takes at most 17
+cycles of ``clk`` longer than one to another register.
 
 Error capture
 ~~~~~~~~~~~~~
@@ -274,8 +281,11 @@ Port                       Dir  Type                     Description
 ``write_error_capture_i``  in   ``ubf_error_capture_t``  Address and firing of a write error
 ``read_error_capture_i``   in   ``ubf_error_capture_t``  Address and firing of a read error
 ``align_error_i``          in   C                        Per-channel alignment error pulses
-``sat_count_i``            in   C x 16                   Per-channel saturation counters
-``sat_clear_o``            out  C                        Per-channel counter clear pulses
+``sat_req_o``              out  1                        Saturation count request, held until answered
+``sat_req_channel_o``      out  log2(C)                  Channel of the request
+``sat_req_clear_o``        out  1                        1 clears the count, 0 reads it
+``sat_ack_i``              in   1                        Answer of the ingress, one cycle
+``sat_count_i``            in   16                       Count, valid with ``sat_ack_i``
 ``idle_i``                 in   1                        STATE.IDLE
 ``busy_i``                 in   1                        STATE.FIRING
 ``timebase_running_i``     in   1                        STATE.TIMEBASE_RUNNING
@@ -311,7 +321,8 @@ registers, STATE, ENABLE, SHADOW_COMMIT (no copy without a commit, the copy at
 the acceptance, a commit written in the acceptance cycle), STATUS set and
 clear including an event in the cycle of its clear, the interrupt, the
 per-channel alignment bits, the counters and their clear, the error capture,
-SATURATION_COUNT reads and clear pulses, the TEST_PATTERN and
+SATURATION_COUNT reads and clears against a count model that answers after 1
+to 18 cycles, the TEST_PATTERN and
 TEST_PATTERN_INTERVAL fields on ``test_pattern_o`` after whole and byte
 writes, full and partial descriptor writes,
 and PSLVERR on every word address below 0x8000 and on samples of the
