@@ -222,10 +222,10 @@ module ubf_ingress
   // Ring of rounded means and corrected samples
   // ---------------------------------------------------------------------------
 
-  // Means are held inverted, so that slot 14 forms x - r as x + ~r + 1 with no inverter
-  // per channel. Until the first pass the ring is filled with the inverse of a zero mean.
-  // It has no reset, and at least 22 rotations (8 of the timebase lead-in, 14 of period 0)
-  // pass before frame 0 is corrected.
+  // Means are held inverted, so that the correction forms x - r as x + ~r + 1 with no
+  // inverter per channel. Until the first pass the ring is filled with the inverse of a
+  // zero mean. It has no reset, and at least 21 rotations (8 of the timebase lead-in, 13
+  // of period 0) pass before the first subtraction in slot 13 of period 0.
   logic [Groups-1:0][GroupSize-1:0][DeltaW-1:0] ring_q;
   logic [Groups-1:0][GroupSize-1:0][DeltaW-1:0] ring_rotated;
   logic insert_valid_q;
