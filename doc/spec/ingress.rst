@@ -330,6 +330,24 @@ clearing, with no mismatch. The register fields and the wait for the count
 are checked by ``make unit UNIT=regs``, and the path from the APB port by the
 top-level ``register_map`` tests.
 
+The current design was run through these checks, and all passed:
+
+============================================================  ==========================================
+Check                                                         Runs
+============================================================  ==========================================
+``make unit UNIT=ingress``                                    large, small and proof builds
+``make unit UNIT=regs``                                       large and proof builds
+``scripts/run_tests.sh top`` (large build)                    ``register_map``, ``dc_removal``,
+                                                              ``dead_element``, ``pattern_impulse``,
+                                                              ``point_focused``, ``random_1``
+``scripts/run_tests.sh top`` (small build)                    ``register_map_small``, ``small_build``
+``regs.sby``, ``shadow_commit.sby``, ``make formal-sim``      register file proofs and their twins
+Mutants m25 and m30 of the mutant table                       both caught by ``make unit UNIT=ingress``
+============================================================  ==========================================
+
+The other top-level tests and the rest of ``make formal`` and ``make mutants``
+were not run on it.
+
 Area
 ----
 
