@@ -67,7 +67,8 @@ module ubf_formal_regs
   ubf_line_settings_t line_settings;
   logic enable;
   logic [DC_SHIFT_W-1:0] dc_shift;
-  logic [Cfg.channels-1:0] sat_clear;
+  logic sat_req;
+  logic [clog2_min1(Cfg.channels)-1:0] sat_req_channel;
   logic irq;
 
   ubf_regs #(
@@ -89,8 +90,12 @@ module ubf_formal_regs
       .write_error_capture_i(write_error_capture_i),
       .read_error_capture_i (read_error_capture_i),
       .align_error_i        (align_error_i),
-      .sat_count_i          (sat_count_i),
-      .sat_clear_o          (sat_clear),
+      // Counts are answered in the first cycle of their request
+      .sat_req_o            (sat_req),
+      .sat_req_channel_o    (sat_req_channel),
+      .sat_req_clear_o      (),
+      .sat_ack_i            (sat_req),
+      .sat_count_i          (sat_count_i[sat_req_channel]),
       .idle_i               (idle_i),
       .busy_i               (busy_i),
       .timebase_running_i   (timebase_running_i),
@@ -146,12 +151,14 @@ module ubf_formal_regs
 
   assign shadow_stable = lane_settings == lane_settings_q && line_settings == line_settings_q;
 
-  // A descriptor access or a ready pulse belongs to the held request, which
-  // lets induction close on the pending flag. State 0 is the idle state.
+  // A descriptor access, a count wait or a ready pulse belongs to the held
+  // request, which lets induction close on the pending flag. State 0 is the
+  // idle state and state 3 the wait for a saturation count.
   logic access_consistent;
 
   assign access_consistent = (u_dut.access_state_q == '0 ||
-                              (reg_req_q.valid && reg_req_q.addr[APB_ADDR_W-1])) &&
+                              (reg_req_q.valid && (reg_req_q.addr[APB_ADDR_W-1] ||
+                                                   u_dut.access_state_q == 2'd3))) &&
       (!reg_rsp.ready || reg_req_q.valid);
 
   // ---------------------------------------------------------------------------
@@ -195,7 +202,8 @@ module ubf_formal_regs
     // The expression is repeated because Verilator 5.052 drops the named net from the sampled values
     access_linked_sva :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (u_dut.access_state_q == '0 || (reg_req_q.valid && reg_req_q.addr[APB_ADDR_W-1])) &&
+        (u_dut.access_state_q == '0 || (reg_req_q.valid && (reg_req_q.addr[APB_ADDR_W-1] ||
+                                                             u_dut.access_state_q == 2'd3))) &&
         (!reg_rsp.ready || reg_req_q.valid));
   end
 `endif
