@@ -12,14 +12,22 @@ SHIPPED_BUILDS := large small
 ALL_BUILDS := large small proof
 
 SIM_JOBS ?= 2
+
+# The C++ of a model is compiled at -O1 in twice as many pieces as there are jobs.
+# The test body of the top-level testbench, with every task inlined, is one C++
+# function of about 5 MB that takes minutes in gcc at any level above -O0, so its
+# piece should hold little else. Never add -march=native: gcc 12 miscompiles the
+# models under it on some hosts.
+SIM_CXX_OPT ?= -O1
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --output-split 20000 -j $(SIM_JOBS)
+	--x-assign unique --x-initial unique -O2 --output-split 20000 --output-groups $$(($(SIM_JOBS) * 2)) \
+	-j $(SIM_JOBS) -MAKEFLAGS OPT_FAST=$(SIM_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_CXX_OPT)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 # A simulation passes only when it exits 0, prints TEST PASSED and reports no error
 run_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "%Error|%Fatal|TEST FAILED" $(1)
 
-.PHONY: all check lint elab test unit top top-build formal formal-sim mutants synth timing clean
+.PHONY: all check lint elab test unit top top-build top-run formal formal-sim mutants synth timing clean
 
 all: check
 
@@ -83,21 +91,29 @@ CONFIG ?= large
 TOP_DEFINES_large :=
 TOP_DEFINES_small := +define+UBF_BUILD_SMALL
 
-top-build: $(BUILD)/top_$(CONFIG)/Vtb_top
+TOP_BINARY := $(BUILD)/top_$(CONFIG)/Vtb_top
 
-$(BUILD)/top_$(CONFIG)/Vtb_top: $(wildcard $(RTL_FILES)) $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/files.f
+top-build: $(TOP_BINARY)
+
+$(TOP_BINARY): $(wildcard $(RTL_FILES)) $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/files.f
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_DEFINES_$(CONFIG)) -f dv/top/files.f --top-module tb_top \
 		-Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-# One top-level test: make top TEST=name CONFIG=large CASE=case-or-dash
+# One top-level test: make top TEST=name CONFIG=large CASE=case-or-dash.
+# make top-run runs it on the binary as it stands and never rebuilds, so parallel
+# runs of one build cannot start builds of their own.
 CASE ?= -
 top: top-build
+	@$(MAKE) --no-print-directory top-run
+
+top-run:
+	@test -x $(TOP_BINARY) || { echo "top-run: $(TOP_BINARY) missing, run make top-build CONFIG=$(CONFIG)"; exit 1; }
 	@mkdir -p $(BUILD)/top_runs/$(TEST)
 	@if [ "$(CASE)" != "-" ]; then \
 		$(PYTHON) dv/model/make_case.py --case $(CASE) --build $(CONFIG) --out $(BUILD)/top_runs/$(TEST) \
 			|| exit 1; fi
-	cd $(BUILD)/top_runs/$(TEST) && $(abspath $(BUILD))/top_$(CONFIG)/Vtb_top $(SIM_RUN_FLAGS) \
+	cd $(BUILD)/top_runs/$(TEST) && $(abspath $(TOP_BINARY)) $(SIM_RUN_FLAGS) \
 		+case=. $(PLUSARGS) > run.log 2>&1; \
 		status=$$?; tail -30 run.log; \
 		$(call run_verdict,run.log)

@@ -18,7 +18,8 @@ known_failure() {
 
 run_unit() {
   local name=$1 log="$results/unit-$1.log"
-  if make --no-print-directory unit UNIT="$name" BUILD="$build" > "$log" 2>&1; then
+  rm -f "$build/coverage/unit-$name.dat"
+  if nice make --no-print-directory unit UNIT="$name" BUILD="$build" > "$log" 2>&1; then
     echo pass > "$results/unit-$name.status"
   else
     echo fail > "$results/unit-$name.status"
@@ -29,7 +30,11 @@ run_top() {
   local name=$1 config=$2 case_name=$3
   shift 3
   local log="$results/top-$name.log"
-  if make --no-print-directory top TEST="$name" CONFIG="$config" CASE="$case_name" \
+  rm -f "$build/coverage/top-$name.dat"
+  if [ -e "$results/top-build-$config.failed" ]; then
+    echo "top-level build $config failed" > "$log"
+    echo fail > "$results/top-$name.status"
+  elif make --no-print-directory top-run TEST="$name" CONFIG="$config" CASE="$case_name" \
       PLUSARGS="$*" BUILD="$build" > "$log" 2>&1; then
     echo pass > "$results/top-$name.status"
   else
@@ -39,13 +44,16 @@ run_top() {
 export -f run_unit run_top
 export build results
 
-# Each top-level build is compiled once, alongside the unit tests, before its tests share it
+# Each top-level build is compiled once, before its tests share it. The unit tests
+# run alongside at a lower priority, because the top-level builds take longest.
 top_builds=()
 if [ "$scope" = top ] || [ "$scope" = all ]; then
-  for config in $(awk '!/^#/ && NF {print $2}' dv/top/tests.txt 2>/dev/null | sort -u); do
+  for config in $(grep -vE '^#|^\s*$' dv/top/tests.txt 2>/dev/null | grep -E "^[^ ]*($filter)" |
+      awk '{print $2}' | sort -u); do
     ( make --no-print-directory top-build CONFIG="$config" BUILD="$build" SIM_JOBS=4 \
         > "$results/top-build-$config.log" 2>&1 \
-        || echo "top-level build $config failed" >> "$results/build-errors" ) &
+        || { echo "top-level build $config failed" >> "$results/build-errors";
+             touch "$results/top-build-$config.failed"; } ) &
     top_builds+=($!)
   done
 fi

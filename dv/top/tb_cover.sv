@@ -1,0 +1,244 @@
+// Cover points of the verification plan, on the top-level ports and a few DUT signals.
+
+module tb_cover
+  import ubf_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      pclk,
+    input logic      presetn,
+    input apb_req_t  apb_req,
+    input apb_resp_t apb_resp,
+    input axi_req_t  axi_req,
+    input axi_resp_t axi_resp,
+    input logic      irq
+);
+
+  // APB and AXI handshakes
+  logic apb_done;
+  logic write_response;
+  logic read_beat;
+  logic write_address;
+  logic [8:0] burst_end_beat;
+
+  assign apb_done = apb_req.psel && apb_req.penable && apb_resp.pready;
+  assign write_response = axi_resp.b_valid && axi_req.b_ready;
+  assign read_beat = axi_resp.r_valid && axi_req.r_ready;
+  assign write_address = axi_req.aw_valid && axi_resp.aw_ready;
+  assign burst_end_beat = 9'(axi_req.aw.addr[11:4]) + 9'(axi_req.aw.len) + 9'd1;
+
+  // Line settings of the sample leaving the IQ demodulator
+  ubf_out_sample_t out_sample;
+  ubf_line_settings_t out_settings;
+  logic line_first_sample;
+
+  assign out_sample = tb_top.u_dut.out_sample;
+  assign out_settings = tb_top.u_dut.line_ctx[out_sample.ctx].settings;
+  assign line_first_sample = out_sample.valid && out_sample.first && out_sample.beam == '0;
+
+  // Compounding header checks
+  logic header_returns;
+  logic header_continues;
+  logic [ANGLE_W-1:0] header_angle;
+
+  assign header_returns = tb_top.u_dut.u_compound.return_header;
+  assign header_continues = header_returns && tb_top.u_dut.u_compound.header_matches;
+  assign header_angle = tb_top.u_dut.line_ctx[tb_top.u_dut.u_compound.return_ctx].angle;
+
+  // An APB access whose setup phase comes within two pclk edges of a reset's end
+  logic [1:0] core_reset_seen_q;
+  logic [1:0] apb_reset_seen_q;
+
+  always_ff @(posedge pclk) begin
+    core_reset_seen_q <= {core_reset_seen_q[0], !rst_n};
+    apb_reset_seen_q  <= {apb_reset_seen_q[0], !presetn};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors of the Interface specification
+  // ---------------------------------------------------------------------------
+
+  c_trigger_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.events.trigger_overrun);
+
+  c_trigger_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.events.trigger_disabled);
+
+  c_descriptor_error :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.events.descriptor_error);
+
+  c_context_full :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.events.context_full);
+
+  c_window_error :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.events.window_error);
+
+  c_align_error :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.align_error != '0);
+
+  c_input_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.sat_count != '0);
+
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.events.overflow);
+
+  c_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_response && axi_resp.b.resp == AXI_RESP_SLVERR);
+
+  c_write_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_response && axi_resp.b.resp == AXI_RESP_DECERR);
+
+  c_read_error_data :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_beat && axi_resp.r.resp[1] && !header_returns);
+
+  c_read_error_header :
+  cover property (@(posedge clk) disable iff (!rst_n) read_beat && axi_resp.r.resp[1] && header_returns);
+
+  c_angle_sequence :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.events.angle_sequence);
+
+  c_compound_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.u_compound.stage_valid_q && tb_top.u_dut.u_compound.stage_sums_q &&
+      tb_top.u_dut.u_compound.halfword_saturated != '0);
+
+  c_pslverr_unmapped :
+  cover property (@(posedge pclk) apb_done && apb_resp.pslverr && rst_n);
+
+  c_pslverr_core_reset :
+  cover property (@(posedge pclk) apb_done && apb_resp.pslverr && !rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Output modes and ingress settings
+  // ---------------------------------------------------------------------------
+
+  c_rf_mode :
+  cover property (@(posedge clk) disable iff (!rst_n) line_first_sample && out_settings.rf_mode);
+
+  c_iq_decimation_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_first_sample && !out_settings.rf_mode && out_settings.decimation == 2'd0);
+
+  c_iq_decimation_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_first_sample && !out_settings.rf_mode && out_settings.decimation == 2'd1);
+
+  c_iq_decimation_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_first_sample && !out_settings.rf_mode && out_settings.decimation == 2'd2);
+
+  c_iq_decimation_8 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_first_sample && !out_settings.rf_mode && out_settings.decimation == 2'd3);
+
+  c_pattern_constant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.frame_valid && tb_top.u_dut.test_pattern.mode == TEST_CONSTANT);
+
+  c_pattern_ramp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.frame_valid && tb_top.u_dut.test_pattern.mode == TEST_RAMP);
+
+  c_pattern_prbs :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.frame_valid && tb_top.u_dut.test_pattern.mode == TEST_PRBS);
+
+  c_pattern_impulse :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.frame_valid && tb_top.u_dut.test_pattern.mode == TEST_IMPULSE);
+
+  c_dc_removal :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.frame_valid && tb_top.u_dut.dc_shift != '0);
+
+  c_dead_element :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.step.step && tb_top.u_dut.lane_ctx.settings.dead_mask != '0);
+
+  // ---------------------------------------------------------------------------
+  // Firings and settings
+  // ---------------------------------------------------------------------------
+
+  c_shadow_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.accept && tb_top.u_dut.u_regs.commit_pending_q);
+
+  c_accept_while_draining :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.accept && (tb_top.u_dut.writer_busy || tb_top.u_dut.axi_busy));
+
+  c_descriptor_access_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.u_sequencer.u_desc_table.fetch_i &&
+      tb_top.u_dut.u_sequencer.u_desc_table.desc_req_i.valid);
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+
+  c_idle_after_disable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $rose(tb_top.u_dut.idle) && !tb_top.u_dut.enable);
+
+  // ---------------------------------------------------------------------------
+  // Compounding
+  // ---------------------------------------------------------------------------
+
+  c_compound_continues :
+  cover property (@(posedge clk) disable iff (!rst_n) header_continues);
+
+  c_compound_angle_15 :
+  cover property (@(posedge clk) disable iff (!rst_n) header_continues && header_angle == 4'd15);
+
+  c_compound_read_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !tb_top.u_dut.u_compound.read_queue_empty &&
+      tb_top.u_dut.u_compound.hazard_q[tb_top.u_dut.u_compound.read_queue_ctx] != '0);
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO and AXI
+  // ---------------------------------------------------------------------------
+
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.u_output_writer.fifo_full);
+
+  c_writes_outstanding_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.u_axi_master.outstanding_full);
+
+  c_reads_outstanding_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.u_axi_master.read_outstanding_full);
+
+  c_burst_split_4k :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_address && burst_end_beat == 9'd256 && axi_req.aw.len != 8'd15);
+
+  // ---------------------------------------------------------------------------
+  // Resets in mid-traffic and the first access after them
+  // ---------------------------------------------------------------------------
+
+  c_core_reset_firing :
+  cover property (@(negedge rst_n) tb_top.u_dut.sequencer_busy);
+
+  c_core_reset_write_outstanding :
+  cover property (@(negedge rst_n) !tb_top.u_dut.u_axi_master.outstanding_empty);
+
+  c_core_reset_read_outstanding :
+  cover property (@(negedge rst_n) !tb_top.u_dut.u_axi_master.read_outstanding_empty);
+
+  c_core_reset_apb_access :
+  cover property (@(negedge rst_n) apb_req.psel);
+
+  c_apb_reset_mid_access :
+  cover property (@(negedge presetn) apb_req.psel);
+
+  c_access_after_core_reset :
+  cover property (@(posedge pclk) rst_n && apb_req.psel && !apb_req.penable && core_reset_seen_q != '0);
+
+  c_access_after_apb_reset :
+  cover property (@(posedge pclk) presetn && apb_req.psel && !apb_req.penable && apb_reset_seen_q != '0);
+
+endmodule
