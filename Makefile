@@ -12,6 +12,8 @@ SHIPPED_BUILDS := large small
 ALL_BUILDS := large small proof
 
 SIM_JOBS ?= 2
+COVERAGE ?= 1
+COVERAGE_DIR := $(BUILD)/coverage
 
 # The C++ of a model is compiled at -O1 in twice as many pieces as there are jobs.
 # The test body of the top-level testbench, with every task inlined, is one C++
@@ -19,20 +21,28 @@ SIM_JOBS ?= 2
 # piece should hold little else. Never add -march=native: gcc 12 miscompiles the
 # models under it on some hosts.
 SIM_CXX_OPT ?= -O1
-VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --output-split 20000 --output-groups $$(($(SIM_JOBS) * 2)) \
 	-j $(SIM_JOBS) -MAKEFLAGS OPT_FAST=$(SIM_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_CXX_OPT)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
+# Line, branch and cover-point coverage of rtl/. Testbench code is left out of the
+# instrumentation, but its cover properties are kept.
+VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS)
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user $(BUILD)/coverage_off.vlt
+coverage_file = +verilator+coverage+file+$(abspath $(COVERAGE_DIR))/$(1).dat
+endif
+
 # A simulation passes only when it exits 0, prints TEST PASSED and reports no error
 run_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "%Error|%Fatal|TEST FAILED" $(1)
 
-.PHONY: all check lint elab test unit top top-build top-run formal formal-sim mutants synth timing clean
+.PHONY: all check lint elab test unit top top-build top-run coverage formal formal-sim mutants synth timing clean
 
 all: check
 
-# The checks that CI runs
-check: lint elab test formal formal-sim mutants
+# The checks that CI runs. Coverage reads the data that the tests leave.
+check: lint elab test formal formal-sim mutants coverage
 
 # ---------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
@@ -74,7 +84,13 @@ elab:
 test:
 	scripts/run_tests.sh all
 
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard $(RTL_FILES)) $(wildcard dv/unit/*/*.sv) $(wildcard dv/common/*.sv) $(wildcard dv/formal/*.sv)
+$(BUILD)/coverage_off.vlt:
+	@mkdir -p $(@D)
+	@printf '`verilator_config\ncoverage_off -file "dv/*"\n' > $@
+
+SIM_CONFIG := $(if $(filter 1,$(COVERAGE)),$(BUILD)/coverage_off.vlt)
+
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard $(RTL_FILES)) $(wildcard dv/unit/*/*.sv) $(wildcard dv/common/*.sv) $(wildcard dv/formal/*.sv) | $(SIM_CONFIG)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -82,7 +98,8 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard $(RTL_FILES)) $(wildcard dv/un
 # One unit test: make unit UNIT=name
 unit: $(BUILD)/unit/$(UNIT)/Vtb
 	@if [ -f dv/unit/$(UNIT)/gen.py ]; then $(PYTHON) dv/unit/$(UNIT)/gen.py $(BUILD)/unit/$(UNIT); fi
-	cd $(BUILD)/unit/$(UNIT) && ./Vtb $(SIM_RUN_FLAGS) $(ARGS) > run.log 2>&1; \
+	@mkdir -p $(COVERAGE_DIR); rm -f $(COVERAGE_DIR)/unit-$(UNIT).dat
+	cd $(BUILD)/unit/$(UNIT) && ./Vtb $(SIM_RUN_FLAGS) $(call coverage_file,unit-$(UNIT)) $(ARGS) > run.log 2>&1; \
 		status=$$?; cat run.log; \
 		$(call run_verdict,run.log)
 
@@ -95,7 +112,7 @@ TOP_BINARY := $(BUILD)/top_$(CONFIG)/Vtb_top
 
 top-build: $(TOP_BINARY)
 
-$(TOP_BINARY): $(wildcard $(RTL_FILES)) $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/files.f
+$(TOP_BINARY): $(wildcard $(RTL_FILES)) $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/files.f | $(SIM_CONFIG)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_DEFINES_$(CONFIG)) -f dv/top/files.f --top-module tb_top \
 		-Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
@@ -109,14 +126,24 @@ top: top-build
 
 top-run:
 	@test -x $(TOP_BINARY) || { echo "top-run: $(TOP_BINARY) missing, run make top-build CONFIG=$(CONFIG)"; exit 1; }
-	@mkdir -p $(BUILD)/top_runs/$(TEST)
+	@mkdir -p $(BUILD)/top_runs/$(TEST) $(COVERAGE_DIR); rm -f $(COVERAGE_DIR)/top-$(TEST).dat
 	@if [ "$(CASE)" != "-" ]; then \
 		$(PYTHON) dv/model/make_case.py --case $(CASE) --build $(CONFIG) --out $(BUILD)/top_runs/$(TEST) \
 			|| exit 1; fi
-	cd $(BUILD)/top_runs/$(TEST) && $(abspath $(TOP_BINARY)) $(SIM_RUN_FLAGS) \
+	cd $(BUILD)/top_runs/$(TEST) && $(abspath $(TOP_BINARY)) $(SIM_RUN_FLAGS) $(call coverage_file,top-$(TEST)) \
 		+case=. $(PLUSARGS) > run.log 2>&1; \
 		status=$$?; tail -30 run.log; \
 		$(call run_verdict,run.log)
+
+# ---------------------------------------------------------------------------
+# Coverage of rtl/ over every unit and top-level test of the last make test.
+# Each test leaves its own data file, and a missing one fails the report.
+# ---------------------------------------------------------------------------
+
+coverage:
+	@$(PYTHON) scripts/coverage_report.py --exclusions dv/coverage_exclusions.txt --out $(COVERAGE_DIR) \
+		$(foreach unit,$(notdir $(wildcard dv/unit/*)),$(COVERAGE_DIR)/unit-$(unit).dat) \
+		$$(awk '!/^#/ && NF {print "$(COVERAGE_DIR)/top-" $$1 ".dat"}' dv/top/tests.txt)
 
 clean:
 	rm -rf $(BUILD)
@@ -144,7 +171,7 @@ formal:
 # Concurrent SVA twins of the proofs, in Verilator
 formal-sim:
 	@mkdir -p $(BUILD)/formal_sim
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/formal/twins.f --top-module tb_formal_twins \
+	$(VERILATOR) $(VERILATOR_BASE_FLAGS) -f dv/formal/twins.f --top-module tb_formal_twins \
 		-Mdir $(BUILD)/formal_sim -o Vtb > $(BUILD)/formal_sim/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/formal_sim/build.log; exit 1)
 	$(BUILD)/formal_sim/Vtb $(SIM_RUN_FLAGS) > $(BUILD)/formal_sim/run.log 2>&1; status=$$?; \

@@ -688,6 +688,176 @@ RTL line, to a copy of the tree and runs the unit test that the row names,
 which must then fail. A mutant that survives fails the run unless its row is
 waived with a reason, and more than two waivers fail it as well.
 
+Coverage
+--------
+
+Every unit and top-level testbench is built with Verilator line coverage
+(``--coverage-line``) and cover properties (``--coverage-user``), and each test
+of ``make test`` leaves its own data file in ``build/coverage``. The testbench
+code itself is not instrumented, but its cover properties are. ``make
+coverage`` merges the files with ``verilator_coverage --write``, reads the
+merged data and checks the RTL in ``rtl/`` against three targets: 90 % of its
+lines, 90 % of its branches and a hit on every cover point of the plan. It
+prints the figures per file and every cover point with its hit count, and
+writes the lines and branches that were missed to
+``build/coverage/uncovered.txt``. The top-level tests use one binary per
+build for both their checks and their coverage, so nothing is simulated twice.
+
+Verilator puts a counter on every block of statements and on every arm of a
+decision. We count them as follows.
+
+=====================================================  =====================================================
+Verilator point                                        Counted as
+=====================================================  =====================================================
+``block`` (the statements of a process or loop body)    the source lines it lists
+``if``, ``else``, ``elsif``, ``case``                   one branch, and the source lines it lists
+``cond_then``, ``cond_else`` (the arms of ``?:``)       one branch, and its line
+=====================================================  =====================================================
+
+A line is covered when any point that lists it was hit. A branch is one arm
+at one place in the source. The counts of all instances, both shipped builds,
+the proof build of the unit tests and every test are added before a branch is
+judged, so an arm counts as covered if any test took it in any instance. An
+``if`` without an ``else`` still has an else arm, the condition being false,
+and it counts as a branch. ``elsif`` is Verilator's name for an ``if`` whose
+else arm is another ``if``, as in ``if (!rst_n) ... else if ...``. Code that no
+build elaborates, such as the arm of a generate ``if`` that no configuration
+takes, has no points and is not counted.
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line, as the
+file, the text of the source line that carries the point and the reason. An
+exclusion removes every point whose first line has exactly that text. An
+exclusion that matches no point fails the target, so none can outlive the code
+it was written for.
+
+``make coverage`` fails when a figure is below 90 %, when a cover point was
+never hit, when a unit test or a row of ``dv/top/tests.txt`` has left no data
+(a test that failed writes none), when a line of the merged data cannot be
+parsed, or when the data hold a point type or comment that the rules above do
+not cover.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are the cover properties of ``dv/top/tb_cover.sv``, which the
+top-level testbench instantiates. Most of them watch the ports or the event
+lines that the units send to the register file (``events`` in ``ubf_top``).
+The rest name the DUT signal in the table. A cover point counts the cycles in
+which its condition holds, or, for the resets, the resets that found the
+condition true.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Cover point
+     - Event
+     - Observed at
+   * - ``c_trigger_overrun``
+     - Trigger while steps remain (TRIGGER_OVERRUN)
+     - ``events``
+   * - ``c_trigger_disabled``
+     - Trigger while ENABLE is clear (TRIGGER_DISABLED)
+     - ``events``
+   * - ``c_descriptor_error``
+     - Descriptor rejected at acceptance (DESCRIPTOR_ERROR)
+     - ``events``
+   * - ``c_context_full``
+     - Trigger with every line context in use (CONTEXT_FULL)
+     - ``events``
+   * - ``c_window_error``
+     - Weighted tap outside the ring window (WINDOW_ERROR)
+     - ``events``
+   * - ``c_align_error``
+     - Missing, double or misplaced strobe (ALIGN_ERROR)
+     - ``align_error``
+   * - ``c_input_saturation``
+     - A saturation counter above zero
+     - ``sat_count``
+   * - ``c_overflow``
+     - Beat dropped at a full output FIFO (OVERFLOW)
+     - ``events``
+   * - ``c_write_slverr``, ``c_write_decerr``
+     - B response SLVERR, and DECERR
+     - AXI port
+   * - ``c_read_error_data``, ``c_read_error_header``
+     - R beat with an error response on partial sums, and on a stored header
+     - AXI port, ``u_compound.return_header``
+   * - ``c_angle_sequence``
+     - Accumulating line that does not continue its frame (ANGLE_SEQUENCE)
+     - ``events``
+   * - ``c_compound_saturated``
+     - Compounded sum out of the 16-bit range (SATURATED)
+     - ``u_compound.halfword_saturated``
+   * - ``c_pslverr_unmapped``, ``c_pslverr_core_reset``
+     - PSLVERR with ``rst_n`` high (unmapped address), and while ``clk`` is in
+       reset
+     - APB port
+   * - ``c_rf_mode``
+     - A line leaves the IQ demodulator in RF mode
+     - ``out_sample``, ``line_ctx``
+   * - ``c_iq_decimation_1``, ``_2``, ``_4``, ``_8``
+     - A line leaves the IQ demodulator in IQ mode at each decimation
+     - ``out_sample``, ``line_ctx``
+   * - ``c_pattern_constant``, ``_ramp``, ``_prbs``, ``_impulse``
+     - Sample frames from each test-pattern mode
+     - ``frame_valid``, ``test_pattern``
+   * - ``c_dc_removal``
+     - Sample frames with a nonzero DC shift
+     - ``frame_valid``, ``dc_shift``
+   * - ``c_dead_element``
+     - A step of a firing with a dead element
+     - ``step``, ``lane_ctx``
+   * - ``c_shadow_commit``
+     - Acceptance with SHADOW_COMMIT pending
+     - ``accept``, ``u_regs.commit_pending_q``
+   * - ``c_accept_while_draining``
+     - Acceptance while the previous line is still in the output path
+     - ``accept``, ``writer_busy``, ``axi_busy``
+   * - ``c_descriptor_access_waits``
+     - APB access to the descriptor table during a descriptor fetch
+     - ``u_sequencer.u_desc_table``
+   * - ``c_irq``
+     - ``irq_o`` rises
+     - port
+   * - ``c_idle_after_disable``
+     - IDLE reached with ENABLE clear
+     - ``idle``, ``enable``
+   * - ``c_compound_continues``
+     - Stored header continues the frame, so the partial sums are used
+     - ``u_compound.header_matches``
+   * - ``c_compound_angle_15``
+     - The same for angle index 15, the sixteenth angle
+     - ``u_compound.header_matches``, ``line_ctx``
+   * - ``c_compound_read_held``
+     - Compounding read held behind a write to the same line slot
+     - ``u_compound.hazard_q``
+   * - ``c_fifo_full``
+     - Output FIFO full
+     - ``u_output_writer.fifo_full``
+   * - ``c_writes_outstanding_full``, ``c_reads_outstanding_full``
+     - 16 write bursts, and 16 read bursts, outstanding
+     - ``u_axi_master``
+   * - ``c_burst_split_4k``
+     - Write burst shortened to end at a 4 KB boundary
+     - AXI port
+   * - ``c_core_reset_firing``
+     - ``rst_n`` falls during a firing
+     - ``sequencer_busy``
+   * - ``c_core_reset_write_outstanding``, ``c_core_reset_read_outstanding``
+     - ``rst_n`` falls with a write, and with a read, outstanding
+     - ``u_axi_master``
+   * - ``c_core_reset_apb_access``
+     - ``rst_n`` falls during an APB access
+     - APB port
+   * - ``c_apb_reset_mid_access``
+     - ``presetn`` falls during an APB access
+     - APB port
+   * - ``c_access_after_core_reset``, ``c_access_after_apb_reset``
+     - APB access whose setup phase comes within two ``pclk`` edges of the end
+       of ``rst_n``, and of ``presetn``
+     - APB port
+
 Model self-check
 ----------------
 

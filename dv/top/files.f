@@ -5,4 +5,5 @@ dv/top/tb_apb_master.sv
 dv/top/tb_axi_memory.sv
 dv/top/tb_axi_checker.sv
 dv/top/tb_afe_model.sv
+dv/top/tb_cover.sv
 dv/top/tb_top.sv

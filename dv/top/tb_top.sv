@@ -85,6 +85,18 @@ module tb_top;
       .afe_valid_o (afe_valid)
   );
 
+  tb_cover u_cover (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pclk    (pclk),
+      .presetn (presetn),
+      .apb_req (apb_req),
+      .apb_resp(apb_resp),
+      .axi_req (axi_req),
+      .axi_resp(axi_resp),
+      .irq     (irq)
+  );
+
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
   else fail("irq_o unknown");
