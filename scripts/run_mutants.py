@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Runs every mutant of the table on a copy of the tree against its unit test and reports kills."""
 
+import collections
 import concurrent.futures
 import os
 import shutil
@@ -39,8 +40,8 @@ def run_test(tree, test):
     """Returns built, timed_out, passed for one unit test in a copied tree."""
     try:
         result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), "unit", f"UNIT={test}",
-                                 "BUILD=build", "SIM_JOBS=1"], capture_output=True, text=True,
-                                timeout=TIMEOUT)
+                                 "BUILD=build", "SIM_JOBS=1", "COVERAGE=0"], capture_output=True,
+                                text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return (tree / "build/unit" / test / "Vtb").exists(), True, False
     (tree / "run_mutant.log").write_text(result.stdout + result.stderr)
@@ -112,15 +113,21 @@ def main():
     jobs = max(1, int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2)))
     WORK.mkdir(parents=True, exist_ok=True)
 
+    # Baselines and mutants share one pool with no barrier between them, and the
+    # tests with the most rows go first, so the last jobs to start are short ones.
     failures = 0
+    share = collections.Counter(row["test"] for row in rows)
+    tests = sorted(share, key=lambda test: (-share[test], test))
+    rows = sorted(rows, key=lambda row: tests.index(row["test"]))
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        clean = dict(pool.map(baseline, sorted({row["test"] for row in rows})))
+        baselines = {test: pool.submit(baseline, test) for test in tests}
+        verdicts = [(row, pool.submit(mutant, row)) for row in rows]
+        clean = {test: future.result()[1] for test, future in baselines.items()}
         for test, passed in sorted(clean.items()):
             if not passed:
                 print(f"ERROR  unit test {test} fails without a mutant, so its mutants cannot be judged")
                 failures += 1
-        runnable = [row for row in rows if clean[row["test"]]]
-        results = list(pool.map(mutant, runnable))
+        results = [future.result() for row, future in verdicts if clean[row["test"]]]
 
     waived = 0
     for row, verdict in results:
