@@ -68,13 +68,16 @@ lint:
 # multiply driven nets
 # ---------------------------------------------------------------------------
 
+# The builds are read side by side, each with its own log.
 elab:
-	@mkdir -p $(BUILD)/elab
-	@set -e; for build in $(ALL_BUILDS); do \
-		echo "yosys elab: $$build"; \
-		$(YOSYS) -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl -- $$build $(RTL_FILES) \
-			|| { tail -30 $(BUILD)/elab/$$build.log; exit 1; }; \
-	done
+	@mkdir -p $(BUILD)/elab; rm -f $(BUILD)/elab/*.failed
+	@for build in $(ALL_BUILDS); do \
+		( $(YOSYS) -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl -- $$build $(RTL_FILES) > /dev/null 2>&1 \
+			&& echo "yosys elab: $$build passed" \
+			|| { echo "yosys elab: $$build failed"; tail -30 $(BUILD)/elab/$$build.log; \
+				touch $(BUILD)/elab/$$build.failed; } ) & \
+	done; wait
+	@if ls $(BUILD)/elab/*.failed > /dev/null 2>&1; then exit 1; fi
 	@echo "elab: passed"
 
 # ---------------------------------------------------------------------------
