@@ -726,9 +726,14 @@ takes, has no points and is not counted.
 
 Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line, as the
 file, the text of the source line that carries the point and the reason. An
-exclusion removes every point whose first line has exactly that text. An
-exclusion that matches no point fails the target, so none can outlive the code
-it was written for.
+exclusion removes every point whose first line has exactly that text, and one
+on a function header removes the whole function. The exclusions are of three
+kinds: default arms of a ``unique case`` that no state encoding reaches,
+constant functions that Verilator instruments although they run only at
+elaboration to size a parameter, and the X model of a read of the word being
+written in ``ubf_ram_1r1w``, which its users never do. An exclusion that
+matches no point fails the target, so none can outlive the code it was
+written for.
 
 ``make coverage`` fails when a figure is below 90 %, when a cover point was
 never hit, when a unit test or a row of ``dv/top/tests.txt`` has left no data
@@ -782,7 +787,7 @@ condition true.
      - AXI port
    * - ``c_read_error_data``, ``c_read_error_header``
      - R beat with an error response on partial sums, and on a stored header
-     - AXI port, ``u_compound.return_header``
+     - ``u_compound``, ``rd_data``
    * - ``c_angle_sequence``
      - Accumulating line that does not continue its frame (ANGLE_SEQUENCE)
      - ``events``
@@ -857,6 +862,53 @@ condition true.
      - APB access whose setup phase comes within two ``pclk`` edges of the end
        of ``rst_n``, and of ``presetn``
      - APB port
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+A full ``make coverage`` after a full ``make test`` has not been run yet. The
+flow was checked on a subset: ten unit tests (``apb_bridge``, ``channel_sum``,
+``compound``, ``delay_small``, ``ingress``, ``iq_demod``, ``lane``,
+``output_path``, ``regs``, ``sequencer``), each with ``make unit``, and 26
+top-level tests of the large build with ``scripts/run_tests.sh top``
+(``point_focused``, ``rf_mode``, ``back_to_back``, ``shadow_commit``,
+``descriptor_bounds``, ``register_map``, ``reset_core_mid_burst``,
+``quiesce_idle``, ``reset_apb_mid_access``, ``trigger_overrun``,
+``axi_write_error``, ``fifo_overflow``, ``throughput``, ``compound_points``,
+``compound_sizing``, ``compound_overrun``, ``compound_read_error``,
+``compound_header_read_error``, ``compound_drain``, ``compound_throughput``,
+``compound_reset``, ``pattern_impulse`` and ``random_1`` to ``random_4``).
+Every one of them passed. The report of ``make coverage`` was then run on
+their data files alone (``python3 scripts/coverage_report.py --exclusions
+dv/coverage_exclusions.txt --out build/coverage`` with the files), because
+``make coverage`` itself fails on the missing files of the other tests. It
+gave:
+
+==========================  ==============  ===============================
+Figure                      Target          Subset
+==========================  ==============  ===============================
+Lines of ``rtl/``           90 %            99.9 % (2,677 of 2,680)
+Branches of ``rtl/``        90 %            99.7 % (1,247 of 1,251)
+Cover points hit            all 46          37
+==========================  ==============  ===============================
+
+The lines and branches that the subset missed are the peak entry of the sine
+table (address 256), the clamp of the aperture half-width to its minimum of
+16 in ``ubf_beam_geometry``, an OUTPUT_MODE write without byte 0 in
+``ubf_regs`` and the rounding of a window weight to the largest lane weight in
+``ubf_sequencer``.
+
+Nine cover points were not hit. No row of ``dv/top/tests.txt`` is written to
+raise ALIGN_ERROR, WINDOW_ERROR or CONTEXT_FULL at the top level, to feed a
+full-scale input sample, to saturate a compounded sum or to run the constant,
+ramp or pseudo-random test pattern, so ``c_align_error``, ``c_window_error``,
+``c_context_full``, ``c_input_saturation``, ``c_compound_saturated``,
+``c_pattern_constant``, ``c_pattern_ramp`` and ``c_pattern_prbs`` are expected
+to stay without a hit in the full run as well, and ``make coverage`` fails
+until top-level tests for them are added. The ninth,
+``c_descriptor_access_waits`` (an APB access to the descriptor table while
+the sequencer fetches a descriptor), depends on timing that no test sets up on
+purpose.
 
 Model self-check
 ----------------

@@ -54,6 +54,21 @@ def line_numbers(point):
     return numbers
 
 
+def excluded_lines(rule, source):
+    """Lines of the source that a rule covers. A rule on a function header covers the
+    whole function, which is how constant functions evaluated at elaboration are left out."""
+    numbers = set()
+    for index, text in enumerate(source):
+        if text.strip() != rule["text"]:
+            continue
+        end = index
+        if rule["text"].startswith("function "):
+            while end < len(source) - 1 and not source[end].strip().startswith("endfunction"):
+                end += 1
+        numbers.update(range(index + 1, end + 2))
+    return numbers
+
+
 def read_exclusions(path):
     """Each line is: file | exact source text of the line, stripped | reason."""
     exclusions = []
@@ -128,8 +143,10 @@ def main():
             sources[name] = Path(name).read_text().splitlines() if Path(name).is_file() else None
             if sources[name] is None:
                 errors.append(f"source {name} of the coverage data not found")
-        text = sources[name][int(point["l"]) - 1].strip() if sources[name] else ""
-        matches = [rule for rule in exclusions if rule["file"] == name and rule["text"] == text]
+        for rule in exclusions:
+            if rule["file"] == name and "lines" not in rule:
+                rule["lines"] = excluded_lines(rule, sources[name] or [])
+        matches = [rule for rule in exclusions if rule["file"] == name and int(point["l"]) in rule["lines"]]
         if matches:
             matches[0]["used"] += 1
             excluded += 1

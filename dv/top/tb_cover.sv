@@ -17,13 +17,11 @@ module tb_cover
   // APB and AXI handshakes
   logic apb_done;
   logic write_response;
-  logic read_beat;
   logic write_address;
   logic [8:0] burst_end_beat;
 
   assign apb_done = apb_req.psel && apb_req.penable && apb_resp.pready;
   assign write_response = axi_resp.b_valid && axi_req.b_ready;
-  assign read_beat = axi_resp.r_valid && axi_req.r_ready;
   assign write_address = axi_req.aw_valid && axi_resp.aw_ready;
   assign burst_end_beat = 9'(axi_req.aw.addr[11:4]) + 9'(axi_req.aw.len) + 9'd1;
 
@@ -44,6 +42,18 @@ module tb_cover
   assign header_returns = tb_top.u_dut.u_compound.return_header;
   assign header_continues = header_returns && tb_top.u_dut.u_compound.header_matches;
   assign header_angle = tb_top.u_dut.line_ctx[tb_top.u_dut.u_compound.return_ctx].angle;
+
+  // The reset cover points count only resets after the end of the first one,
+  // because the state before the power-on reset is random.
+  logic core_entered = 1'b0;
+  logic core_released = 1'b0;
+  logic apb_entered = 1'b0;
+  logic apb_released = 1'b0;
+
+  always @(negedge rst_n) core_entered <= 1'b1;
+  always @(posedge rst_n) core_released <= core_entered;
+  always @(negedge presetn) apb_entered <= 1'b1;
+  always @(posedge presetn) apb_released <= apb_entered;
 
   // An APB access whose setup phase comes within two pclk edges of a reset's end
   logic [1:0] core_reset_seen_q;
@@ -90,12 +100,14 @@ module tb_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       write_response && axi_resp.b.resp == AXI_RESP_DECERR);
 
+  // The AXI master registers R beats, so a read error is seen where the compounding
+  // engine takes the beat
   c_read_error_data :
   cover property (@(posedge clk) disable iff (!rst_n)
-      read_beat && axi_resp.r.resp[1] && !header_returns);
+      tb_top.u_dut.u_compound.return_data && tb_top.u_dut.rd_data.error);
 
   c_read_error_header :
-  cover property (@(posedge clk) disable iff (!rst_n) read_beat && axi_resp.r.resp[1] && header_returns);
+  cover property (@(posedge clk) disable iff (!rst_n) header_returns && tb_top.u_dut.rd_data.error);
 
   c_angle_sequence :
   cover property (@(posedge clk) disable iff (!rst_n) tb_top.u_dut.events.angle_sequence);
@@ -221,19 +233,21 @@ module tb_cover
   // ---------------------------------------------------------------------------
 
   c_core_reset_firing :
-  cover property (@(negedge rst_n) tb_top.u_dut.sequencer_busy);
+  cover property (@(negedge rst_n) core_released && tb_top.u_dut.sequencer_busy);
 
   c_core_reset_write_outstanding :
-  cover property (@(negedge rst_n) !tb_top.u_dut.u_axi_master.outstanding_empty);
+  cover property (@(negedge rst_n)
+      core_released && !tb_top.u_dut.u_axi_master.outstanding_empty);
 
   c_core_reset_read_outstanding :
-  cover property (@(negedge rst_n) !tb_top.u_dut.u_axi_master.read_outstanding_empty);
+  cover property (@(negedge rst_n)
+      core_released && !tb_top.u_dut.u_axi_master.read_outstanding_empty);
 
   c_core_reset_apb_access :
-  cover property (@(negedge rst_n) apb_req.psel);
+  cover property (@(negedge rst_n) core_released && apb_req.psel);
 
   c_apb_reset_mid_access :
-  cover property (@(negedge presetn) apb_req.psel);
+  cover property (@(negedge presetn) apb_released && apb_req.psel);
 
   c_access_after_core_reset :
   cover property (@(posedge pclk) rst_n && apb_req.psel && !apb_req.penable && core_reset_seen_q != '0);
