@@ -41,8 +41,9 @@ run_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "%E
 
 all: check
 
-# The checks that CI runs. Coverage reads the data that the tests leave.
-check: lint elab test formal formal-sim mutants coverage
+# The checks that CI runs, in three parallel streams. Coverage reads the data that the tests leave.
+check:
+	BUILD=$(BUILD) scripts/run_check.sh
 
 # ---------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build

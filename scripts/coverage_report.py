@@ -84,6 +84,17 @@ def read_exclusions(path):
     return exclusions, errors
 
 
+def read_known(path):
+    """Cover points listed in the known issues (lines that start with c_), with their reasons."""
+    known = {}
+    if path.is_file():
+        for text in path.read_text().splitlines():
+            fields = text.split(None, 1)
+            if fields and fields[0].startswith("c_"):
+                known[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -92,10 +103,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--known", type=Path, default=Path("dv/known_issues.txt"),
+                        help="known issues; a cover point named there may stay unhit")
     parser.add_argument("data", nargs="+", type=Path, help="one data file per test")
     args = parser.parse_args()
 
     errors = []
+    known = read_known(args.known)
     present = [path for path in args.data if path.is_file()]
     for path in args.data:
         if not path.is_file():
@@ -187,7 +201,9 @@ def main():
 
     print(f"\ncover points ({COVER_FILE})")
     for name, count in sorted(covers.items()):
-        print(f"  {'HIT ' if count else 'MISS'} {name:36s} {count}")
+        verdict = "HIT " if count else ("XMISS" if name in known else "MISS")
+        note = f"  (known issue: {known[name]})" if name in known and not count else ""
+        print(f"  {verdict:5s} {name:36s} {count}{note}")
 
     print(f"\nlines     {line_hit}/{len(lines)} = {line_figure:.1f} % (target {TARGET:.0f} %)")
     print(f"branches  {arm_hit}/{len(arms)} = {arm_figure:.1f} % (target {TARGET:.0f} %)")
@@ -203,7 +219,15 @@ def main():
         errors.append(f"line coverage {line_figure:.1f} % is below {TARGET:.0f} %")
     if arm_figure < TARGET:
         errors.append(f"branch coverage {arm_figure:.1f} % is below {TARGET:.0f} %")
-    errors += [f"cover point {name} was never hit" for name, count in sorted(covers.items()) if not count]
+    errors += [f"cover point {name} was never hit" for name, count in sorted(covers.items())
+               if not count and name not in known]
+    errors += [f"cover point {name} is hit but still listed in {args.known}" for name, count in sorted(covers.items())
+               if count and name in known]
+    errors += [f"{args.known} names cover point {name}, which the data does not hold" for name in sorted(known)
+               if name not in covers]
+    expected_misses = sum(1 for name, count in covers.items() if not count and name in known)
+    if expected_misses:
+        print(f"{expected_misses} cover points unhit and listed as known issues")
 
     for error in errors:
         print(f"ERROR  {error}")
