@@ -1,11 +1,11 @@
 // Window index, weight lookup and weight multiply of one lane.
 //
-// The window index of a pair is formed from the registered element position
-// and the broadcast aperture terms while the delay engine and the sample buffer
-// are still busy with the same pair, then waits in a short delay line. It reads
-// the lane's copy of the window table, which the firing context streams into a
-// small register file, and the weighted sample leaves two cycles after the
-// interpolated sample came in.
+// Once per period a serial Booth multiplier forms x_e * gain_mant for each
+// channel of the lane. The beam geometry sends centre * gain_mant of every slot
+// APOD_INDEX_DELAY cycles after its tag, so a pair only subtracts, shifts and
+// takes the window index by sign and magnitude. The index waits for the
+// interpolated sample, reads the lane's copy of the window table, and the
+// weighted sample leaves two cycles after the sample came in.
 module ubf_apodization
   import ubf_pkg::*;
 #(
@@ -28,7 +28,8 @@ module ubf_apodization
     // Only the element positions of the lane's own pair loads are used here.
     input  ubf_delay_pkg::delay_load_t                     delay_load_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Pair broadcast
+    // Slot 0 of the broadcast, and the pair of the tag APOD_INDEX_DELAY - 1 cycles earlier
+    input  logic                                           first_slot_i,
     input  logic                                           pair_valid_i,
     input  logic                       [   ChannelW-1:0] channel_i,
     input  ubf_apod_bcast_t                                apod_bcast_i,
@@ -40,19 +41,26 @@ module ubf_apodization
     output logic                                           window_error_o
 );
 
-  localparam int unsigned DiffW = POS_W + 1;
-  localparam int unsigned IndexSumW = DiffW + APOD_GAIN_MANT_W;
+  localparam int unsigned ProductW = APOD_PRODUCT_W;
+  localparam int unsigned DiffW = ProductW + 1;
   localparam int unsigned IndexShift = 14;
-  localparam int unsigned IndexDigits = APOD_GAIN_MANT_W / 2 + 1;
-  localparam int unsigned IndexRowW = DiffW + 2;
-  localparam int unsigned IndexRows = IndexDigits + 2;
-  localparam int unsigned IndexHighW = IndexSumW - IndexShift;
-  localparam int unsigned IndexLatency = 3;
+  localparam int unsigned HighW = DiffW - IndexShift;
+  localparam int unsigned MagnitudeW = WINDOW_INDEX_W - 1;
+  localparam int unsigned IndexDelay = APOD_INDEX_DELAY;
   localparam int unsigned ReadCycle = SampleDelay - 2;
-  localparam int unsigned IndexWait = ReadCycle - IndexLatency;
+  localparam int unsigned IndexWait = ReadCycle - IndexDelay - 2;
+  localparam int unsigned MantDigits = APOD_GAIN_MANT_W / 2 + 1;
+  // One Booth digit per cycle where the channels of a lane leave time for it
+  localparam int unsigned DigitsPerCycle =
+      (ChannelsPerLane * MantDigits <= (ChannelsPerLane - 1) * Cfg.beams + IndexDelay - 1) ? 1 : 2;
+  localparam int unsigned ProductCycles = (MantDigits + DigitsPerCycle - 1) / DigitsPerCycle;
+  localparam int unsigned ProductCountW = clog2_min1(ProductCycles);
+  localparam int unsigned MantBitsW = 2 * DigitsPerCycle * ProductCycles + 1;
+  localparam int unsigned AccW = POS_W + 2 * DigitsPerCycle + 1;
+  localparam int unsigned DroppedW = 2 * DigitsPerCycle * (ProductCycles - 1);
   localparam int unsigned WeightDigits = (LANE_WEIGHT_W + 2) / 2;
   localparam int unsigned WeightRowW = SampleW + 2;
-  localparam int unsigned WeightRows = WeightDigits + 2;
+  localparam int unsigned WeightRows = WeightDigits + 1;
   localparam int unsigned WeightSumW = SampleW + LANE_WEIGHT_W;
   localparam int unsigned WordSelectW = $clog2(WINDOW_WORD_WEIGHTS);
   localparam int unsigned RamAddrW = WINDOW_WORD_INDEX_W + 1;
@@ -61,30 +69,13 @@ module ubf_apodization
   localparam int unsigned BeamShift = $clog2(Cfg.beams);
   localparam int unsigned DeadSelectW = $clog2(WINDOW_DEAD_W);
 
-  typedef logic [IndexSumW-1:0] index_row_t;
   typedef logic [WeightSumW-1:0] weight_row_t;
-  typedef logic [IndexRows-1:0][IndexSumW-1:0] index_rows_t;
   typedef logic [WeightRows-1:0][WeightSumW-1:0] weight_rows_t;
   typedef struct packed {
     logic negative;
     logic twice;
     logic once;
   } digit_t;
-
-  // Ripple-carry sum modulo 2^Width. The adders here have ample slack, and a
-  // ripple chain takes far fewer cells than the flow's parallel-prefix adder.
-  function automatic logic [IndexSumW-1:0] ripple(input logic [IndexSumW-1:0] a,
-                                                  input logic [IndexSumW-1:0] b,
-                                                  input logic carry_in);
-    logic [IndexSumW-1:0] sum;
-    logic carry;
-    carry = carry_in;
-    for (int i = 0; i < IndexSumW; i++) begin
-      sum[i] = a[i] ^ b[i] ^ carry;
-      carry  = (a[i] & b[i]) | (a[i] & carry) | (b[i] & carry);
-    end
-    return sum;
-  endfunction
 
   // Radix-4 Booth digit of an unsigned multiplier from bits 2i + 1, 2i and 2i - 1
   function automatic digit_t booth_digit(input logic [2:0] bits);
@@ -95,53 +86,18 @@ module ubf_apodization
     return digit;
   endfunction
 
-  // Three rows into two per level, until two are left
-  function automatic logic [1:0][IndexSumW-1:0] index_carry_save(input index_rows_t inputs);
-    index_rows_t level = inputs;
-    int unsigned count = IndexRows;
-    while (count > 2) begin
-      index_rows_t next = '0;
-      int unsigned groups = count / 3;
-      for (int unsigned group = 0; group < groups; group++) begin
-        index_row_t a = level[3*group];
-        index_row_t b = level[3*group+1];
-        index_row_t c = level[3*group+2];
-        next[2*group] = a ^ b ^ c;
-        next[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-      for (int unsigned rest = 0; rest < count % 3; rest++) begin
-        next[2*groups+rest] = level[3*groups+rest];
-      end
-      level = next;
-      count = 2 * groups + count % 3;
-    end
-    return {level[1], level[0]};
-  endfunction
+  if (ReadCycle < IndexDelay + 2) begin : g_delay_check
+    $fatal(1, "ubf_apodization: SampleDelay must be at least %0d", IndexDelay + 4);
+  end
 
-  function automatic logic [1:0][WeightSumW-1:0] weight_carry_save(input weight_rows_t inputs);
-    weight_rows_t level = inputs;
-    int unsigned count = WeightRows;
-    while (count > 2) begin
-      weight_rows_t next = '0;
-      int unsigned groups = count / 3;
-      for (int unsigned group = 0; group < groups; group++) begin
-        weight_row_t a = level[3*group];
-        weight_row_t b = level[3*group+1];
-        weight_row_t c = level[3*group+2];
-        next[2*group] = a ^ b ^ c;
-        next[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-      for (int unsigned rest = 0; rest < count % 3; rest++) begin
-        next[2*groups+rest] = level[3*groups+rest];
-      end
-      level = next;
-      count = 2 * groups + count % 3;
-    end
-    return {level[1], level[0]};
-  endfunction
-
-  if (SampleDelay < IndexLatency + 2) begin : g_delay_check
-    $fatal(1, "ubf_apodization: SampleDelay must be at least %0d", IndexLatency + 2);
+  // Every product must be ready for the first pair of its channel, and must
+  // not replace the previous step's product before that step's last pair of
+  // the channel has used it.
+  if (ProductCycles > IndexDelay - 1 ||
+      ChannelsPerLane * ProductCycles > (ChannelsPerLane - 1) * Cfg.beams + IndexDelay - 1 ||
+      int'(ChannelsPerLane * ProductCycles) + int'(SLOTS) <
+      int'(ChannelsPerLane * Cfg.beams + IndexDelay)) begin : g_product_check
+    $fatal(1, "ubf_apodization: element products do not fit the slot order");
   end
 
   // ---------------------------------------------------------------------------
@@ -170,10 +126,9 @@ module ubf_apodization
 
   assign load = lane_ctx_i.window_load;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dead_q <= '0;
-    end else if (load.valid) begin
+  // The dead flags are firing settings like the window table, so a reset keeps them
+  always_ff @(posedge clk) begin
+    if (load.valid) begin
       for (int c = 0; c < ChannelsPerLane; c++) begin
         automatic logic [MaskIndexW-1:0] element = MaskIndexW'(32'(lane_index_i) * ChannelsPerLane + c);
         if (element[MaskIndexW-1:DeadSelectW] == load.word) begin
@@ -202,100 +157,195 @@ module ubf_apodization
   );
 
   // ---------------------------------------------------------------------------
-  // Window index
+  // Element products x_e * gain_mant, one channel after the other from slot 0
   // ---------------------------------------------------------------------------
 
-  logic [IndexLatency-2:0] index_live_q;
-  logic signed [DiffW-1:0] diff_q;
-  logic [APOD_GAIN_MANT_W-1:0] mant_q;
-  logic [1:0][APOD_GAIN_SHIFT_W-1:0] shift_q;
-  logic in_window;
-  logic live_q;
+  logic product_busy_q;
+  logic [ChannelW-1:0] product_channel_q;
+  logic [ProductCountW-1:0] product_count_q;
+  logic [ChannelW-1:0] product_channel;
+  logic [ProductCountW-1:0] product_count;
+  logic product_active;
+  logic product_last;
+
+  assign product_active = first_slot_i || product_busy_q;
+  assign product_channel = first_slot_i ? '0 : product_channel_q;
+  assign product_count = first_slot_i ? '0 : product_count_q;
+  assign product_last = product_count == ProductCountW'(ProductCycles - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      index_live_q <= '0;
+      product_busy_q <= 1'b0;
+      product_channel_q <= '0;
+      product_count_q <= '0;
+    end else if (product_active) begin
+      product_busy_q <= !(product_last && 32'(product_channel) == ChannelsPerLane - 1);
+      product_channel_q <= product_last ? product_channel + 1'b1 : product_channel;
+      product_count_q <= product_last ? '0 : product_count + 1'b1;
+    end
+  end
+
+  // Booth digits of gain_mant, least significant first. The running sum keeps
+  // its high part, and the bits that drop out at the bottom collect in dropped_q.
+  logic [MantBitsW-1:0] mant_bits;
+  logic signed [AccW-1:0] acc_q;
+  logic [DroppedW-1:0] dropped_q;
+  logic signed [AccW-1:0] acc_in;
+  logic signed [AccW-1:0] acc_sum;
+  logic signed [POS_W-1:0] multiplicand;
+  logic [ChannelsPerLane-1:0][ProductW-1:0] element_gain_q;
+
+  assign mant_bits = MantBitsW'({apod_bcast_i.gain_mant, 1'b0});
+  assign acc_in = (product_count == '0) ? '0 : acc_q;
+  assign multiplicand = element_pos_q[product_channel];
+
+  // The carry-in of a negative digit rides below the LSB of a one-bit wider add
+  if (DigitsPerCycle == 1) begin : g_one_digit
+    digit_t code;
+    logic [AccW-1:0] multiple;
+    // Bit 0 only passes the carry-in.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [AccW:0] wide_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      code = booth_digit(mant_bits[2*product_count+:3]);
+      multiple = ({AccW{code.once}} & AccW'(multiplicand)) |
+          ({AccW{code.twice}} & (AccW'(multiplicand) << 1));
+      wide_sum = {acc_in, 1'b1} + {multiple ^ {AccW{code.negative}}, code.negative};
+      acc_sum = wide_sum[AccW:1];
+    end
+  end else begin : g_digits
+    always_comb begin
+      acc_sum = acc_in;
+      for (int digit = 0; digit < DigitsPerCycle; digit++) begin
+        digit_t code;
+        logic signed [AccW-1:0] multiple;
+        code = booth_digit(mant_bits[2*(DigitsPerCycle*product_count+digit)+:3]);
+        multiple = code.twice ? AccW'(multiplicand) <<< 1 : (code.once ? AccW'(multiplicand) : '0);
+        if (code.negative) multiple = -multiple;
+        acc_sum = acc_sum + (multiple <<< (2 * digit));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (product_active) begin
+      acc_q <= acc_sum >>> (2 * DigitsPerCycle);
+      dropped_q <= {acc_sum[2*DigitsPerCycle-1:0], dropped_q[DroppedW-1:2*DigitsPerCycle]};
+    end
+    for (int c = 0; c < ChannelsPerLane; c++) begin
+      if (product_active && product_last && 32'(product_channel) == c) begin
+        element_gain_q[c] <= ProductW'({acc_sum, dropped_q});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window index
+  // ---------------------------------------------------------------------------
+
+  // The pair arrives with the low part of its centre product
+  logic pair_live;
+  logic pair_live_q;
+  logic [ChannelW-1:0] pair_channel_q;
+
+  assign pair_live = pair_valid_i && !dead_q[lane_ctx_i.window_bank][channel_i];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_live_q <= 1'b0;
+    end else begin
+      pair_live_q <= pair_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pair_channel_q <= channel_i;
+  end
+
+  // v = (x_e - centre) * gain_mant, in two ripple adds a cycle apart. The low
+  // bits below 2^14 are never part of the index, so only whether they are all
+  // zero is kept.
+  localparam int unsigned LowW = APOD_PRODUCT_LOW_W;
+  localparam int unsigned HighSumW = ProductW - LowW + 1;
+
+  logic [LowW-1:0] early_gain;
+  logic [ProductW-LowW-1:0] pair_gain;
+  // Only the carry and the top bits of the low sum are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LowW:0] low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HighSumW-1:0] high_sum;
+  logic low_carry_q;
+  logic low_zero_q;
+  logic [LowW-IndexShift-1:0] low_top_q;
+  logic diff_live_q;
+  logic [HighW-1:0] diff_high_q;
+  logic diff_low_zero_q;
+  logic [APOD_GAIN_SHIFT_W-1:0] shift_q;
+
+  assign early_gain = element_gain_q[channel_i][LowW-1:0];
+  assign pair_gain = element_gain_q[pair_channel_q][ProductW-1:LowW];
+  assign low_sum = (LowW + 1)'(ubf_ripple(ADDER_W'(early_gain),
+                                           ADDER_W'({1'b0, ~apod_bcast_i.centre_gain_low}), 1'b1));
+  assign high_sum = HighSumW'(ubf_ripple(ADDER_W'(signed'(pair_gain)),
+                                         ~ADDER_W'(signed'(apod_bcast_i.centre_gain_high)),
+                                         low_carry_q));
+
+  always_ff @(posedge clk) begin
+    low_carry_q <= low_sum[LowW];
+    low_top_q <= low_sum[LowW-1:IndexShift];
+    low_zero_q <= early_gain[IndexShift-1:0] == apod_bcast_i.centre_gain_low[IndexShift-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_live_q <= 1'b0;
+    end else begin
+      diff_live_q <= pair_live_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    diff_high_q <= {high_sum, low_top_q};
+    diff_low_zero_q <= low_zero_q;
+    shift_q <= apod_bcast_i.gain_shift;
+  end
+
+  // Index by sign and magnitude. With a = floor(v / 2^s), the magnitude
+  // floor(|v| / 2^s) is a for v >= 0 and ~a, plus one when v is a multiple of
+  // 2^s, for v < 0.
+  logic [HighW-1:0] scaled;
+  logic [HighW-1:0] below_mask;
+  logic negative;
+  logic exact;
+  logic [HighW-1:0] folded;
+  logic round_up;
+  logic [MagnitudeW-1:0] magnitude;
+  logic in_window;
+  logic [WINDOW_INDEX_W-1:0] index_q;
+  logic live_q;
+
+  assign scaled = $signed(diff_high_q) >>> shift_q;
+  assign below_mask = ~({HighW{1'b1}} << shift_q);
+  assign negative = diff_high_q[HighW-1];
+  assign exact = diff_low_zero_q && (diff_high_q & below_mask) == '0;
+  assign folded = scaled ^ {HighW{negative}};
+  assign round_up = negative && exact;
+  assign magnitude = folded[MagnitudeW-1:0] + MagnitudeW'(round_up);
+  assign in_window = folded[HighW-1:MagnitudeW] == '0 && !(round_up && &folded[MagnitudeW-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       live_q <= 1'b0;
     end else begin
-      index_live_q <= {
-        index_live_q[IndexLatency-3:0], pair_valid_i && !dead_q[lane_ctx_i.window_bank][channel_i]
-      };
-      live_q <= index_live_q[IndexLatency-2] && in_window;
+      live_q <= diff_live_q && in_window;
     end
   end
 
-  // Element distance from the aperture centre
   always_ff @(posedge clk) begin
-    diff_q <= DiffW'(ripple(IndexSumW'($signed(element_pos_q[channel_i])),
-                             ~IndexSumW'($signed(apod_bcast_i.centre)), 1'b1));
-    mant_q  <= apod_bcast_i.gain_mant;
-    shift_q <= {shift_q[0], apod_bcast_i.gain_shift};
-  end
-
-  // Distance times gain in carry-save form, one row per Booth digit of the
-  // gain. A digit row is the signed multiple of the distance, complemented for
-  // a negative digit and with its sign bit inverted. The negative digits add
-  // their missing ones in a row of their own, and a constant row takes the
-  // inverted sign bits back out.
-  localparam index_row_t IndexConstant = index_row_t'(
-      -(((64'd1 << (2 * IndexDigits)) - 64'd1) / 64'd3 << (IndexRowW - 1))
-  );
-
-  logic [APOD_GAIN_MANT_W+2:0] mant_bits;
-  index_rows_t index_rows;
-
-  assign mant_bits = {2'b00, mant_q, 1'b0};
-
-  always_comb begin
-    index_row_t negative_row;
-    digit_t code;
-    logic [IndexRowW-1:0] multiple;
-    negative_row = '0;
-    for (int digit = 0; digit < IndexDigits; digit++) begin
-      code = booth_digit(mant_bits[2*digit+:3]);
-      multiple = ({IndexRowW{code.once}} & IndexRowW'(diff_q)) |
-          ({IndexRowW{code.twice}} & (IndexRowW'(diff_q) << 1));
-      multiple = multiple ^ {IndexRowW{code.negative}};
-      multiple[IndexRowW-1] = !multiple[IndexRowW-1];
-      index_rows[digit] = index_row_t'(multiple) << (2 * digit);
-      negative_row[2*digit] = code.negative;
-    end
-    index_rows[IndexDigits] = negative_row;
-    index_rows[IndexDigits+1] = IndexConstant;
-  end
-
-  // The bits below 2^14 are never part of the index, so only their carry is kept
-  index_row_t index_sum;
-  index_row_t index_carry;
-  logic [IndexShift:0] index_low;
-  logic [IndexHighW-1:0] index_sum_q;
-  logic [IndexHighW-1:0] index_carry_q;
-  logic index_low_carry_q;
-
-  assign {index_carry, index_sum} = index_carry_save(index_rows);
-  assign index_low = (IndexShift + 1)'(index_sum[IndexShift-1:0]) +
-      (IndexShift + 1)'(index_carry[IndexShift-1:0]);
-
-  always_ff @(posedge clk) begin
-    index_sum_q <= index_sum[IndexSumW-1:IndexShift];
-    index_carry_q <= index_carry[IndexSumW-1:IndexShift];
-    index_low_carry_q <= index_low[IndexShift];
-  end
-
-  // Scale to window units, 32 entries per half-width. The floor is the
-  // arithmetic shift of the exact product.
-  logic [IndexHighW-1:0] product;
-  logic [IndexHighW-1:0] scaled;
-  logic [WINDOW_INDEX_W-1:0] index_q;
-
-  assign product = IndexHighW'(ripple(IndexSumW'(index_sum_q), IndexSumW'(index_carry_q),
-                                      index_low_carry_q));
-  assign scaled = $signed(product) >>> shift_q[1];
-  assign in_window = &scaled[IndexHighW-1:WINDOW_INDEX_W-1] ||
-      ~|scaled[IndexHighW-1:WINDOW_INDEX_W-1];
-
-  always_ff @(posedge clk) begin
-    index_q <= {~scaled[WINDOW_INDEX_W-1], scaled[WINDOW_INDEX_W-2:0]};
+    index_q <= negative ? {1'b0, ~magnitude} : {1'b1, magnitude};
   end
 
   // ---------------------------------------------------------------------------
@@ -358,7 +408,12 @@ module ubf_apodization
   // Weight multiply, in carry-save form, then the sum rounded half up
   // ---------------------------------------------------------------------------
 
-  // Same scheme as the index, with half an output LSB in the constant row
+  // One row per Booth digit of the weight. A row is the signed multiple of the
+  // sample, complemented for a negative digit and with its sign bit inverted.
+  // The missing one of a negative digit goes into the free low bits of the
+  // next row, and the top digit is never negative because the weight is
+  // unsigned. A constant row takes the inverted sign bits back out and adds
+  // half an output LSB.
   localparam weight_row_t WeightConstant = weight_row_t'(
       (64'd1 << (LANE_WEIGHT_FRAC - 1)) -
       (((64'd1 << (2 * WeightDigits)) - 64'd1) / 64'd3 << (WeightRowW - 1))
@@ -367,13 +422,14 @@ module ubf_apodization
   logic [2*WeightDigits:0] weight_bits;
   weight_rows_t weight_rows;
 
-  assign weight_bits = {(2 * WeightDigits - LANE_WEIGHT_W)'(0), weight_q, 1'b0};
+  // Taps outside the ring come out of the sample buffer undefined, and the
+  // weight of their pair is forced to zero here.
+  assign weight_bits = {(2 * WeightDigits - LANE_WEIGHT_W)'(0), sample_ok_i ? weight_q : '0, 1'b0};
 
   always_comb begin
-    weight_row_t negative_row;
     digit_t code;
+    logic [WeightDigits-1:0] negative_digit;
     logic [WeightRowW-1:0] multiple;
-    negative_row = '0;
     for (int digit = 0; digit < WeightDigits; digit++) begin
       code = booth_digit(weight_bits[2*digit+:3]);
       multiple = ({WeightRowW{code.once}} & WeightRowW'(sample_i)) |
@@ -381,10 +437,12 @@ module ubf_apodization
       multiple = multiple ^ {WeightRowW{code.negative}};
       multiple[WeightRowW-1] = !multiple[WeightRowW-1];
       weight_rows[digit] = weight_row_t'(multiple) << (2 * digit);
-      negative_row[2*digit] = code.negative;
+      negative_digit[digit] = code.negative;
     end
-    weight_rows[WeightDigits] = negative_row;
-    weight_rows[WeightDigits+1] = WeightConstant;
+    for (int digit = 1; digit < WeightDigits; digit++) begin
+      weight_rows[digit][2*digit-2] = negative_digit[digit-1];
+    end
+    weight_rows[WeightDigits] = WeightConstant;
   end
 
   // The bits below the output only carry into it
@@ -395,7 +453,17 @@ module ubf_apodization
   logic [LANE_OUT_W-1:0] weight_carry_q;
   logic weight_low_carry_q;
 
-  assign {weight_carry, weight_sum} = weight_carry_save(weight_rows);
+  logic [1:0][ADDER_W-1:0] weight_reduced;
+  ubf_adder_rows_t weight_inputs;
+
+  always_comb begin
+    weight_inputs = '0;
+    for (int row = 0; row < WeightRows; row++) weight_inputs[row] = ADDER_W'(weight_rows[row]);
+  end
+
+  assign weight_reduced = ubf_carry_save(weight_inputs, WeightRows);
+  assign weight_sum = WeightSumW'(weight_reduced[0]);
+  assign weight_carry = WeightSumW'(weight_reduced[1]);
   assign weight_low = (LANE_WEIGHT_FRAC + 1)'(weight_sum[LANE_WEIGHT_FRAC-1:0]) +
       (LANE_WEIGHT_FRAC + 1)'(weight_carry[LANE_WEIGHT_FRAC-1:0]);
 
@@ -417,13 +485,17 @@ module ubf_apodization
     end
   end
 
+  logic [LANE_OUT_W-1:0] lane_sum;
+
+  assign lane_sum = LANE_OUT_W'(ubf_ripple(ADDER_W'(weight_sum_q), ADDER_W'(weight_carry_q),
+                                           weight_low_carry_q));
+
   // A slot without a pair has weight zero, so it leaves as zero
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_out_o <= '0;
     end else begin
-      lane_out_o <= LANE_OUT_W'(ripple(IndexSumW'(weight_sum_q), IndexSumW'(weight_carry_q),
-                                        weight_low_carry_q));
+      lane_out_o <= lane_sum;
     end
   end
 

@@ -484,6 +484,41 @@ module ubf_beam_geometry
     centre_walk_q <= centre_walk;
   end
 
+  // Centre times gain for the lanes, and the shift that goes with it. The
+  // product leaves one cycle after its slot tag, so it waits the rest of
+  // APOD_INDEX_DELAY in a delay line. The low part leaves a cycle early, so
+  // that the lanes can split their subtraction over two cycles.
+  localparam int unsigned CentreGainStages = APOD_INDEX_DELAY - 2;
+
+  // A 12-bit unsigned gain keeps the product within APOD_PRODUCT_W bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [APOD_PRODUCT_W:0] centre_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CentreGainStages-1:0][APOD_PRODUCT_W-1:0] centre_gain_q;
+  logic [APOD_INDEX_DELAY-1:0][APOD_GAIN_SHIFT_W-1:0] shift_delay_q;
+
+  ubf_mult #(
+      .AW    (POS_W),
+      .BW    (APOD_GAIN_MANT_W + 1),
+      .ChunkW(APOD_GAIN_MANT_W + 1)
+  ) u_centre_gain (
+      .clk      (clk),
+      .a_i      (centre_saturated),
+      .b_i      ({1'b0, source.gain_mant}),
+      .product_o(centre_product)
+  );
+
+  always_ff @(posedge clk) begin
+    centre_gain_q[0] <= APOD_PRODUCT_W'(centre_product);
+    for (int stage = 1; stage < CentreGainStages; stage++) begin
+      centre_gain_q[stage] <= centre_gain_q[stage-1];
+    end
+    shift_delay_q[0] <= source.gain_shift;
+    for (int stage = 1; stage < APOD_INDEX_DELAY; stage++) begin
+      shift_delay_q[stage] <= shift_delay_q[stage-1];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
@@ -502,9 +537,10 @@ module ubf_beam_geometry
       delay_bcast_o.tx16 <= tx_walk;
       delay_bcast_o.beam_term <= term_high;
 
-      apod_bcast_o.centre <= centre_saturated;
       apod_bcast_o.gain_mant <= source.gain_mant;
-      apod_bcast_o.gain_shift <= source.gain_shift;
+      apod_bcast_o.centre_gain_low <= centre_gain_q[CentreGainStages-2][APOD_PRODUCT_LOW_W-1:0];
+      apod_bcast_o.centre_gain_high <= centre_gain_q[CentreGainStages-1][APOD_PRODUCT_W-1:APOD_PRODUCT_LOW_W];
+      apod_bcast_o.gain_shift <= shift_delay_q[APOD_INDEX_DELAY-1];
 
       slot_tag_o.valid <= running && source.step && next_active;
       slot_tag_o.slot <= next_slot;

@@ -57,11 +57,13 @@ module ubf_lane
   // Slot tag pipeline
   // ---------------------------------------------------------------------------
 
-  // Only the valid bit and the slot change from slot to slot. The step fields
-  // change with slot 0 alone, and the lane latency is shorter than a period, so
-  // they wait in a two-entry hold instead of the full delay line: the fields
-  // of an incoming slot 0 are held, and pass to the output when that slot 0
-  // reaches the end of the line.
+  // Only the valid bit and the slot change from slot to slot. The slot number
+  // advances by one every cycle, so a stage's slot is the incoming slot minus
+  // the stage's delay, and only the valid bits need a delay line. The step
+  // fields change with slot 0 alone, and the lane latency is shorter than a
+  // period, so they wait in a two-entry hold: the fields of an incoming slot 0
+  // are held, and pass to the output when that slot 0 reaches the end of the
+  // line.
   typedef struct packed {
     logic                       first;
     logic                       last;
@@ -70,50 +72,42 @@ module ubf_lane
   } step_fields_t;
 
   logic [LaneLatency-1:0] valid_q;
-  logic [LaneLatency-1:0][SLOT_W-1:0] slot_q;
+  logic [SLOT_W-1:0] out_slot;
+  logic [SLOT_W-1:0] out_slot_q;
   step_fields_t incoming_q;
   step_fields_t outgoing_q;
-  // Stages that reset emptied look like slot 0 until the line has refilled
-  logic [SLOT_W-1:0] refill_q;
   logic read_tag_valid;
   logic [SLOT_W-1:0] read_tag_slot;
+  logic apod_pair_valid;
+  logic [SLOT_W-1:0] apod_pair_slot;
+
+  assign out_slot = slot_tag_i.slot - SLOT_W'(LaneLatency - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-      slot_q <= '0;
+      out_slot_q <= '0;
       incoming_q <= '0;
       outgoing_q <= '0;
-      refill_q <= '0;
     end else begin
-      if (refill_q != SLOT_W'(LaneLatency - 1)) refill_q <= refill_q + 1'b1;
-      valid_q[0] <= slot_tag_i.valid;
-      slot_q[0]  <= slot_tag_i.slot;
-      for (int stage = 1; stage < LaneLatency; stage++) begin
-        valid_q[stage] <= valid_q[stage-1];
-        slot_q[stage]  <= slot_q[stage-1];
-      end
+      valid_q <= {valid_q[LaneLatency-2:0], slot_tag_i.valid};
+      out_slot_q <= out_slot;
       if (slot_tag_i.slot == '0) begin
         incoming_q <= '{slot_tag_i.first, slot_tag_i.last, slot_tag_i.index, slot_tag_i.ctx};
       end
-      if (slot_q[LaneLatency-2] == '0 && refill_q == SLOT_W'(LaneLatency - 1)) begin
-        outgoing_q <= incoming_q;
-      end
+      if (out_slot == '0) outgoing_q <= incoming_q;
     end
   end
 
-  if (DelayLatency == 0) begin : g_tag_at_read
-    assign read_tag_valid = slot_tag_i.valid;
-    assign read_tag_slot  = slot_tag_i.slot;
-  end else begin : g_tag_at_read_delayed
-    assign read_tag_valid = valid_q[DelayLatency-1];
-    assign read_tag_slot  = slot_q[DelayLatency-1];
-  end
+  assign read_tag_valid = valid_q[DelayLatency-1];
+  assign read_tag_slot = slot_tag_i.slot - SLOT_W'(DelayLatency);
+  assign apod_pair_valid = valid_q[APOD_INDEX_DELAY-2];
+  assign apod_pair_slot = slot_tag_i.slot - SLOT_W'(APOD_INDEX_DELAY - 1);
 
   always_comb begin
     slot_tag_o = '0;
     slot_tag_o.valid = valid_q[LaneLatency-1];
-    slot_tag_o.slot = slot_q[LaneLatency-1];
+    slot_tag_o.slot = out_slot_q;
     slot_tag_o.first = outgoing_q.first;
     slot_tag_o.last = outgoing_q.last;
     slot_tag_o.index = outgoing_q.index;
@@ -206,8 +200,9 @@ module ubf_lane
       .lane_index_i  (lane_index_i),
       .lane_ctx_i    (lane_ctx_i),
       .delay_load_i  (delay_load_i),
-      .pair_valid_i  (slot_tag_i.valid),
-      .channel_i     (channel_of_slot(slot_tag_i.slot)),
+      .first_slot_i  (slot_tag_i.slot == '0),
+      .pair_valid_i  (apod_pair_valid),
+      .channel_i     (channel_of_slot(apod_pair_slot)),
       .apod_bcast_i  (apod_bcast_i),
       .sample_i      (sample),
       .sample_ok_i   (sample_ok_q[InterpLatency-1]),
@@ -226,7 +221,11 @@ module ubf_lane
   ));
 
   lane_latency_within_period :
-  assert property (@(posedge clk) LaneLatency < SLOTS);
+  assert property (@(posedge clk) LaneLatency < SLOTS && DelayLatency > 0);
+
+  slot_advances_with_valid_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_tag_i.valid |-> slot_tag_i.slot == $past(slot_tag_i.slot) + 1'b1);
 
   tap_matches_tag :
   assert property (@(posedge clk) disable iff (!rst_n) tap.valid == read_tag_valid);

@@ -94,6 +94,11 @@ package ubf_pkg;
   localparam int unsigned APERTURE_MIN_W = 16;  // unsigned Q12.4
   localparam int unsigned APOD_GAIN_MANT_W = 12;  // unsigned Q1.11, normalized
   localparam int unsigned APOD_GAIN_SHIFT_W = 5;
+  // Element or centre position times gain_mant, signed, exact
+  localparam int unsigned APOD_PRODUCT_W = POS_W + APOD_GAIN_MANT_W;
+  localparam int unsigned APOD_PRODUCT_LOW_W = 16;
+  // Cycles from a slot tag to the high part of its centre product and its gain shift
+  localparam int unsigned APOD_INDEX_DELAY = 8;
 
   // Datapath widths
   localparam int unsigned LANE_OUT_W = 18;  // signed, 4 fraction bits below the sample LSB
@@ -468,10 +473,15 @@ package ubf_pkg;
   // Apodization terms broadcast by the beam geometry for each slot
   // ---------------------------------------------------------------------------
 
+  // gain_mant belongs to the slot tag of the same cycle and holds for the whole
+  // step. The centre product centre * gain_mant comes later in two parts, the
+  // low bits for the slot tag of APOD_INDEX_DELAY - 1 cycles earlier, and the
+  // high bits and the shift for the tag of APOD_INDEX_DELAY cycles earlier.
   typedef struct packed {
-    logic [POS_W-1:0]             centre;
-    logic [APOD_GAIN_MANT_W-1:0]  gain_mant;
-    logic [APOD_GAIN_SHIFT_W-1:0] gain_shift;
+    logic [APOD_GAIN_MANT_W-1:0]                  gain_mant;
+    logic [APOD_PRODUCT_LOW_W-1:0]                centre_gain_low;
+    logic [APOD_PRODUCT_W-APOD_PRODUCT_LOW_W-1:0] centre_gain_high;
+    logic [APOD_GAIN_SHIFT_W-1:0]                 gain_shift;
   } ubf_apod_bcast_t;
 
   // ---------------------------------------------------------------------------
@@ -586,5 +596,57 @@ package ubf_pkg;
     logic [AXI_ADDR_W-1:0]     address;
     logic [FIRING_INDEX_W-1:0] firing_index;
   } ubf_error_capture_t;
+
+  // ---------------------------------------------------------------------------
+  // Adders of the lane datapath
+  // ---------------------------------------------------------------------------
+
+  // The multipliers of the lane share these two functions. Operands are
+  // extended to the widest use, and synthesis removes the bits that a caller
+  // leaves unused.
+  localparam int unsigned ADDER_W = 32;
+  localparam int unsigned ADDER_ROWS = 24;
+
+  typedef logic [ADDER_W-1:0] ubf_adder_row_t;
+  typedef logic [ADDER_ROWS-1:0][ADDER_W-1:0] ubf_adder_rows_t;
+
+  // Rows 0 to rows - 1 into a sum and a carry row, three rows into two per
+  // level. The sums are modulo 2^ADDER_W.
+  function automatic logic [1:0][ADDER_W-1:0] ubf_carry_save(input ubf_adder_rows_t inputs,
+                                                             input int unsigned rows);
+    ubf_adder_rows_t level = inputs;
+    int unsigned count = rows;
+    while (count > 2) begin
+      ubf_adder_rows_t next = '0;
+      int unsigned groups = count / 3;
+      for (int unsigned group = 0; group < groups; group++) begin
+        ubf_adder_row_t a = level[3*group];
+        ubf_adder_row_t b = level[3*group+1];
+        ubf_adder_row_t c = level[3*group+2];
+        next[2*group] = a ^ b ^ c;
+        next[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      for (int unsigned rest = 0; rest < count % 3; rest++) begin
+        next[2*groups+rest] = level[3*groups+rest];
+      end
+      level = next;
+      count = 2 * groups + count % 3;
+    end
+    return {level[1], level[0]};
+  endfunction
+
+  // Ripple-carry sum. We use it where an add has ample slack, because a ripple
+  // chain takes far fewer cells than the flow's parallel-prefix adder.
+  function automatic ubf_adder_row_t ubf_ripple(input ubf_adder_row_t a, input ubf_adder_row_t b,
+                                                input logic carry_in);
+    ubf_adder_row_t sum;
+    logic carry;
+    carry = carry_in;
+    for (int i = 0; i < ADDER_W; i++) begin
+      sum[i] = a[i] ^ b[i] ^ carry;
+      carry  = (a[i] & b[i]) | (a[i] & carry) | (b[i] & carry);
+    end
+    return sum;
+  endfunction
 
 endpackage

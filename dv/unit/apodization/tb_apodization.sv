@@ -27,7 +27,7 @@ module tb_apodization;
   apodization_bench #(
       .Cfg        (UBF_LARGE),
       .Lane       (63),
-      .SampleDelay(5),
+      .SampleDelay(12),
       .Seed       (7)
   ) u_large_last (
       .clk     (clk),
@@ -39,7 +39,7 @@ module tb_apodization;
   apodization_bench #(
       .Cfg        (UBF_SMALL),
       .Lane       (7),
-      .SampleDelay(11),
+      .SampleDelay(14),
       .Seed       (13)
   ) u_small (
       .clk     (clk),
@@ -51,7 +51,7 @@ module tb_apodization;
   apodization_bench #(
       .Cfg        (UBF_PROOF),
       .Lane       (1),
-      .SampleDelay(6),
+      .SampleDelay(12),
       .Seed       (17)
   ) u_proof (
       .clk     (clk),

@@ -88,6 +88,12 @@ module lane_bench
   bit dead_mask[MAX_CHANNELS];
   int error_pairs;
   int nonzero_outputs;
+  // Gain of the current period, and the centre products and shifts that
+  // follow their tags by APOD_INDEX_DELAY cycles
+  int period_mant;
+  int period_shift;
+  longint late_centre_gain[longint];
+  int late_shift[longint];
 
   // The read of a slot comes DELAY_LATENCY cycles after its tag, so a block can
   // see frames that have not been presented yet. Frames come every 16 cycles.
@@ -105,10 +111,14 @@ module lane_bench
     return history[channel][frame];
   endfunction
 
+  // Window index by sign and magnitude of u = (x_e - centre) * g, -1 or 64
+  // outside the aperture
   function automatic int window_index(input int channel, input int centre, input int mant,
                                       input int shift);
     real u = real'(element_position[channel] - centre) / 256.0 * real'(mant) / (2.0 ** (11 + shift));
-    return int'($floor(32.0 * (u + 1.0)));
+    real magnitude = 32.0 * ((u < 0.0) ? -u : u);
+    if (magnitude >= 32.0) return (u < 0.0) ? -1 : 64;
+    return (u < 0.0) ? 31 - int'($floor(magnitude)) : 32 + int'($floor(magnitude));
   endfunction
 
   // New firing settings, driven in the first cycle of a period without a step:
@@ -184,7 +194,11 @@ module lane_bench
       slot_tag.first = 1'b0;
       slot_tag.ctx = '0;
     end
-    apod_bcast = '0;
+    if (slot == 0) begin
+      period_mant  = $urandom_range(4095, 2048);
+      period_shift = $urandom_range(2, 0);
+    end
+    apod_bcast.gain_mant = APOD_GAIN_MANT_W'(period_mant);
     tap = '0;
     entry.tag = slot_tag;
     entry.out = 0;
@@ -214,13 +228,12 @@ module lane_bench
       tap.index = SAMPLE_INDEX_W'(q);
       tap.phase = PHASE_W'($urandom);
 
-      mant = $urandom_range(4095, 2048);
-      shift = $urandom_range(2, 0);
+      mant = period_mant;
+      shift = period_shift;
       centre = element_position[channel] + int'($urandom_range(3 << (7 + shift), 0)) -
           (3 << (6 + shift));
-      apod_bcast.centre = POS_W'(centre);
-      apod_bcast.gain_mant = APOD_GAIN_MANT_W'(mant);
-      apod_bcast.gain_shift = APOD_GAIN_SHIFT_W'(shift);
+      late_centre_gain[cycle+APOD_INDEX_DELAY] = longint'(centre) * longint'(mant);
+      late_shift[cycle+APOD_INDEX_DELAY] = shift;
 
       index = window_index(channel, centre, mant, shift);
       weight = 0;
@@ -244,6 +257,19 @@ module lane_bench
   endtask
 
   task automatic drive_frame(inout longint frame_number);
+    apod_bcast.centre_gain_low = '0;
+    apod_bcast.centre_gain_high = '0;
+    apod_bcast.gain_shift = '0;
+    if (late_centre_gain.exists(cycle + 1)) begin
+      apod_bcast.centre_gain_low = APOD_PRODUCT_LOW_W'(late_centre_gain[cycle+1]);
+    end
+    if (late_centre_gain.exists(cycle)) begin
+      apod_bcast.centre_gain_high = (APOD_PRODUCT_W - APOD_PRODUCT_LOW_W)'(
+          late_centre_gain[cycle] >>> APOD_PRODUCT_LOW_W);
+      apod_bcast.gain_shift = APOD_GAIN_SHIFT_W'(late_shift[cycle]);
+      late_centre_gain.delete(cycle);
+      late_shift.delete(cycle);
+    end
     frame_valid = 1'b0;
     if ((cycle + 16 - FramePhase) % 16 == 0) begin
       frame_valid = 1'b1;
@@ -263,8 +289,10 @@ module lane_bench
     if (!expected.exists(cycle)) return;
     checks_o++;
     nonzero_outputs += int'(lane_out != 0);
-    if (tag_out !== expected[cycle].tag || longint'(lane_out) != expected[cycle].out ||
-        window_error !== expected[cycle].error) begin
+    // Only the valid bit of an invalid tag is defined
+    if (tag_out.valid !== expected[cycle].tag.valid ||
+        (expected[cycle].tag.valid && tag_out !== expected[cycle].tag) ||
+        longint'(lane_out) != expected[cycle].out || window_error !== expected[cycle].error) begin
       errors_o++;
       if (errors_o <= 10) begin
         $display("lane %0d/%0d: cycle %0d tag %h: out %0d error %0b, expected tag %h, %0d %0b",
@@ -350,9 +378,11 @@ module lane_bench
       step_index += int'(step);
     end
 
-    slot_tag = '0;
+    // The slot keeps advancing while the line drains
+    slot_tag.valid = 1'b0;
     delay_bcast = '0;
     repeat (LaneLatency + 2) begin
+      slot_tag.slot = slot_tag.slot + 1'b1;
       drive_frame(frame_number);
       check_output();
       @(posedge clk);
