@@ -36,29 +36,6 @@ module ubf_interpolator
     logic once;
   } digit_t;
 
-  // Three rows into two per level, until two are left
-  function automatic logic [1:0][SumW-1:0] carry_save(input rows_t inputs);
-    rows_t level = inputs;
-    int unsigned count = Rows;
-    while (count > 2) begin
-      rows_t next = '0;
-      int unsigned groups = count / 3;
-      for (int unsigned group = 0; group < groups; group++) begin
-        row_t a = level[3*group];
-        row_t b = level[3*group+1];
-        row_t c = level[3*group+2];
-        next[2*group] = a ^ b ^ c;
-        next[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-      for (int unsigned rest = 0; rest < count % 3; rest++) begin
-        next[2*groups+rest] = level[3*groups+rest];
-      end
-      level = next;
-      count = 2 * groups + count % 3;
-    end
-    return {level[1], level[0]};
-  endfunction
-
   // One digit times a tap: the multiple of u, complemented for a negative digit
   function automatic logic [RowW-1:0] digit_row(input digit_t digit, input logic [SAMPLE_W-1:0] u);
     logic [RowW-1:0] multiple;
@@ -99,23 +76,41 @@ module ubf_interpolator
     rows[Rows-1] = constant_row;
   end
 
-  // Stage 1: carry-save reduction
-  row_t sum_q;
-  row_t carry_q;
+  // Stage 1: carry-save reduction. The bits below the output only carry into
+  // it, so their sum is formed here and only its carry is kept.
+  row_t sum;
+  row_t carry;
+  // The low bits of the low sum are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Shift:0] low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [OutW-1:0] sum_q;
+  logic [OutW-1:0] carry_q;
+  logic low_carry_q;
 
-  always_ff @(posedge clk) begin
-    {carry_q, sum_q} <= carry_save(rows);
+  logic [1:0][ADDER_W-1:0] reduced;
+  ubf_adder_rows_t reduce_inputs;
+
+  always_comb begin
+    reduce_inputs = '0;
+    for (int row = 0; row < Rows; row++) reduce_inputs[row] = ADDER_W'(rows[row]);
   end
 
-  // Stage 2: carry-propagate add. The bits below the output only carry into it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  row_t total;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign total = sum_q + carry_q;
+  assign reduced = ubf_carry_save(reduce_inputs, Rows);
+  assign sum = SumW'(reduced[0]);
+  assign carry = SumW'(reduced[1]);
+  assign low_sum = (Shift + 1)'(ubf_ripple(ADDER_W'(sum[Shift-1:0]), ADDER_W'(carry[Shift-1:0]),
+                                           1'b0));
 
   always_ff @(posedge clk) begin
-    sample_o <= total[SumW-1:Shift];
+    sum_q <= sum[SumW-1:Shift];
+    carry_q <= carry[SumW-1:Shift];
+    low_carry_q <= low_sum[Shift];
+  end
+
+  // Stage 2: carry-propagate add
+  always_ff @(posedge clk) begin
+    sample_o <= OutW'(ubf_ripple(ADDER_W'(sum_q), ADDER_W'(carry_q), low_carry_q));
   end
 
 endmodule
