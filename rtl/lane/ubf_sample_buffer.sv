@@ -3,9 +3,9 @@
 // Every channel keeps a ring of the last ring_depth samples, four samples to a
 // 48-bit word, with even words in one RAM bank and odd words in the other, so
 // any four consecutive samples come out of one read of each bank. Each frame is
-// written one channel per cycle, and a channel is never written while the read
-// port serves the same channel, so a word is never read in the cycle it is
-// written. The window check compares the tap index against the newest sample
+// written from the input one channel per cycle, and a channel is never written
+// while the read port serves the same channel, so a word is never read in the
+// cycle it is written. The window check compares the tap index against the newest sample
 // and the fill level that each channel's writes have left in its ring.
 module ubf_sample_buffer
   import ubf_pkg::*;
@@ -56,8 +56,8 @@ module ubf_sample_buffer
   // Frame hold and write schedule
   // ---------------------------------------------------------------------------
 
-  logic [ChannelsPerLane-1:0][SAMPLE_W-1:0] hold_sample_q;
   logic [SAMPLE_INDEX_W-1:0] hold_index_q;
+  logic [WordSamples-1:0] field_select_q;
   logic frame_seen_q;
   logic [ChannelsPerLane-1:0] pending_q;
   logic [SLOT_W-1:0] since_frame_q;
@@ -68,8 +68,16 @@ module ubf_sample_buffer
   logic write_valid;
   channel_t write_channel;
 
+  // The frame's samples stay at the input until the next frame, so only the
+  // index is held. The field of the frame goes to the write mask from a one-hot
+  // register of its own, because the mask pins of the RAM macros leave little
+  // time after the clock.
   always_ff @(posedge clk) begin
-    if (frame_valid_i) hold_sample_q <= frame_sample_i;
+    if (frame_valid_i) begin
+      for (int field = 0; field < WordSamples; field++) begin
+        field_select_q[field] <= frame_index_i[FieldW-1:0] == FieldW'(field);
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +150,6 @@ module ubf_sample_buffer
 
   logic write_bank;
   logic [RowW-1:0] write_row;
-  logic [FieldW-1:0] write_field;
   logic [WordW-1:0] write_data;
   logic [WordW-1:0] write_mask;
 
@@ -154,9 +161,13 @@ module ubf_sample_buffer
 
   assign write_bank = hold_index_q[FieldW];
   assign write_row = hold_index_q[RingW-1:FieldW+1];
-  assign write_field = hold_index_q[FieldW-1:0];
-  assign write_data = {WordSamples{hold_sample_q[write_channel]}};
-  assign write_mask = WordW'({SAMPLE_W{1'b1}}) << (write_field * SAMPLE_W);
+  assign write_data = {WordSamples{frame_sample_i[write_channel]}};
+
+  always_comb begin
+    for (int field = 0; field < WordSamples; field++) begin
+      write_mask[field*SAMPLE_W+:SAMPLE_W] = {SAMPLE_W{field_select_q[field]}};
+    end
+  end
 
   // Taps q - 1 .. q + 2 start in word first_word and end in it or the next one
   assign first_position = RingW'(read_index_i) - 1'b1;
@@ -204,7 +215,6 @@ module ubf_sample_buffer
   logic window_ok_q;
   logic first_odd_q;
   logic [FieldW-1:0] first_field_q;
-  logic [2*WordW-1:0] two_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +229,29 @@ module ubf_sample_buffer
     first_field_q <= first_position[FieldW-1:0];
   end
 
-  assign two_words = first_odd_q ? {bank_rdata[0], bank_rdata[1]} : {bank_rdata[1], bank_rdata[0]};
+  // The two words hold eight samples, even word first. Tap k is sample
+  // (4 * first_odd + first_field + k) mod 8, so we rotate by four, two and
+  // one and keep only the samples that the next step still needs.
+  localparam int unsigned Taps = 4;
+
+  logic [2*WordSamples-1:0][SAMPLE_W-1:0] word_samples;
+  logic [Taps+2:0][SAMPLE_W-1:0] rotate_4;
+  logic [Taps:0][SAMPLE_W-1:0] rotate_2;
+  logic [Taps-1:0][SAMPLE_W-1:0] rotate_1;
+
+  assign word_samples = {bank_rdata[1], bank_rdata[0]};
+
+  always_comb begin
+    for (int k = 0; k < Taps + 3; k++) begin
+      rotate_4[k] = word_samples[(k+4*int'(first_odd_q))%(2*WordSamples)];
+    end
+    for (int k = 0; k < Taps + 1; k++) begin
+      rotate_2[k] = rotate_4[k+2*int'(first_field_q[1])];
+    end
+    for (int k = 0; k < Taps; k++) begin
+      rotate_1[k] = rotate_2[k+int'(first_field_q[0])];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,12 +261,10 @@ module ubf_sample_buffer
     end
   end
 
-  // Taps of an invalid read are forced to zero, which also keeps unwritten
-  // RAM words out of the datapath.
+  // Taps of an invalid read are not defined. The lane gives such a pair weight
+  // zero instead of clearing 48 bits here.
   always_ff @(posedge clk) begin
-    for (int tap = 0; tap < 4; tap++) begin
-      taps_o[tap] <= window_ok_q ? two_words[(32'(first_field_q)+tap)*SAMPLE_W+:SAMPLE_W] : '0;
-    end
+    taps_o <= rotate_1;
   end
 
 `ifndef SYNTHESIS
@@ -256,8 +286,6 @@ module ubf_sample_buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid_i |-> 32'(read_channel_i) < ChannelsPerLane);
 
-  invalid_taps_are_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !taps_valid_o |-> taps_o == '0);
 `endif
 
 endmodule

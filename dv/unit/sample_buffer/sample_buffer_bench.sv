@@ -143,7 +143,9 @@ module sample_buffer_bench
   task automatic check_output();
     if (!expected.exists(cycle)) return;
     checks_o++;
-    if (taps_valid !== expected[cycle].valid || taps !== expected[cycle].taps) begin
+    // Taps of an invalid read are not defined
+    if (taps_valid !== expected[cycle].valid ||
+        (expected[cycle].valid && taps !== expected[cycle].taps)) begin
       errors_o++;
       if (errors_o <= 10) begin
         $display("sample_buffer %0d/%0d: cycle %0d category %0d valid %0b taps %h, expected %0b %h",
