@@ -11,14 +11,15 @@ other in a fixed pipeline:
    in one cycle, and says whether all four are inside the ring.
 3. ``ubf_interpolator`` forms the sample at the fractional delay with a 4-tap,
    16-phase polyphase filter.
-4. ``ubf_apodization`` forms the window index of the pair from the broadcast
-   aperture terms, reads the weight and multiplies.
+4. ``ubf_apodization`` forms the window index of the pair from its channel's
+   element product and the broadcast centre product, reads the weight and
+   multiplies.
 
 Nothing in the lane stalls. All lanes run in lockstep, and the slot tag travels
 alongside the data, so ``lane_out_o`` and ``window_error_o`` always belong to
 ``slot_tag_o``. The window index does not depend on the taps, so it is worked
 out while the delay engine and the sample buffer are busy with the same pair and
-waits in a short delay line until the interpolated sample arrives.
+waits one cycle for the interpolated sample.
 
 Ports
 -----
@@ -35,12 +36,12 @@ Port                  Dir    Type                                Use
 ``time_i``            in     ``ubf_time_t``                      Only ``running`` is looked at, by an assertion
 ``frame_valid_i``     in     1                                   One cycle per sample period, frame k present
 ``frame_index_i``     in     ``SAMPLE_INDEX_W``                  k, consecutive from one frame to the next
-``frame_sample_i``    in     channels_per_lane x 12              Sample of every channel of the lane in frame k
+``frame_sample_i``    in     channels_per_lane x 12              Sample of every channel of the lane in frame k, held until the next ``frame_valid_i``
 ``lane_ctx_i``        in     ``ubf_lane_ctx_t``                  Firing context; the lane reads ``window_bank`` and ``window_load``
 ``delay_bcast_i``     in     ``ubf_delay_pkg::delay_bcast_t``    To the delay engine
 ``delay_load_i``      in     ``ubf_delay_pkg::delay_load_t``     To the delay engine; ``element_pos`` to the apodization
-``apod_bcast_i``      in     ``ubf_apod_bcast_t``                Aperture centre, gain_mant, gain_shift of the slot
-``slot_tag_i``        in     ``ubf_slot_tag_t``                  Slot of this cycle's broadcast, valid for active slots of step periods
+``apod_bcast_i``      in     ``ubf_apod_bcast_t``                gain_mant of the step, centre product and gain_shift of earlier slots (section Apodization)
+``slot_tag_i``        in     ``ubf_slot_tag_t``                  Slot of this cycle's broadcast, valid for active slots of step periods; the slot advances by one every cycle
 ``lane_out_o``        out    signed ``LANE_OUT_W`` (18)          Weighted sample, 4 fraction bits below the sample LSB
 ``window_error_o``    out    1                                   A tap was outside the ring while the weight was nonzero
 ``slot_tag_o``        out    ``ubf_slot_tag_t``                  ``slot_tag_i`` delayed by the lane latency
@@ -49,46 +50,50 @@ Port                  Dir    Type                                Use
 Pipeline
 --------
 
-We count cycles from the cycle in which ``slot_tag_i``, ``apod_bcast_i`` and
-``delay_bcast_i`` describe a slot (cycle 0). DL is
-``ubf_delay_pkg::DELAY_LATENCY``, which is 9. The window index path and the
-tap path run side by side and meet in cycle DL + 4.
+We count cycles from the cycle in which ``slot_tag_i`` and ``delay_bcast_i``
+describe a slot (cycle 0). DL is ``ubf_delay_pkg::DELAY_LATENCY``, which is 9,
+and D is ``APOD_INDEX_DELAY``, which is 8. The window index path and the tap
+path run side by side and meet in cycle DL + 4.
 
 ==========  ==========================================================================
 Cycle       Operation
 ==========  ==========================================================================
-0           element distance ``x_e - centre`` from the registered element position
-1           distance times gain in carry-save form, carry of the low 14 bits
-2           high sum, scaling and window index
-3 to DL+1   window index waits
+0           slot 0 only: the element products of the step start
+D - 1       dead flag, low 16 bits of ``x_e * gain_mant - centre * gain_mant``
+D           high bits of the difference
+D + 1       shift, window index by sign and magnitude
+D + 2       window index waits
 DL          tap position from the engine, ring addresses and window check, RAM read issued
-DL+1        RAM words out, four taps selected (zero when outside the ring)
-DL+2        interpolator rows reduced to carry-save form, window word read issued
+DL+1        RAM words out, four taps selected
+DL+2        interpolator rows reduced to carry-save form, carry of the low 6 bits, window word read issued
 DL+3        interpolator sum and rounding, weight taken from the window word
 DL+4        weight rows reduced to carry-save form, carry of the low 10 bits
 DL+5        weighted sum
 DL+6        ``lane_out_o``, ``window_error_o`` and ``slot_tag_o``
 ==========  ==========================================================================
 
-The lane latency ``LaneLatency`` is DL + 6 cycles (15 with DL = 9). Each of
-the three multiplies (index, interpolator, weight) takes two stages: the first
-reduces the partial products to a sum and a carry row, the second adds them.
-Bits below the output only carry into it, so the first stage also forms the
-carry out of those low bits and only the high parts of the two rows are
-registered. The adders of the apodization are ripple-carry, because each has
-more than 400 ps of slack at the slow corner and a ripple chain takes far
-fewer cells than the flow's parallel-prefix adder.
+The lane latency ``LaneLatency`` is DL + 6 cycles (15 with DL = 9), and the
+apodization needs DL >= D. The interpolator and the weight multiply take two
+stages each: the first reduces the partial products to a sum and a carry row
+and forms the carry out of the bits below the output, and the second adds the
+high parts. These adds and the subtraction of the window index are
+ripple-carry, which takes far fewer cells than the flow's parallel-prefix
+adder. The subtraction is split over cycles D - 1 and D, because a 33-bit
+ripple chain does not fit one cycle at the slow corner.
 
 Only the valid bit and the slot number of a tag change from slot to slot. The
-step fields (``first``, ``last``, ``index``, ``ctx``) of a valid tag are those
-of slot 0 of its step, which the beam geometry guarantees and an assertion
-checks. The lane therefore delays the valid bit and the slot in a full line
-and holds the step fields in two registers: the fields of an incoming slot 0
+slot number advances by one every cycle once the timebase runs, so the slot of
+a pipeline stage is the incoming slot minus the stage's delay, and only the
+valid bit travels in a full delay line. The step fields (``first``, ``last``,
+``index``, ``ctx``) of a valid tag are those of slot 0 of its step, which the
+beam geometry guarantees and an assertion checks. The lane holds them in two
+registers: the fields of an incoming slot 0
 are held, and they move to the output when that slot 0 reaches the end of the
 line. This works because the lane latency is shorter than a period. The step
-fields of a valid ``slot_tag_o`` are exactly those of ``slot_tag_i`` LaneLatency
-cycles earlier. Those of an invalid tag are not defined, and no unit reads
-them. After a reset the fields read zero until a slot 0 has passed the line.
+fields and the slot of a valid ``slot_tag_o`` are exactly those of
+``slot_tag_i`` LaneLatency cycles earlier. Only the valid bit of an invalid tag
+is defined, and no unit reads the rest. After a reset the step fields read
+zero until a slot 0 has passed the line.
 
 Firing settings
 ~~~~~~~~~~~~~~~
@@ -112,7 +117,8 @@ cycle. Word w carries window entries 4w to 4w + 3 as lane weights and dead-mask
 bits 8w to 8w + 7, and every lane writes the weights into a register file of
 two banks (``ubf_ram_1r1w``, 32 words of 44 bits, one ``fakeregfile_32x46`` in
 the large build) and keeps the dead bits of its own channels, also in two
-banks. The stream goes to the bank that the running firing does not use, and
+banks. Like the weights, the dead bits are firing settings and a reset keeps
+them. The stream goes to the bank that the running firing does not use, and
 ``init_ctx.window_bank`` records it. At step 0 the sequencer copies the firing
 context into ``lane_ctx_i``, so the lanes switch to the new bank together with
 the rest of the context. A trigger is accepted only after the last step of
@@ -127,10 +133,10 @@ in the stream, once for all lanes:
    weight = min(floor((WINDOWk + 16) / 32), 2047)          unsigned Q1.10
 
 so a register value of 0x7FFF gives 1024 (1.0). The window index reads
-``lane_ctx_i.window_bank`` in cycle 0 for the dead flag and in cycle DL + 2 for
-the register file, so ``lane_ctx_i`` must hold the firing's bank from one cycle
-before the first valid tag of the firing until DL + 2 cycles after its last
-one. The sequencer switches the context at the start of the period of step 0,
+``lane_ctx_i.window_bank`` in cycle D - 1 for the dead flag and in cycle DL + 2
+for the register file, so ``lane_ctx_i`` must hold the firing's bank from D - 1
+cycles after the first valid tag of the firing until DL + 2 cycles after its
+last one. The sequencer switches the context at the start of the period of step 0,
 24 cycles before the first broadcast of that step, and the next switch is at
 least the initialization time later, so the condition holds with margin.
 
@@ -168,8 +174,12 @@ row 0).
 Write schedule
 ~~~~~~~~~~~~~~
 
-The samples of a frame are held in a register and written one channel per
-cycle. The write of channel c is nominally in cycle ``f + 1 + c``, where f is
+The samples of a frame are written from ``frame_sample_i`` one channel per
+cycle, so the input must hold them until the next ``frame_valid_i``, which the
+ingress does (Ingress specification, Frame delivery). Only the frame index is
+held in the lane. The field of the frame drives the write mask from a one-hot
+register of its own, because the mask pins of the macros leave little time
+after the clock. The write of channel c is nominally in cycle ``f + 1 + c``, where f is
 the cycle of ``frame_valid_i``. We call the reads of one channel in one step a
 block (slots ``c * beams`` to ``c * beams + beams - 1``). A write is never made
 in a cycle where the read stage holds a valid read of the same channel, so a
@@ -202,8 +212,8 @@ the pending write flag of each channel. A channel's newest index is
 ``H - pending``, its fill is ``min(frames - pending, R)``, and it tests
 ``2 <= N - q <= fill - 2``. A sample from before the capture opening of
 a firing is a real sample, so only the ring contents decide validity. When
-any tap is invalid, all four taps are zero, so the pair's interpolated sample
-and lane output are zero.
+any tap is invalid, ``taps_valid_o`` is low and the taps are not defined. The
+apodization then multiplies by weight zero, so the pair's lane output is zero.
 
 In sample periods the rule reads as follows. If frame k is presented in cycle
 ``16 k + F`` and the read of slot s of the step issued in period p is in cycle
@@ -295,18 +305,31 @@ The element position x_e of channel e is the ``element_pos`` integer of the
 pair loads (signed Q11.8, ``floor(((e - C/2) P + 2^17) / 2^18)`` with P the
 Q4.26 ELEMENT_PITCH integer). The beam geometry defines ``centre``,
 ``gain_mant`` and ``gain_shift`` (Delay generator specification, Apodization
-terms). The window index and the weight are
+terms). With
 
 .. code-block:: text
 
-   idx    = floor((x_e - centre) * gain_mant / 2^(14 + gain_shift)) + 32
-   weight = window[idx]   when 0 <= idx <= 63 and dead_mask[e] = 0
+   v = x_e * gain_mant - centre * gain_mant                 exact, 33 bits
+   s = 14 + gain_shift
+   m = floor(|v| / 2^s)
+
+the window index and the weight are
+
+.. code-block:: text
+
+   idx    = 32 + m       when v >= 0
+            31 - m       when v < 0
+   weight = window[idx]   when m <= 31 and dead_mask[e] = 0
             0             otherwise
 
 with window[] the lane weights of the firing (UQ1.10, section Firing
-settings) and dead_mask the firing's DEAD_MASK. The floor is the arithmetic
-shift of the exact 33-bit product, and any gain_shift from 0 to 31 is
-accepted. The weighted sample is rounded half up to 4 fraction bits:
+settings) and dead_mask the firing's DEAD_MASK. In terms of the normalized
+position ``u = (x_e - centre) * g``, m is ``floor(32 |u|)``, and a pair with
+``|u| >= 1`` has weight zero. Any gain_shift from 0 to 31 is accepted. Taking
+the index by sign and magnitude gives two elements placed symmetrically about
+the centre mirrored entries, idx and 63 - idx, also when u falls exactly on a
+bin edge, which is common because element positions lie on the pitch grid. The
+weighted sample is rounded half up to 4 fraction bits:
 
 .. code-block:: text
 
@@ -314,9 +337,11 @@ accepted. The weighted sample is rounded half up to 4 fraction bits:
 
 Its magnitude stays below 40960 * 2047 / 1024 < 2^17, so it never saturates.
 As an example with centre 0, gain_mant 2048 and gain_shift 0, element 70 of
-128 at a pitch of one sample sits at x_e = 1536, which gives idx =
-floor(1536 * 2048 / 2^14) + 32 = 224, so the pair has weight zero. With
-gain_shift 3 the same pair gets idx = 24 + 32 = 56 and the weight window[56].
+128 at a pitch of one sample sits at x_e = 1536. Then v = 3,145,728 and
+m = 192, so the pair has weight zero. With gain_shift 3, m = 24 and the pair
+gets window[56]. The element at x_e = -1536 gets window[7], the mirrored
+entry. At x_e = 64 and gain_shift 0, v = 131,072 = 8 * 2^14 lies on a bin
+edge, so idx = 40, and x_e = -64 gives idx = 23.
 
 A pair whose tag is not valid has weight zero, and ``lane_out_o`` is zero in
 every cycle where ``slot_tag_o.valid`` is low.
@@ -326,11 +351,38 @@ while its weight was nonzero. A pair outside the aperture or on a dead element
 never raises it, because pairs at shallow depth read outside the ring in normal
 use.
 
-Both products use radix-4 Booth digits of the unsigned factor (gain_mant,
-weight). A digit row is the signed multiple of the other factor, complemented
-for a negative digit and with its sign bit inverted. The missing ones of the
-negative digits form one more row, and a constant row removes the inverted
-sign bits and adds the rounding half. Both sums are exact.
+Products
+~~~~~~~~
+
+Both products in v are exact, so splitting the product changes no index. The
+beam geometry forms ``centre * gain_mant`` of every slot with one multiplier
+and sends it in ``apod_bcast_i``:
+
+====================  =====  ==============================================================
+Field                 Bits   Meaning
+====================  =====  ==============================================================
+``gain_mant``         12     gain of the step of this cycle's slot tag, the same for all of its slots
+``centre_gain_low``   16     bits 15 to 0 of ``centre * gain_mant`` of the slot tag D - 1 cycles earlier
+``centre_gain_high``  16     bits 31 to 16 of the same product, of the slot tag D cycles earlier
+``gain_shift``        5      gain_shift of the slot tag D cycles earlier
+====================  =====  ==============================================================
+
+Each lane forms ``x_e * gain_mant`` of its own channels in every period with
+one serial radix-4 Booth multiplier, which starts on the tag of slot 0 and
+takes the channels in turn. It handles one digit per cycle (seven cycles per
+channel) in the large build and two digits per cycle in the small and proof
+builds, so every product is ready D - 1 cycles after the first tag of its
+channel and stays until D cycles after the last one. The apodization checks
+these conditions at elaboration for the build it is given.
+
+The weight multiply uses radix-4 Booth digits of the weight. A digit row is
+the signed multiple of the sample, complemented for a negative digit and with
+its sign bit inverted. The one that a negative digit misses goes into the free
+low bits of the next row, the top digit is never negative, and a constant row
+removes the inverted sign bits and adds the rounding half. The sum is exact.
+The carry-save reduction and the ripple adder are package functions
+(``ubf_carry_save``, ``ubf_ripple``) that the interpolator and the
+apodization share.
 
 Error budget
 ~~~~~~~~~~~~
@@ -369,9 +421,11 @@ Reset
 
 ``rst_n`` alone empties the rings for the window rule (the fill counts and
 ``k_first`` restart with the next frame), drops any frame not yet written,
-clears the valid bits of the tag pipeline and forces ``lane_out_o`` and
-``window_error_o`` to zero. The RAM contents are kept but cannot be read as
-valid. The first frame after reset may carry any index.
+clears the valid bits of the tag pipeline, stops the element products until
+the next slot 0 and forces ``lane_out_o`` and ``window_error_o`` to zero. The
+RAM contents are kept but cannot be read as valid. The element positions, the
+dead flags and the window table are kept. The first frame after reset may
+carry any index.
 
 Assertions
 ----------
@@ -379,10 +433,10 @@ Assertions
 ==========================  ====================================================================
 Module                      Property
 ==========================  ====================================================================
-``ubf_sample_buffer``       no write to the channel being read, every frame written before the next, consecutive frame indices, invalid taps are zero
+``ubf_sample_buffer``       no write to the channel being read, every frame written before the next, consecutive frame indices
 ``ubf_ram_1r1w``            no read of the word written in the same cycle
 ``ubf_apodization``         no output with a window error, normalized gain_mant on valid pairs
-``ubf_lane``                frames only while the timebase runs, step fields of ``slot_tag_i`` change only with slot 0, lane latency below a period, ``tap_o.valid`` equal to the tag's valid bit at the read stage, no output and no window error without a valid tag
+``ubf_lane``                frames only while the timebase runs, step fields of ``slot_tag_i`` change only with slot 0, the slot of a valid tag follows the previous one, lane latency below a period, ``tap_o.valid`` equal to the tag's valid bit at the read stage, no output and no window error without a valid tag
 ==========================  ====================================================================
 
 Verification
@@ -406,13 +460,19 @@ Test                What it covers                                              
                     values -2048, 2047, 0, -1 and 4,000 random ones; the table       largest error against
                     against Lagrange, its range, signs and row sums; phase 0         Lagrange 2.03 LSB, within
                                                                                      the bound of the table
-``apodization``     large build at lanes 0 and 63, small and proof builds, sample    144,000 pairs, exact
-                    delays 5 to 13; every window index and both sides of both
-                    aperture edges; gain shifts up to 31; element positions at
-                    both ends of the range; weights 0, 1 and 2047; samples
-                    of +-2^16 and +-40960 with the largest weight; dead
-                    elements; a new window table and dead mask in the other
-                    bank for every segment
+``apodization``     large build at lanes 0 and 63, small and proof builds, sample    192,048 pairs, exact
+                    delays 12 to 14; a new gain every 16 slots and the centre
+                    products driven D - 1 and D cycles after their tags; every
+                    window index and both sides of both aperture edges against
+                    the direct product ``(x_e - centre) * g``; positions on bin
+                    edges on both sides; with a symmetric window, element pairs
+                    at +d and -d on bin edges (gains 1.0 and 1.5), which must
+                    take entries idx and 63 - idx and give equal outputs; gain
+                    shifts up to 31; element positions at both ends of the
+                    range; weights 0, 1 and 2047; samples of +-2^16 and +-40960
+                    with the largest weight; random samples on pairs whose taps
+                    are outside the ring; dead elements; a new window table and
+                    dead mask in the other bank for every segment
 ``lane``            two large-build lanes and one small-build lane at different      35,664 slots, exact
                     frame and tag phases, with a stand-in delay engine that
                     passes a tap position chosen by the test; element positions
@@ -423,12 +483,14 @@ Test                What it covers                                              
 
 Faults put into copies of the units were each caught: in the apodization the
 dead flag read from the other bank (``apodization``, over 4,000 mismatches
-per bench) and the aperture edge moved by one index step (over 4,000), in the
-interpolator the complement of negative digits left out (``interpolator``,
-63,840 mismatches). Four faults in the sample buffer (each window edge moved
-by one, the write hold-off removed, the even row not advanced) were caught
-with the earlier ring-state logic and have not been repeated on the current
-one.
+per bench) and the aperture edge moved by one index step (over 4,000), both
+with the earlier index logic, and the current index with the earlier rounding
+of negative positions, ``floor(v / 2^s) + 32`` (17,263 mismatches over the
+four benches); in the interpolator the complement of negative digits left out
+(``interpolator``, 63,840 mismatches). Four faults in the sample buffer (each
+window edge moved by one, the write hold-off removed, the even row not
+advanced) were caught with the earlier ring-state logic and have not been
+repeated on the current one.
 
 Not covered: the window stream of the sequencer (its rounding and its bank
 choice) in a unit test, since the ``lane`` test drives the stream itself, and
