@@ -90,16 +90,6 @@ module ubf_apodization
     $fatal(1, "ubf_apodization: SampleDelay must be at least %0d", IndexDelay + 4);
   end
 
-  // Every product must be ready for the first pair of its channel, and must
-  // not replace the previous step's product before that step's last pair of
-  // the channel has used it.
-  if (ProductCycles > IndexDelay - 1 ||
-      ChannelsPerLane * ProductCycles > (ChannelsPerLane - 1) * Cfg.beams + IndexDelay - 1 ||
-      int'(ChannelsPerLane * ProductCycles) + int'(SLOTS) <
-      int'(ChannelsPerLane * Cfg.beams + IndexDelay)) begin : g_product_check
-    $fatal(1, "ubf_apodization: element products do not fit the slot order");
-  end
-
   // ---------------------------------------------------------------------------
   // Element positions, loaded with the pair loads of the initialization
   // ---------------------------------------------------------------------------
@@ -160,28 +150,43 @@ module ubf_apodization
   // Element products x_e * gain_mant, one channel after the other from slot 0
   // ---------------------------------------------------------------------------
 
-  logic product_busy_q;
-  logic [ChannelW-1:0] product_channel_q;
-  logic [ProductCountW-1:0] product_count_q;
+  // Product c runs for ProductCycles cycles from cycle ProductStart + c * ProductSpacing
+  // after the tag of slot 0. Where a channel's pairs leave time for it, the
+  // products are spaced a channel block apart and each one is finished just
+  // before its channel's first pair, so that one held product serves the lane.
+  // Otherwise they run back to back from slot 0 into a register per channel.
+  localparam bit HeldProduct = ProductCycles < Cfg.beams && ProductCycles < IndexDelay &&
+      (ChannelsPerLane - 1) * Cfg.beams + IndexDelay <= SLOTS;
+  localparam int unsigned ProductSpacing = HeldProduct ? Cfg.beams : ProductCycles;
+  localparam int unsigned ProductStart = HeldProduct ? IndexDelay - 1 - ProductCycles : 0;
+  localparam int unsigned SpacingW = clog2_min1(ProductSpacing);
+
+  if ((1 << SpacingW) != ProductSpacing) begin : g_spacing_check
+    $fatal(1, "ubf_apodization: element products must be a power of two cycles apart");
+  end
+
+  logic [SLOT_W-1:0] phase_q;
+  logic [SLOT_W-1:0] phase;
+  logic [SLOT_W:0] product_offset;
   logic [ChannelW-1:0] product_channel;
   logic [ProductCountW-1:0] product_count;
   logic product_active;
   logic product_last;
 
-  assign product_active = first_slot_i || product_busy_q;
-  assign product_channel = first_slot_i ? '0 : product_channel_q;
-  assign product_count = first_slot_i ? '0 : product_count_q;
-  assign product_last = product_count == ProductCountW'(ProductCycles - 1);
+  assign phase = first_slot_i ? '0 : phase_q;
+  assign product_offset = {1'b0, phase} - (SLOT_W + 1)'(ProductStart);
+  assign product_channel = ChannelW'(product_offset >> SpacingW);
+  assign product_count = ProductCountW'(product_offset[SpacingW-1:0]);
+  assign product_active = !product_offset[SLOT_W] &&
+      32'(product_offset) < ChannelsPerLane * ProductSpacing &&
+      32'(product_offset[SpacingW-1:0]) < ProductCycles;
+  assign product_last = product_active && product_count == ProductCountW'(ProductCycles - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_busy_q <= 1'b0;
-      product_channel_q <= '0;
-      product_count_q <= '0;
-    end else if (product_active) begin
-      product_busy_q <= !(product_last && 32'(product_channel) == ChannelsPerLane - 1);
-      product_channel_q <= product_last ? product_channel + 1'b1 : product_channel;
-      product_count_q <= product_last ? '0 : product_count + 1'b1;
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase + 1'b1;
     end
   end
 
@@ -193,7 +198,6 @@ module ubf_apodization
   logic signed [AccW-1:0] acc_in;
   logic signed [AccW-1:0] acc_sum;
   logic signed [POS_W-1:0] multiplicand;
-  logic [ChannelsPerLane-1:0][ProductW-1:0] element_gain_q;
 
   assign mant_bits = MantBitsW'({apod_bcast_i.gain_mant, 1'b0});
   assign acc_in = (product_count == '0) ? '0 : acc_q;
@@ -229,16 +233,77 @@ module ubf_apodization
     end
   end
 
+  // The running sum steps in every cycle, and only the finished products are kept
   always_ff @(posedge clk) begin
-    if (product_active) begin
-      acc_q <= acc_sum >>> (2 * DigitsPerCycle);
-      dropped_q <= {acc_sum[2*DigitsPerCycle-1:0], dropped_q[DroppedW-1:2*DigitsPerCycle]};
-    end
-    for (int c = 0; c < ChannelsPerLane; c++) begin
-      if (product_active && product_last && 32'(product_channel) == c) begin
-        element_gain_q[c] <= ProductW'({acc_sum, dropped_q});
+    acc_q <= acc_sum >>> (2 * DigitsPerCycle);
+    dropped_q <= {acc_sum[2*DigitsPerCycle-1:0], dropped_q[DroppedW-1:2*DigitsPerCycle]};
+  end
+
+  // The low part of a product is read a cycle before its high part, by the
+  // pair on the channel input and by the same pair a cycle later.
+  localparam int unsigned LowW = APOD_PRODUCT_LOW_W;
+
+  logic [LowW-1:0] early_gain;
+  logic [ProductW-LowW-1:0] pair_gain;
+
+  if (HeldProduct) begin : g_held_product
+    // The low half is taken from the last step, and the high half a cycle
+    // later from the running sum, which then still holds the product shifted
+    // by one step.
+    localparam int unsigned HighFrom = LowW - 2 * DigitsPerCycle;
+    logic [LowW-1:0] held_low_q;
+    logic [ProductW-LowW-1:0] held_high_q;
+    logic high_due_q;
+    // Only the top of the shifted product is copied.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [AccW+DroppedW-1:0] shifted_product;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign shifted_product = {acc_q, dropped_q};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        high_due_q <= 1'b0;
+      end else begin
+        high_due_q <= product_last;
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (product_last) held_low_q <= LowW'({acc_sum, dropped_q});
+      if (high_due_q) held_high_q <= shifted_product[HighFrom+:ProductW-LowW];
+    end
+
+    assign early_gain = held_low_q;
+    assign pair_gain  = held_high_q;
+  end else begin : g_channel_products
+    logic [ChannelsPerLane-1:0][ProductW-1:0] element_gain_q;
+    logic [ChannelW-1:0] pair_channel_q;
+
+    always_ff @(posedge clk) begin
+      pair_channel_q <= channel_i;
+    end
+
+    // Every product must be ready for the first pair of its channel, and must
+    // not replace the previous step's product before that step's last pair of
+    // the channel has used it.
+    if (ProductCycles > IndexDelay - 1 ||
+        ChannelsPerLane * ProductCycles > (ChannelsPerLane - 1) * Cfg.beams + IndexDelay - 1 ||
+        int'(ChannelsPerLane * ProductCycles) + int'(SLOTS) <
+        int'(ChannelsPerLane * Cfg.beams + IndexDelay)) begin : g_product_check
+      $fatal(1, "ubf_apodization: element products do not fit the slot order");
+    end
+
+    always_ff @(posedge clk) begin
+      for (int c = 0; c < ChannelsPerLane; c++) begin
+        if (product_last && 32'(product_channel) == c) begin
+          element_gain_q[c] <= ProductW'({acc_sum, dropped_q});
+        end
+      end
+    end
+
+    assign early_gain = element_gain_q[channel_i][LowW-1:0];
+    assign pair_gain  = element_gain_q[pair_channel_q][ProductW-1:LowW];
   end
 
   // ---------------------------------------------------------------------------
@@ -248,7 +313,6 @@ module ubf_apodization
   // The pair arrives with the low part of its centre product
   logic pair_live;
   logic pair_live_q;
-  logic [ChannelW-1:0] pair_channel_q;
 
   assign pair_live = pair_valid_i && !dead_q[lane_ctx_i.window_bank][channel_i];
 
@@ -260,18 +324,11 @@ module ubf_apodization
     end
   end
 
-  always_ff @(posedge clk) begin
-    pair_channel_q <= channel_i;
-  end
-
   // v = (x_e - centre) * gain_mant, in two ripple adds a cycle apart. The low
   // bits below 2^14 are never part of the index, so only whether they are all
   // zero is kept.
-  localparam int unsigned LowW = APOD_PRODUCT_LOW_W;
   localparam int unsigned HighSumW = ProductW - LowW + 1;
 
-  logic [LowW-1:0] early_gain;
-  logic [ProductW-LowW-1:0] pair_gain;
   // Only the carry and the top bits of the low sum are used.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LowW:0] low_sum;
@@ -285,8 +342,6 @@ module ubf_apodization
   logic diff_low_zero_q;
   logic [APOD_GAIN_SHIFT_W-1:0] shift_q;
 
-  assign early_gain = element_gain_q[channel_i][LowW-1:0];
-  assign pair_gain = element_gain_q[pair_channel_q][ProductW-1:LowW];
   assign low_sum = (LowW + 1)'(ubf_ripple(ADDER_W'(early_gain),
                                            ADDER_W'({1'b0, ~apod_bcast_i.centre_gain_low}), 1'b1));
   assign high_sum = HighSumW'(ubf_ripple(ADDER_W'(signed'(pair_gain)),
