@@ -368,12 +368,17 @@ Field                 Bits   Meaning
 ====================  =====  ==============================================================
 
 Each lane forms ``x_e * gain_mant`` of its own channels in every period with
-one serial radix-4 Booth multiplier, which starts on the tag of slot 0 and
-takes the channels in turn. It handles one digit per cycle (seven cycles per
-channel) in the large build and two digits per cycle in the small and proof
-builds, so every product is ready D - 1 cycles after the first tag of its
-channel and stays until D cycles after the last one. The apodization checks
-these conditions at elaboration for the build it is given.
+one serial radix-4 Booth multiplier, counted from the tag of slot 0, which
+takes the channels in turn. Every product must be ready D - 1 cycles after the
+first tag of its channel and stay until D cycles after the last one. In the
+large build the multiplier handles one digit per cycle, and the product of
+channel c runs in cycles 8c to 8c + 6, so it finishes just before the
+channel's first pair. One held register then serves both channels: its low
+half is loaded in the last step and its high half a cycle later, each just
+after the previous channel's last pair has read it. The small and proof builds
+handle two digits per cycle, run the products back to back from slot 0 and
+keep one register per channel. The apodization checks at elaboration that the
+schedule of its build meets these conditions.
 
 The weight multiply uses radix-4 Booth digits of the weight. A digit row is
 the signed multiple of the sample, complemented for a negative digit and with
@@ -421,8 +426,8 @@ Reset
 
 ``rst_n`` alone empties the rings for the window rule (the fill counts and
 ``k_first`` restart with the next frame), drops any frame not yet written,
-clears the valid bits of the tag pipeline, stops the element products until
-the next slot 0 and forces ``lane_out_o`` and ``window_error_o`` to zero. The
+clears the valid bits of the tag pipeline, restarts the element products
+with the next slot 0 and forces ``lane_out_o`` and ``window_error_o`` to zero. The
 RAM contents are kept but cannot be read as valid. The element positions, the
 dead flags and the window table are kept. The first frame after reset may
 carry any index.
