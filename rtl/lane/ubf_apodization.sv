@@ -28,8 +28,8 @@ module ubf_apodization
     // Only the element positions of the lane's own pair loads are used here.
     input  ubf_delay_pkg::delay_load_t                     delay_load_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Slot 0 of the broadcast, and the pair of the tag APOD_INDEX_DELAY - 1 cycles earlier
-    input  logic                                           first_slot_i,
+    // Slot of this cycle's tag, and the pair of the tag APOD_INDEX_DELAY - 1 cycles earlier
+    input  logic                       [     SLOT_W-1:0] slot_i,
     input  logic                                           pair_valid_i,
     input  logic                       [   ChannelW-1:0] channel_i,
     input  ubf_apod_bcast_t                                apod_bcast_i,
@@ -165,16 +165,16 @@ module ubf_apodization
     $fatal(1, "ubf_apodization: element products must be a power of two cycles apart");
   end
 
+  // The slot advances by one every cycle, so the slot of this cycle's tag is
+  // known a cycle ahead and the schedule runs from a register.
   logic [SLOT_W-1:0] phase_q;
-  logic [SLOT_W-1:0] phase;
   logic [SLOT_W:0] product_offset;
   logic [ChannelW-1:0] product_channel;
   logic [ProductCountW-1:0] product_count;
   logic product_active;
   logic product_last;
 
-  assign phase = first_slot_i ? '0 : phase_q;
-  assign product_offset = {1'b0, phase} - (SLOT_W + 1)'(ProductStart);
+  assign product_offset = {1'b0, phase_q} - (SLOT_W + 1)'(ProductStart);
   assign product_channel = ChannelW'(product_offset >> SpacingW);
   assign product_count = ProductCountW'(product_offset[SpacingW-1:0]);
   assign product_active = !product_offset[SLOT_W] &&
@@ -186,7 +186,7 @@ module ubf_apodization
     if (!rst_n) begin
       phase_q <= '0;
     end else begin
-      phase_q <= phase + 1'b1;
+      phase_q <= slot_i + 1'b1;
     end
   end
 
@@ -220,17 +220,27 @@ module ubf_apodization
       acc_sum = wide_sum[AccW:1];
     end
   end else begin : g_digits
+    // One row per digit, complemented for a negative digit, whose missing
+    // ones go into a row of their own
+    logic [1:0][ADDER_W-1:0] reduced;
+    ubf_adder_rows_t rows;
+
     always_comb begin
-      acc_sum = acc_in;
+      rows = '0;
+      rows[0] = ADDER_W'(signed'(acc_in));
       for (int digit = 0; digit < DigitsPerCycle; digit++) begin
         digit_t code;
-        logic signed [AccW-1:0] multiple;
+        logic [AccW-1:0] multiple;
         code = booth_digit(mant_bits[2*(DigitsPerCycle*product_count+digit)+:3]);
-        multiple = code.twice ? AccW'(multiplicand) <<< 1 : (code.once ? AccW'(multiplicand) : '0);
-        if (code.negative) multiple = -multiple;
-        acc_sum = acc_sum + (multiple <<< (2 * digit));
+        multiple = ({AccW{code.once}} & AccW'(multiplicand)) |
+            ({AccW{code.twice}} & (AccW'(multiplicand) << 1));
+        rows[digit+1] = ADDER_W'(signed'(multiple ^ {AccW{code.negative}})) << (2 * digit);
+        rows[DigitsPerCycle+1][2*digit] = code.negative;
       end
     end
+
+    assign reduced = ubf_carry_save(rows, DigitsPerCycle + 2);
+    assign acc_sum = AccW'(reduced[0] + reduced[1]);
   end
 
   // The running sum steps in every cycle, and only the finished products are kept

@@ -200,7 +200,7 @@ module ubf_lane
       .lane_index_i  (lane_index_i),
       .lane_ctx_i    (lane_ctx_i),
       .delay_load_i  (delay_load_i),
-      .first_slot_i  (slot_tag_i.slot == '0),
+      .slot_i        (slot_tag_i.slot),
       .pair_valid_i  (apod_pair_valid),
       .channel_i     (channel_of_slot(apod_pair_slot)),
       .apod_bcast_i  (apod_bcast_i),

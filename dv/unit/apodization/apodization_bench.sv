@@ -29,7 +29,7 @@ module apodization_bench
   ubf_delay_pkg::delay_load_t delay_load;
   logic pair_valid;
   logic [ChannelW-1:0] channel;
-  logic first_slot;
+  logic [SLOT_W-1:0] tag_slot;
   ubf_apod_bcast_t apod_bcast;
   logic signed [SampleW-1:0] sample;
   logic sample_ok;
@@ -47,7 +47,7 @@ module apodization_bench
       .delay_load_i  (delay_load),
       .pair_valid_i  (pair_valid),
       .channel_i     (channel),
-      .first_slot_i  (first_slot),
+      .slot_i        (tag_slot),
       .apod_bcast_i  (apod_bcast),
       .sample_i      (sample),
       .sample_ok_i   (sample_ok),
@@ -313,7 +313,8 @@ module apodization_bench
     rst_n = 1'b0;
     pair_valid = 1'b0;
     channel = '0;
-    first_slot = 1'b0;
+    // Slot 15 stands while the settings are loaded, so slot 0 follows it
+    tag_slot = SLOT_W'(SLOTS - 1);
     apod_bcast = '0;
     sample = '0;
     sample_ok = 1'b0;
@@ -334,7 +335,7 @@ module apodization_bench
                    weight: 0, sample: 0, ok: 0, category: 0, mirror: 0};
         end
         in_flight.push_back(pair);
-        first_slot = (slot == 0);
+        tag_slot = SLOT_W'(slot);
         apod_bcast.gain_mant = APOD_GAIN_MANT_W'(step_mant);
 
         // The pair and the low part of its centre product come
@@ -369,7 +370,7 @@ module apodization_bench
       end
       in_flight.delete();
       pair_valid = 1'b0;
-      first_slot = 1'b0;
+      tag_slot = SLOT_W'(SLOTS - 1);
     end
 
     // Both sides of both aperture edges, every kind of pair and mirrored bin edges
