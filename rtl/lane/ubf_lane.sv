@@ -74,6 +74,8 @@ module ubf_lane
   logic [LaneLatency-1:0] valid_q;
   logic [SLOT_W-1:0] out_slot;
   logic [SLOT_W-1:0] out_slot_q;
+  logic [SLOT_W-1:0] read_slot_q;
+  logic [SLOT_W-1:0] apod_slot_q;
   step_fields_t incoming_q;
   step_fields_t outgoing_q;
   logic read_tag_valid;
@@ -87,11 +89,15 @@ module ubf_lane
     if (!rst_n) begin
       valid_q <= '0;
       out_slot_q <= '0;
+      read_slot_q <= '0;
+      apod_slot_q <= '0;
       incoming_q <= '0;
       outgoing_q <= '0;
     end else begin
       valid_q <= {valid_q[LaneLatency-2:0], slot_tag_i.valid};
       out_slot_q <= out_slot;
+      read_slot_q <= slot_tag_i.slot - SLOT_W'(DelayLatency - 1);
+      apod_slot_q <= slot_tag_i.slot - SLOT_W'(APOD_INDEX_DELAY - 2);
       if (slot_tag_i.slot == '0) begin
         incoming_q <= '{slot_tag_i.first, slot_tag_i.last, slot_tag_i.index, slot_tag_i.ctx};
       end
@@ -99,10 +105,12 @@ module ubf_lane
     end
   end
 
+  // The slots of the read and the apodization stages come from registers, to
+  // keep the input's arrival time out of the channel decode.
   assign read_tag_valid = valid_q[DelayLatency-1];
-  assign read_tag_slot = slot_tag_i.slot - SLOT_W'(DelayLatency);
+  assign read_tag_slot = read_slot_q;
   assign apod_pair_valid = valid_q[APOD_INDEX_DELAY-2];
-  assign apod_pair_slot = slot_tag_i.slot - SLOT_W'(APOD_INDEX_DELAY - 1);
+  assign apod_pair_slot = apod_slot_q;
 
   always_comb begin
     slot_tag_o = '0;
