@@ -485,10 +485,11 @@ module ubf_beam_geometry
   end
 
   // Centre times gain for the lanes, and the shift that goes with it. The
-  // product leaves one cycle after its slot tag, so it waits the rest of
-  // APOD_INDEX_DELAY in a delay line. The low part leaves a cycle early, so
-  // that the lanes can split their subtraction over two cycles.
-  localparam int unsigned CentreGainStages = APOD_INDEX_DELAY - 2;
+  // multiplier starts from registers, and its product leaves two cycles after
+  // the slot tag, so it waits the rest of APOD_INDEX_DELAY in a delay line.
+  // The low part leaves a cycle early, so that the lanes can split their
+  // subtraction over two cycles.
+  localparam int unsigned CentreGainStages = APOD_INDEX_DELAY - 3;
 
   // A 12-bit unsigned gain keeps the product within APOD_PRODUCT_W bits.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -496,19 +497,22 @@ module ubf_beam_geometry
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CentreGainStages-1:0][APOD_PRODUCT_W-1:0] centre_gain_q;
   logic [APOD_INDEX_DELAY-1:0][APOD_GAIN_SHIFT_W-1:0] shift_delay_q;
+  logic signed [POS_W-1:0] centre_q;
+  logic signed [APOD_GAIN_MANT_W:0] centre_mant_q;
 
   ubf_mult #(
-      .AW    (POS_W),
-      .BW    (APOD_GAIN_MANT_W + 1),
-      .ChunkW(APOD_GAIN_MANT_W + 1)
+      .AW(POS_W),
+      .BW(APOD_GAIN_MANT_W + 1)
   ) u_centre_gain (
       .clk      (clk),
-      .a_i      (centre_saturated),
-      .b_i      ({1'b0, source.gain_mant}),
+      .a_i      (centre_q),
+      .b_i      (centre_mant_q),
       .product_o(centre_product)
   );
 
   always_ff @(posedge clk) begin
+    centre_q <= centre_saturated;
+    centre_mant_q <= {1'b0, source.gain_mant};
     centre_gain_q[0] <= APOD_PRODUCT_W'(centre_product);
     for (int stage = 1; stage < CentreGainStages; stage++) begin
       centre_gain_q[stage] <= centre_gain_q[stage-1];
