@@ -233,7 +233,9 @@ module ubf_lane
 
   slot_advances_with_valid_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_tag_i.valid |-> slot_tag_i.slot == $past(slot_tag_i.slot) + 1'b1);
+      slot_tag_i.valid |-> slot_tag_i.slot == $past(
+      slot_tag_i.slot
+  ) + 1'b1);
 
   tap_matches_tag :
   assert property (@(posedge clk) disable iff (!rst_n) tap.valid == read_tag_valid);
