@@ -535,6 +535,45 @@ module ubf_beam_geometry
     end
   end
 
+  // Centre times gain for the lanes, and the shift that goes with it. The
+  // multiplier starts from registers, and its product leaves two cycles after
+  // the slot tag, so it waits the rest of APOD_INDEX_DELAY in a delay line.
+  // The low part leaves a cycle early, so that the lanes can split their
+  // subtraction over two cycles.
+  localparam int unsigned CentreGainStages = APOD_INDEX_DELAY - 3;
+
+  // A 12-bit unsigned gain keeps the product within APOD_PRODUCT_W bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [APOD_PRODUCT_W:0] centre_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CentreGainStages-1:0][APOD_PRODUCT_W-1:0] centre_gain_q;
+  logic [APOD_INDEX_DELAY-1:0][APOD_GAIN_SHIFT_W-1:0] shift_delay_q;
+  logic signed [POS_W-1:0] centre_q;
+  logic signed [APOD_GAIN_MANT_W:0] centre_mant_q;
+
+  ubf_mult #(
+      .AW(POS_W),
+      .BW(APOD_GAIN_MANT_W + 1)
+  ) u_centre_gain (
+      .clk      (clk),
+      .a_i      (centre_q),
+      .b_i      (centre_mant_q),
+      .product_o(centre_product)
+  );
+
+  always_ff @(posedge clk) begin
+    centre_q <= centre_saturated;
+    centre_mant_q <= {1'b0, source.gain_mant};
+    centre_gain_q[0] <= APOD_PRODUCT_W'(centre_product);
+    for (int stage = 1; stage < CentreGainStages; stage++) begin
+      centre_gain_q[stage] <= centre_gain_q[stage-1];
+    end
+    shift_delay_q[0] <= source.gain_shift;
+    for (int stage = 1; stage < APOD_INDEX_DELAY; stage++) begin
+      shift_delay_q[stage] <= shift_delay_q[stage-1];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
@@ -575,9 +614,10 @@ module ubf_beam_geometry
       bcast_active_q <= next_active;
       bcast_slot_q <= next_slot;
 
-      apod_bcast_o.centre <= centre_saturated;
       apod_bcast_o.gain_mant <= source.gain_mant;
-      apod_bcast_o.gain_shift <= source.gain_shift;
+      apod_bcast_o.centre_gain_low <= centre_gain_q[CentreGainStages-2][APOD_PRODUCT_LOW_W-1:0];
+      apod_bcast_o.centre_gain_high <= centre_gain_q[CentreGainStages-1][APOD_PRODUCT_W-1:APOD_PRODUCT_LOW_W];
+      apod_bcast_o.gain_shift <= shift_delay_q[APOD_INDEX_DELAY-1];
 
       slot_tag_o.valid <= running && source.step && next_active;
       slot_tag_o.slot <= next_slot;
