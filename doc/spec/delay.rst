@@ -546,7 +546,9 @@ Port                Use
 ``lane_ctx_i``      geometry, transmit terms and aperture settings
 ``delay_bcast_o``   the slot and its delay terms, with ``first`` set in
                     the broadcasts of step 0
-``apod_bcast_o``    aperture centre and gain of the slot's beam
+``apod_bcast_o``    gain_mant of the step, and centre times gain_mant and
+                    gain_shift of the slot's beam, APOD_INDEX_DELAY - 1
+                    and APOD_INDEX_DELAY cycles after its tag
 ``slot_tag_o``      valid only for active slots of step periods
 ==================  ====================================================
 
@@ -566,9 +568,9 @@ with slope the APERTURE_SLOPE integer and h_min the APERTURE_MIN integer:
 
 sat20 holds the centre at the ends of the Q11.8 range. The gain
 ``g = gain_mant * 2^-(11 + gain_shift)`` then satisfies ``1 - 2^-11 < g h < 1``
-with h = H / 16. The lane forms the window index as
-``idx = ((x_e - centre) * gain_mant) >>> (14 + gain_shift) + 32`` with x_e and
-centre as Q11.8 integers.
+with h = H / 16. The lane takes the window index by sign and magnitude of
+``v = (x_e - centre) * gain_mant`` with x_e and centre as Q11.8 integers
+(Lane specification, section Apodization).
 
 As an example, at dr = 0.5, n = 1000 and F# = 2 (slope 16384) the range is
 500 samples and ``r / (2 F#) = 125`` samples, so H = 2000. Nine shifts bring it

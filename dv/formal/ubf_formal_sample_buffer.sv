@@ -110,6 +110,10 @@ module ubf_formal_sample_buffer
   logic taps_valid;
   logic [3:0][SAMPLE_W-1:0] taps;
 
+  // The buffer reads its frame input until the next frame, so the harness holds it
+  logic [ChannelsPerLane-1:0][SAMPLE_W-1:0] frame_sample;
+  assign frame_sample = frame_valid ? frame_sample_i : newest_sample_q;
+
   ubf_sample_buffer #(
       .Cfg(Cfg)
   ) u_dut (
@@ -117,7 +121,7 @@ module ubf_formal_sample_buffer
       .rst_n         (rst_n),
       .frame_valid_i (frame_valid),
       .frame_index_i (frame_index),
-      .frame_sample_i(frame_sample_i),
+      .frame_sample_i(frame_sample),
       .read_valid_i  (read_valid),
       .read_channel_i(read_channel),
       .read_index_i  (read_index_i),
@@ -353,8 +357,7 @@ module ubf_formal_sample_buffer
     state_linked = u_dut.frame_seen_q == frame_seen_q &&
         u_dut.frames_q <= FramesW'(RingDepth + 1) &&
         (u_dut.frames_q == '0) == !frame_seen_q &&
-        (!frame_seen_q || (u_dut.hold_index_q == newest_q &&
-                           u_dut.hold_sample_q == newest_sample_q)) &&
+        (!frame_seen_q || u_dut.hold_index_q == newest_q) &&
         (!frame_seen_q || u_dut.since_frame_q == '1 ||
          u_dut.since_frame_q == slot_q - frame_phase_q - 1'b1) &&
         (!u_dut.window_ok_q || (read_q[0].valid && read_q[0].in_ring));
@@ -378,7 +381,7 @@ module ubf_formal_sample_buffer
       ram_read_write_apart : assert (ram_collision == '0);
       write_of_newest_frame : assert (!write_seen || write_in_place);
       read_of_tap_words : assert (read_addressed);
-      taps_from_read_words : assert (taps == (taps_valid ? expected_taps : '0));
+      taps_from_read_words : assert (!taps_valid || taps == expected_taps);
       if (CheckData) begin
         valid_tap_data : assert (!taps_valid || data_ok);
         watch_held_in_ram :

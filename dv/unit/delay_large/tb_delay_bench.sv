@@ -574,7 +574,30 @@ module tb_delay_bench
     end
   end
 
+  // Centre products in flight, by the cycles since their slot tag. The low part
+  // leaves one cycle before the high part and the shift.
+  typedef struct {
+    bit     valid;
+    longint product;
+    int     shift;
+  } apod_expect_t;
+  apod_expect_t apod_line[APOD_INDEX_DELAY+1];
+
   always @(negedge clk) begin
+    for (int age = APOD_INDEX_DELAY; age > 0; age--) apod_line[age] = apod_line[age-1];
+    apod_line[0] = '{valid: 1'b0, product: 0, shift: 0};
+
+    if (rst_n && apod_line[APOD_INDEX_DELAY-1].valid && apod_bcast.centre_gain_low !=
+        APOD_PRODUCT_LOW_W'(apod_line[APOD_INDEX_DELAY-1].product)) begin
+      fail("centre product, low part");
+    end
+    if (rst_n && apod_line[APOD_INDEX_DELAY].valid &&
+        ({apod_bcast.centre_gain_high, apod_bcast.gain_shift} !=
+         {(APOD_PRODUCT_W - APOD_PRODUCT_LOW_W)'(apod_line[APOD_INDEX_DELAY].product >>> APOD_PRODUCT_LOW_W),
+          APOD_GAIN_SHIFT_W'(apod_line[APOD_INDEX_DELAY].shift)})) begin
+      fail("centre product, high part or gain shift");
+    end
+
     if (rst_n && slot_tag.valid) begin
       longint centre;
       int mant, shift, beam, index;
@@ -584,22 +607,10 @@ module tb_delay_bench
 
       reference_apod(lane_ctx, beam, index, centre, mant, shift);
       apod_checked++;
-      if ($signed(apod_bcast.centre) != centre || apod_bcast.gain_mant != mant ||
-          apod_bcast.gain_shift != shift) begin
-        fail($sformatf(
-             "step %0d beam %0d: centre %0d mant %0d shift %0d, expected %0d %0d %0d",
-             index,
-             beam,
-             $signed(
-                 apod_bcast.centre
-             ),
-             apod_bcast.gain_mant,
-             apod_bcast.gain_shift,
-             centre,
-             mant,
-             shift
-             ));
+      if (apod_bcast.gain_mant != mant) begin
+        fail($sformatf("step %0d beam %0d: mant %0d, expected %0d", index, beam, apod_bcast.gain_mant, mant));
       end
+      apod_line[0] = '{valid: 1'b1, product: centre * mant, shift: shift};
     end
   end
 
