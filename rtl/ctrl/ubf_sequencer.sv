@@ -120,6 +120,7 @@ module ubf_sequencer
   logic rate_bad;
   logic range_bad;
   logic search_bad;
+  logic angle_bad;
 
   always_comb begin
     zero_count = fetched_desc.sample_count == '0;
@@ -130,6 +131,7 @@ module ubf_sequencer
     range_bad = fetched_desc.range_step == '0 || fetched_desc.range_step > RangeStepOne;
     // A range step above 3/4 would carry the delay search out of its reach
     search_bad = !ubf_delay_pkg::range_step_ok(fetched_desc.range_step);
+    angle_bad = !ubf_delay_pkg::sin_theta_ok(fetched_desc.sin_theta);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,7 +160,7 @@ module ubf_sequencer
       trigger3_q <= advance(trigger2_q, accept_now, slot15);
 
       invalid3_q <= zero_count || depth_over || wait_total < InitPeriods || rate_bad || range_bad ||
-          search_bad;
+          search_bad || angle_bad;
       wait_total3_q <= wait_total;
       capture_index3_q <= trigger2_q.period + SAMPLE_INDEX_W'(fetched_desc.capture_delay);
       last_index3_q <= fetched_desc.sample_count - 1'b1;

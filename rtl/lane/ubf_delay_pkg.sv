@@ -42,6 +42,9 @@ package ubf_delay_pkg;
   // Largest range step a descriptor may carry, dr = 3/4
   localparam int unsigned RANGE_STEP_MAX = 3 << (ubf_pkg::RANGE_STEP_FRAC - 2);
 
+  // Largest abs(sin(theta)) a descriptor may carry, 4088 / 4096 = 0.998
+  localparam int unsigned SIN_THETA_MAX = 4088;
+
   // Broadcast slot s of the step issued in period p leaves the beam geometry in
   // the cycle where time slot (s + BCAST_SLOT_OFFSET) mod 16 of period p + 1 runs.
   localparam int unsigned BCAST_SLOT_OFFSET = 8;
@@ -81,6 +84,17 @@ package ubf_delay_pkg;
   // dr <= 3/4 every step stays inside the reach of the search.
   function automatic bit range_step_ok(input logic [ubf_pkg::RANGE_STEP_W-1:0] range_step);
     return range_step <= ubf_pkg::RANGE_STEP_W'(RANGE_STEP_MAX);
+  endfunction
+
+  // The error budget needs cos(theta) of about 1/16 or more. Nearer endfire d
+  // reaches 0 along the line, and past abs(sin(theta)) = 1 d^2 goes negative and
+  // the initialization wraps.
+  function automatic bit sin_theta_ok(input logic [ubf_pkg::SIN_W-1:0] sin_theta);
+    logic signed [ubf_pkg::SIN_W-1:0] value;
+    logic signed [ubf_pkg::SIN_W-1:0] limit;
+    value = signed'(sin_theta);
+    limit = ubf_pkg::SIN_W'(SIN_THETA_MAX);
+    return value >= -limit && value <= limit;
   endfunction
 
   // The centre move m_c = round(16 T1), ties up, and c = 32 T1 - 2 m_c in 2^-27.

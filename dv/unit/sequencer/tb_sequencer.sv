@@ -374,6 +374,14 @@ module tb_sequencer;
       fail("range-step bound");
     end
 
+    // Steering bound of the error budget, abs(sin(theta)) <= 4088 / 4096
+    if (!ubf_delay_pkg::sin_theta_ok(SIN_W'(4088)) || !ubf_delay_pkg::sin_theta_ok(SIN_W'(-4088)) ||
+        !ubf_delay_pkg::sin_theta_ok('0) || ubf_delay_pkg::sin_theta_ok(SIN_W'(4089)) ||
+        ubf_delay_pkg::sin_theta_ok(SIN_W'(-4089)) || ubf_delay_pkg::sin_theta_ok(SIN_W'(8191)) ||
+        ubf_delay_pkg::sin_theta_ok(SIN_W'(-8192))) begin
+      fail("steering bound");
+    end
+
     // Timebase not yet running
     write_desc(0, make_desc(InitPeriods, 0, 4, RATE_ONE, 0, 0, 1'b0));
     enable = 1'b1;
@@ -530,6 +538,23 @@ module tb_sequencer;
       desc.range_step = RANGE_STEP_W'(193);
       bad.push_back(desc);
       desc.range_step = RANGE_STEP_W'(192);
+      good.push_back(desc);
+      desc = make_desc(InitPeriods, 0, 3, RATE_ONE, 0, 1, 1'b0);
+      desc.sin_theta = SIN_W'(4089);
+      bad.push_back(desc);
+      desc.sin_theta = SIN_W'(4088);
+      good.push_back(desc);
+      desc.sin_theta = SIN_W'(-4089);
+      bad.push_back(desc);
+      desc.sin_theta = SIN_W'(-4088);
+      good.push_back(desc);
+      desc.sin_theta = SIN_W'(8191);
+      bad.push_back(desc);
+      desc.sin_theta = '0;
+      good.push_back(desc);
+      desc.sin_theta = SIN_W'(-8192);
+      bad.push_back(desc);
+      desc.sin_theta = SIN_W'(-4088);
       good.push_back(desc);
       desc = make_desc(65535, 65535, 1, RATE_ONE, 0, 1, 1'b0);
       good.push_back(desc);
