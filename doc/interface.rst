@@ -172,12 +172,25 @@ budget.
 
 A descriptor is rejected at acceptance, and the firing skipped with
 DESCRIPTOR_ERROR, when N is 0, n0 + N exceeds 16,384, W + L is below the
-initialization time of the build, S is 0 or above 1.0, or dr is 0 or above
-3/4 (``range_step`` above 192). The range-step bound keeps the move of every
-tap position per step within the reach of the delay search, whatever T1. It
-admits every plane-wave and steered geometry at S = 1.0, which needs dr of
-about 0.5 to 0.59, and a zoom with S below 1.0. A coarser depth grid is
-obtained with IQ decimation. Taps that leave the ring at run time contribute
+initialization time of the build, S is 0 or above 1.0, dr is 0 or above
+3/4 (``range_step`` above 192), or abs(sin(theta)) is above 0.998
+(``sin_theta`` above 4088 or below -4088). The range-step bound keeps the move
+of every tap position per step within the reach of the delay search, whatever
+T1. It admits every plane-wave and steered geometry at S = 1.0, which needs dr
+of about 0.5 to 0.59, and a zoom with S below 1.0. A coarser depth grid is
+obtained with IQ decimation.
+
+The steering bound comes from the error budget. Near endfire a line passes
+close to the elements, and the rounding that h collects along the line moves
+the delay by up to 2^-24 / cos(theta) sample at the smallest dr of 2^-8. The
+budget allows 2 x 2^-21 for it, which needs cos(theta) >= 1/16, that is
+abs(sin(theta)) <= sqrt(255) / 16 = 0.998045, or 4087.99 in Q1.12. The limit is
+kept at 4088 because the 2^-24 / cos(theta) bound is loose by almost a factor
+of two. At j = 1, where it is tightest, the exact term is
+17 x 2^-37 / (dr cos(theta)), so at 4088 (cos(theta) = 0.06247) the h term is
+at most 1.07 x 2^-21. Past abs(sin(theta)) = 1 the squared distance goes
+negative for some pairs, and the initialization would wrap with no
+WINDOW_ERROR, so such descriptors must never reach the delay engines. Taps that leave the ring at run time contribute
 zero and are reported as WINDOW_ERROR. The smallest legal W + L of each build
 is given in the Delay generator specification.
 
@@ -249,7 +262,7 @@ Word  Bits      Field                Format       Meaning
 4     19:0      ``beam_spacing``     Q11.8        Lateral spacing dx between beams
 4     28:20     ``range_step``       UQ1.8        Range step dr
 5     13:0      ``start_depth``      14 bits      Start depth index n0
-5     27:14     ``sin_theta``        Q1.12        Receive steering sin(theta)
+5     27:14     ``sin_theta``        Q1.12        Receive steering sin(theta), -4088 to 4088
 5     31:28     ``angle``            4 bits       Angle index written to the header
 6     15:0      ``capture_delay``    16 bits      W, sample periods
 6     31:16     ``output_lag``       16 bits      L, sample periods

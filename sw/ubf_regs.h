@@ -142,7 +142,7 @@
 /* Word 5 */
 #define UBF_DESC_START_DEPTH_SHIFT     0
 #define UBF_DESC_START_DEPTH_MASK      0x3FFFu
-#define UBF_DESC_SIN_THETA_SHIFT       14 /* signed Q1.12 */
+#define UBF_DESC_SIN_THETA_SHIFT       14 /* signed Q1.12, -4088 to 4088 */
 #define UBF_DESC_SIN_THETA_MASK        0x3FFFu
 #define UBF_DESC_ANGLE_SHIFT           28
 #define UBF_DESC_ANGLE_MASK            0xFu
@@ -162,6 +162,7 @@
 #define UBF_STEP_RATE_ONE              0x8000u
 #define UBF_RANGE_STEP_ONE             256u
 #define UBF_RANGE_STEP_MAX             192u /* dr <= 3/4 */
+#define UBF_SIN_THETA_MAX              4088 /* abs(sin(theta)) <= 0.998 */
 
 /* Line block header, beat 0 of every line block */
 #define UBF_LINE_HEADER_BYTES          16u

@@ -126,15 +126,20 @@ beam term         52     24        modulo 2^52
 offset o          5      0         -16 to 15
 ================  =====  ========  ==============================================
 
-The true values fit for every descriptor the fields can hold. The range is
-below 2^14 samples (n0 + N is at most 2^14 and dr at most 3/4), abs(x_b) is at
-most 2^11 and abs(x_e) at most 2^10, so d stays below 2^15 samples. T stays
-below 2^17 samples because abs(T0) < 2^12 and abs(j T1) < 2^16, so 16 tau
-and K stay below 2^21 in magnitude and Z, which is close to -16 d, below
-2^20. Then h stays below 64 (32 d + 64) < 2^27 in the search, and in 2^-27
-abs(c K) < 2^48 and abs(D_e) < 2^46, so P fits 50 bits. Sums of h, P and the
-step terms are taken modulo 2^55, which is exact whenever the true result
-fits.
+The true values fit for every descriptor that passes the descriptor checks
+(Sequencer specification, section Descriptor checks). The range is below
+12,288 samples (n0 + N is at most 2^14 and dr at most 3/4). abs(x_b) is at
+most 2^14, because x0 and dx are each at least -2^11 and b at most 7, and
+abs(x_e) is at most 2^10. So d <= r + abs(x_b - x_e) stays below 29,696 < 2^15
+samples. The steering check (abs(sin(theta)) <= 0.998) keeps d^2 positive.
+Without it a line with abs(sin(theta)) > 1 can give a negative d^2, which the
+initialization would take modulo 2^84 as a large positive value. T stays below
+2^17 samples because abs(T0) < 2^12 and abs(j T1) < 2^16, so 16 tau and K stay
+below 2^21 in magnitude and Z, which is close to -16 d, below 2^20. Then h
+stays below 64 (32 d + 64) < 2^27 in the search, and in 2^-27 abs(c K) < 2^48
+and abs(D_e) < 0.75 x 2^46 (with abs(sin(theta)) <= 0.998), so P fits 50 bits.
+Sums of h, P and the step terms are taken modulo 2^55, which is exact whenever
+the true result fits.
 
 Error budget
 ~~~~~~~~~~~~

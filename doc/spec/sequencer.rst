@@ -73,14 +73,19 @@ Field                           Rejected when
 ``step_rate`` S                 S = 0 or S > 0x8000 (1.0 in unsigned Q1.15)
 ``range_step`` dr               dr = 0 or dr > 192 (3/4 in unsigned Q1.8), that is
                                 ``ubf_delay_pkg::range_step_ok(range_step)`` is false
+``sin_theta``                   abs(sin_theta) > 4088 (0.998 in signed Q1.12), that
+                                is ``ubf_delay_pkg::sin_theta_ok(sin_theta)`` is false
 ==============================  =====================================================
 
 The range-step bound keeps one step of the delay engine within the reach of
 its search (Delay generator specification, section Search reach). T1 is not
-checked, because the search is centred on the transmit move. No other field is
-checked. W + L can be as large as 131,070 periods, which is
-longer than the 16-bit period counter, so the sequencer counts periods down
-instead of comparing period numbers.
+checked, because the search is centred on the transmit move. The steering
+bound keeps the line far enough from endfire for the error budget of the
+Delay generator specification, and it keeps the squared distance of every
+pair positive. The Interface specification (section Timing of a firing)
+gives the derivation. No other field is checked. W + L can be as large as
+131,070 periods, which is longer than the 16-bit period counter, so the
+sequencer counts periods down instead of comparing period numbers.
 
 Frame number
 ~~~~~~~~~~~~
