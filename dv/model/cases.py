@@ -9,10 +9,10 @@ from echo import (CENTRE_FREQUENCY, SAMPLE_RATE, SPEED_OF_SOUND, FocusedTransmit
                   PlaneWaveTransmit, Probe, Pulse, Scatterers, echo_traces, quantize)
 from formats import (APERTURE_MIN_FRAC, APERTURE_SLOPE_FRAC, CTRL_ENABLE, CTRL_SHADOW_COMMIT,
                      FILTER_COEFS, PITCH_FRAC, PITCH_W, POS_FRAC, POS_W, RANGE_STEP_FRAC,
-                     RANGE_STEP_W, RATE_ONE, DEPTH_MAX, TX_T1_FRAC, TX_T1_W, REG_CTRL, REG_DC_CONTROL, REG_FILTER_COEF, REG_IRQ_ENABLE,
+                     RANGE_STEP_W, RATE_ONE, DEPTH_MAX, SIN_FRAC, TX_T1_FRAC, TX_T1_W, REG_CTRL, REG_DC_CONTROL, REG_FILTER_COEF, REG_IRQ_ENABLE,
                      REG_WINDOW, WINDOW_ENTRIES, Descriptor, Settings, descriptor_address,
                      element_positions, to_fixed)
-from sequencer import INIT_PERIODS, RANGE_STEP_MAX
+from sequencer import INIT_PERIODS, RANGE_STEP_MAX, SIN_THETA_MAX
 
 FIRST_TRIGGER = 640
 DRAIN_PERIODS = 400
@@ -650,6 +650,43 @@ def range_step_limit(build):
     return _finish(case, Firing(1, legal, settings, trigger).last_step_period)
 
 
+def sin_theta_limit(build):
+    """A line steered one LSB past the steering bound, then the same line at the bound.
+
+    At abs(sin(theta)) = 0.998 the line runs almost along the array at a depth of r/16, so
+    it starts near the left edge and runs under the left half of the elements. A plane wave
+    straight down reaches the image point at r cos(theta). The taps fall behind the write
+    point by almost a sample per step, and 400 steps still fit the ring.
+    """
+    settings = base_settings(decimation=1, gain_shift=3, aperture_min=16.0)
+    rng = np.random.default_rng(29)
+    scatterers = Scatterers.speckle(rng, 3000, (-320.0, 320.0), (2.0, 40.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(-150.0, 10.0), (0.0, 18.0), (120.0, 26.0)])
+    transmit = PlaneWaveTransmit(0.0, fire=8.0)
+    case = Case(build, seed=10)
+    begin(case, settings)
+    trigger = FIRST_TRIGGER + 20
+    spacing = grid(PROBE.pitch / 2, POS_FRAC, POS_W)
+    x0 = grid(beam_line(build, -300.0, spacing), POS_FRAC, POS_W)
+    sine = SIN_THETA_MAX / (1 << SIN_FRAC)
+    cosine = np.sqrt(1.0 - sine * sine)
+    dr, n0, count, wait = 0.5, 160, 400, 20
+    r0 = n0 * dr
+    t0 = transmit.arrival(x0 + r0 * sine, r0 * cosine) - wait
+    legal = Descriptor.from_geometry(x0, spacing, sine, t0, 0.0, dr * cosine, dr, n0, count,
+                                     wait, 0, line_slot=1)
+    legal.output_lag = fit_lag(build, settings, legal, trigger)
+    assert legal.sin_theta == SIN_THETA_MAX
+    case.write_descriptor(0, replace(legal, line_slot=0, sin_theta=SIN_THETA_MAX + 1))
+    case.write_descriptor(1, legal)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.trigger(trigger, 1, transmit)
+    case.scatterers = scatterers
+    return _finish(case, Firing(1, legal, settings, trigger).last_step_period)
+
+
 # A pitch of eight samples: 0.3285 mm at 1540 m/s
 EDGE_PROBE = Probe(pitch_mm=8 * SPEED_OF_SOUND / SAMPLE_RATE * 1e3)
 
@@ -735,6 +772,7 @@ CASES = {
     "init_minimum": init_minimum,
     "descriptor_bounds": descriptor_bounds,
     "range_step_limit": range_step_limit,
+    "sin_theta_limit": sin_theta_limit,
     "apodization_bin_edges": apodization_bin_edges,
     "throughput_rf": throughput_rf,
     "throughput_iq": throughput_iq,

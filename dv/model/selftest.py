@@ -22,7 +22,8 @@ from fixed_point import exact_line, exact_position  # noqa: E402
 from formats import (BUILDS, REG_ELEMENT_PITCH, WEIGHT_FRAC, Descriptor,  # noqa: E402
                      Settings, element_pos, element_positions, lane_weight)
 from make_case import attach_physical, generate  # noqa: E402
-from sequencer import RANGE_STEP_MAX, RegisterModel, run_sequencer  # noqa: E402
+from sequencer import (INIT_PERIODS, RANGE_STEP_MAX, SIN_THETA_MAX, RegisterModel,  # noqa: E402
+                       descriptor_error, run_sequencer)
 import compound  # noqa: E402
 import test_pattern  # noqa: E402
 
@@ -289,6 +290,14 @@ def check_dc_removal():
     check(abs(settled[0, -1]) <= 1 and settled[0, 0] == 500, "DC removal settles a constant")
 
 
+def check_steering_bound(build):
+    legal = Descriptor(sample_count=4, capture_delay=INIT_PERIODS[build.name])
+    verdicts = [descriptor_error(build, replace(legal, sin_theta=value)) is None
+                for value in (SIN_THETA_MAX, -SIN_THETA_MAX, 0, SIN_THETA_MAX + 1,
+                              -SIN_THETA_MAX - 1, 8191, -8192)]
+    check(verdicts == [True] * 3 + [False] * 4, "sin_theta accepted up to 4088 in magnitude")
+
+
 def check_pacing():
     desc = Descriptor(sample_count=6, capture_delay=10, output_lag=20, step_rate=0x6000)
     periods = Firing(0, desc, None, 100).step_periods() - 130
@@ -332,7 +341,7 @@ def check_cases(build):
     table = load_interp_table()
     for name in ("start_depth_0", "shallow", "ring_wrap", "init_minimum", "skin_on_element",
                  "skin_off_element", "descriptor_bounds", "plane_wave_30_long",
-                 "range_step_limit", "apodization_bin_edges"):
+                 "range_step_limit", "sin_theta_limit", "apodization_bin_edges"):
         case = CASES[name](build)
         outcome = run_sequencer(build, case.setup, case.timeline)
         attach_physical(case, outcome.firings)
@@ -370,6 +379,10 @@ def check_cases(build):
             check(outcome.counts.get("DESCRIPTOR_ERROR") == 1 and len(outcome.firings) == 1
                   and firing.descriptor.range_step == RANGE_STEP_MAX,
                   f"{name}: dr one LSB above 3/4 skipped, dr = 3/4 accepted")
+        if name == "sin_theta_limit":
+            check(outcome.counts.get("DESCRIPTOR_ERROR") == 1 and len(outcome.firings) == 1
+                  and firing.descriptor.sin_theta == SIN_THETA_MAX and weighted.any(),
+                  f"{name}: sin_theta one LSB above 4088 skipped, 4088 accepted")
         if name == "apodization_bin_edges":
             weight = sums[0].weight
             centre = build.channels // 2 - build.beams // 2
@@ -443,6 +456,7 @@ def main():
     check_interpolator(table)
     check_aperture(build)
     check_window_rule()
+    check_steering_bound(build)
     check_pacing()
     check_dc_removal()
     check_point_target(build, table)

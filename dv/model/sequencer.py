@@ -12,6 +12,9 @@ INIT_PERIODS = {"large": 71, "small": 23}
 # Largest range step of a legal descriptor, dr = 3/4
 RANGE_STEP_MAX = 3 << (RANGE_STEP_FRAC - 2)
 
+# Largest abs(sin_theta) of a legal descriptor, 0.998 in Q1.12
+SIN_THETA_MAX = 4088
+
 
 @dataclass
 class Outcome:
@@ -37,6 +40,8 @@ def descriptor_error(build, desc):
         return "step_rate out of range"
     if desc.range_step == 0 or desc.range_step > RANGE_STEP_MAX:
         return "range_step out of range"
+    if abs(desc.sin_theta) > SIN_THETA_MAX:
+        return "sin_theta out of range"
     return None
 
 
