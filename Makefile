@@ -191,7 +191,7 @@ mutants:
 	BUILD=$(BUILD) $(PYTHON) scripts/run_mutants.py
 
 mutants-draw:
-	$(PYTHON) scripts/draw_mutants.py --count 30 --seed $(or $(SEED),1)
+	$(PYTHON) scripts/draw_mutants.py --count 30 --seed $(or $(SEED),1) $(DRAW_ARGS)
 
 # ---------------------------------------------------------------------------
 # Synthesis with the stock OpenROAD flow: make synth SYNTH_BUILD=large

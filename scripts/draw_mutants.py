@@ -83,7 +83,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--control", type=int, help="control rows to draw (default: half of --count)")
+    parser.add_argument("--data", type=int, help="data rows to draw (default: half of --count)")
+    parser.add_argument("--files", default=".", help="regex that the drawn RTL files must match")
     args = parser.parse_args()
+    wanted = {"control": args.control if args.control is not None else args.count // 2,
+              "data": args.data if args.data is not None else args.count // 2}
 
     tests = unit_tests()
     existing = []
@@ -94,7 +99,7 @@ def main():
 
     pools = {"control": [], "data": []}
     for path in sorted(tests):
-        if EXCLUDED.search(path) or not Path(path).exists():
+        if EXCLUDED.search(path) or not re.search(args.files, path) or not Path(path).exists():
             continue
         for number, text in logic_lines(path):
             if (path, str(number)) in taken or not operators_for(text):
@@ -110,7 +115,7 @@ def main():
     next_id = 1 + max([int(row[0][1:]) for row in existing] or [0])
     for kind in ("control", "data"):
         pool = "\n".join(pools[kind]) + "\n"
-        drawn = subprocess.run(["shuf", "-n", str(args.count // 2), f"--random-source={source}"],
+        drawn = subprocess.run(["shuf", "-n", str(wanted[kind]), f"--random-source={source}"],
                                input=pool, capture_output=True, text=True, check=True).stdout.split()
         for entry in drawn:
             path, number = entry.rsplit(":", 1)
