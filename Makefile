@@ -195,3 +195,4 @@ synth-unit:
 	} | DESIGN_NAME=$(UNIT) sta -no_splash > $(UNIT_WORK)/$(UNIT)_sta.log 2>&1; \
 	grep -E "^(worst slack|Error)" $(UNIT_WORK)/$(UNIT)_sta.log; \
 	grep -q "^worst slack" $(UNIT_WORK)/$(UNIT)_sta.log && ! grep -q "^Error" $(UNIT_WORK)/$(UNIT)_sta.log
+include syn/pnr.mk

@@ -1,0 +1,488 @@
+// Gate-level testbench of the proof build for Icarus, on the synthesized netlist.
+`timescale 1ps / 1ps
+
+module tb_gls;
+
+  // Proof build sizes (Interface specification, Builds)
+  localparam int Channels = 4;
+  localparam int Beams = 2;
+  localparam int Lanes = 2;
+  localparam int SampleW = 12;
+
+  // Port layouts of the APB4 and AXI4 structs, first field in the top bits
+  localparam int ApbReqW = 58;
+  localparam int ApbRespW = 34;
+  localparam int AxiAxW = 61;
+  localparam int AxiWW = 145;
+  localparam int AxiReqW = 2 * AxiAxW + AxiWW + 5;
+  localparam int AxiRespW = 146;
+
+  // Register map (Register specification)
+  localparam logic [15:0] RegId = 16'h000;
+  localparam logic [15:0] RegConfig = 16'h004;
+  localparam logic [15:0] RegCtrl = 16'h008;
+  localparam logic [15:0] RegStatus = 16'h00C;
+  localparam logic [15:0] RegIrqEnable = 16'h010;
+  localparam logic [15:0] RegState = 16'h014;
+  localparam logic [15:0] RegTriggerOverrunCount = 16'h018;
+  localparam logic [15:0] RegTriggerDisabledCount = 16'h01C;
+  localparam logic [15:0] RegLastFiring = 16'h02C;
+  localparam logic [15:0] RegReadErrorFiring = 16'h03C;
+  localparam logic [15:0] RegOutputBase = 16'h040;
+  localparam logic [15:0] RegOutputStride = 16'h044;
+  localparam logic [15:0] RegOutputMode = 16'h048;
+  localparam logic [15:0] RegNcoStep = 16'h04C;
+  localparam logic [15:0] RegElementPitch = 16'h050;
+  localparam logic [15:0] RegApertureSlope = 16'h054;
+  localparam logic [15:0] RegApertureMin = 16'h058;
+  localparam logic [15:0] RegDcControl = 16'h05C;
+  localparam logic [15:0] RegDeadMask0 = 16'h060;
+  localparam logic [15:0] RegDeadMask1 = 16'h064;
+  localparam logic [15:0] RegFilterCoef0 = 16'h080;
+  localparam logic [15:0] RegTestPattern = 16'h0E0;
+  localparam logic [15:0] RegTestPatternInterval = 16'h0E4;
+  localparam logic [15:0] RegWindow0 = 16'h100;
+  localparam logic [15:0] RegSaturationCount0 = 16'h200;
+  localparam logic [15:0] RegDescriptor0 = 16'h8000;
+
+  localparam logic [31:0] IdValue = 32'h5542_4601;
+  localparam int StatusTriggerDisabled = 1;
+  localparam int StateIdle = 0;
+  localparam int StateFiring = 1;
+
+  localparam int ClkHalfPs = 833;
+  localparam int PclkHalfPs = 4999;
+  localparam int ApbTimeout = 200;
+
+  logic clk = 1'b0;
+  logic pclk = 1'b0;
+  logic rst_n = 1'b0;
+  logic presetn = 1'b0;
+
+  always #(ClkHalfPs) clk = ~clk;
+  always #(PclkHalfPs) pclk = ~pclk;
+
+  // APB request fields
+  logic [15:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  wire [ApbReqW-1:0] apb_req = {paddr, 3'b000, psel, penable, pwrite, pwdata, pstrb};
+
+  wire [ApbRespW-1:0] apb_resp;
+  wire pready = apb_resp[33];
+  wire [31:0] prdata = apb_resp[32:1];
+  wire pslverr = apb_resp[0];
+
+  // AXI request fields
+  wire [AxiReqW-1:0] axi_req;
+  wire [AxiAxW-1:0] aw = axi_req[AxiReqW-1-:AxiAxW];
+  wire aw_valid = axi_req[AxiReqW-AxiAxW-1];
+  wire [AxiWW-1:0] w = axi_req[AxiAxW+4+:AxiWW];
+  wire w_valid = axi_req[AxiAxW+3];
+  wire b_ready = axi_req[AxiAxW+2];
+  wire ar_valid = axi_req[1];
+  wire r_ready = axi_req[0];
+  wire [31:0] aw_addr = aw[56:25];
+  wire [7:0] aw_len = aw[24:17];
+  wire [2:0] aw_size = aw[16:14];
+  wire [1:0] aw_burst = aw[13:12];
+  wire [127:0] w_data = w[144:17];
+  wire [15:0] w_strb = w[16:1];
+  wire w_last = w[0];
+
+  // AXI write subordinate, always ready, B in burst order. No reads are expected.
+  logic b_valid = 1'b0;
+  wire [AxiRespW-1:0] axi_resp = {1'b1, 1'b1, 4'h0, 2'b00, b_valid, {AxiRespW - 9{1'b0}}};
+
+  logic [Channels*SampleW-1:0] afe_sample = '0;
+  logic [Channels-1:0] afe_valid = '0;
+  logic trigger = 1'b0;
+  logic [9:0] trigger_index = '0;
+  wire irq;
+
+  ubf_top_proof u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pclk           (pclk),
+      .presetn        (presetn),
+      .apb_req_i      (apb_req),
+      .apb_resp_o     (apb_resp),
+      .axi_req_o      (axi_req),
+      .axi_resp_i     (axi_resp),
+      .afe_sample_i   (afe_sample),
+      .afe_valid_i    (afe_valid),
+      .trigger_i      (trigger),
+      .trigger_index_i(trigger_index),
+      .irq_o          (irq)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string message);
+    $display("ERROR at %0t ps: %s", $time, message);
+    errors++;
+  endtask
+
+  // Control outputs must be known on every edge once checking starts
+  logic check_known = 1'b0;
+
+  always @(posedge clk) begin
+    if (check_known && $isunknown({aw_valid, w_valid, b_ready, ar_valid, r_ready, irq}))
+      fail($sformatf("AXI valid or ready or irq unknown: aw %b w %b b %b ar %b r %b irq %b",
+                     aw_valid, w_valid, b_ready, ar_valid, r_ready, irq));
+  end
+
+  always @(posedge pclk) begin
+    if (check_known && $isunknown({pready, pslverr}))
+      fail($sformatf("PREADY or PSLVERR unknown: %b %b", pready, pslverr));
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI write subordinate
+  // ---------------------------------------------------------------------------
+
+  localparam int MaxBeats = 64;
+  localparam int MaxBursts = 16;
+
+  logic [31:0] burst_addr[MaxBursts];
+  int burst_beats[MaxBursts];
+  int bursts_opened = 0;
+  int bursts_filled = 0;
+  int beats_in_burst = 0;
+  int responses_owed = 0;
+
+  logic [31:0] beat_addr[MaxBeats];
+  logic [127:0] beat_data[MaxBeats];
+  int beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (aw_valid === 1'b1) begin
+        if (bursts_opened - bursts_filled >= MaxBursts) fail("too many open bursts");
+        if (aw_size !== 3'd4 || aw_burst !== 2'b01) fail("AW is not an INCR burst of 16 bytes");
+        burst_addr[bursts_opened%MaxBursts] <= aw_addr;
+        burst_beats[bursts_opened%MaxBursts] <= int'(aw_len) + 1;
+        bursts_opened <= bursts_opened + 1;
+      end
+
+      if (w_valid === 1'b1) begin
+        // A beat may come in the cycle of its own AW
+        if (bursts_filled >= bursts_opened + (aw_valid === 1'b1))
+          fail("W beat ahead of its AW");
+        else if (beats >= MaxBeats) fail("more beats than the test expects");
+        else begin
+          beat_addr[beats] <= (bursts_filled < bursts_opened ? burst_addr[bursts_filled%MaxBursts]
+                                                             : aw_addr) + 32'(16 * beats_in_burst);
+          beat_data[beats] <= w_data;
+          beats <= beats + 1;
+          if (w_strb !== 16'hFFFF) fail("W beat without every strobe");
+          if (w_last !== ((beats_in_burst + 1 == (bursts_filled < bursts_opened
+                             ? burst_beats[bursts_filled%MaxBursts] : int'(aw_len) + 1))))
+            fail("WLAST does not match the burst length");
+          if (w_last === 1'b1) begin
+            beats_in_burst <= 0;
+            bursts_filled <= bursts_filled + 1;
+          end else begin
+            beats_in_burst <= beats_in_burst + 1;
+          end
+        end
+      end
+
+      if (ar_valid === 1'b1) fail("unexpected AXI read");
+    end
+  end
+
+  // One B per filled burst, driven away from the clock edge
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) responses_owed <= 0;
+    else
+      responses_owed <= responses_owed + (w_valid === 1'b1 && w_last === 1'b1)
+          - (b_valid && b_ready === 1'b1);
+  end
+
+  always @(negedge clk) b_valid <= (rst_n === 1'b1) && (responses_owed > 0);
+
+  // ---------------------------------------------------------------------------
+  // APB accesses
+  // ---------------------------------------------------------------------------
+
+  task automatic transfer(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strobe, output logic [31:0] rdata,
+                          output logic slverr);
+    int waited;
+    @(posedge pclk);
+    paddr <= addr;
+    pwrite <= write;
+    pwdata <= write ? wdata : '0;
+    pstrb <= write ? strobe : 4'h0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    @(posedge pclk);
+    penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge pclk);
+      waited++;
+    end while (pready !== 1'b1 && waited < ApbTimeout);
+    if (pready !== 1'b1) fail($sformatf("no PREADY for %h", addr));
+    rdata = prdata;
+    slverr = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write(input logic [15:0] addr, input logic [31:0] data,
+                       input logic [3:0] strobe = 4'hF);
+    logic [31:0] rdata;
+    logic slverr;
+    transfer(1'b1, addr, data, strobe, rdata, slverr);
+    if (slverr !== 1'b0) fail($sformatf("write to %h answered PSLVERR %b", addr, slverr));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
+                             input logic [31:0] mask = '1);
+    logic [31:0] rdata;
+    logic slverr;
+    transfer(1'b0, addr, '0, 4'h0, rdata, slverr);
+    if (slverr !== 1'b0) fail($sformatf("read of %h answered PSLVERR %b", addr, slverr));
+    if ((rdata & mask) !== (expected & mask))
+      fail($sformatf("read of %h gave %h, expected %h under mask %h", addr, rdata, expected,
+                     mask));
+  endtask
+
+  task automatic expect_error(input logic write, input logic [15:0] addr);
+    logic [31:0] rdata;
+    logic slverr;
+    transfer(write, addr, 32'hFFFF_FFFF, 4'hF, rdata, slverr);
+    if (slverr !== 1'b1) fail($sformatf("access to %h answered PSLVERR %b", addr, slverr));
+    if (!write && rdata !== 32'h0) fail($sformatf("error read of %h gave %h", addr, rdata));
+  endtask
+
+  task automatic write_read(input logic [15:0] addr, input logic [31:0] mask);
+    logic [31:0] pattern;
+    pattern = 32'hA5C3_5AF0 ^ {addr, addr};
+    write(addr, pattern);
+    expect_read(addr, pattern & mask);
+    write(addr, ~pattern);
+    expect_read(addr, ~pattern & mask);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset from X
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_from_x();
+    repeat (3) @(posedge pclk);
+    check_known = 1'b1;
+    repeat (2) @(posedge pclk);
+    @(negedge clk) rst_n = 1'b1;
+    @(negedge pclk) presetn = 1'b1;
+    repeat (40) @(posedge clk);
+    $display("reset: control outputs known from reset on");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+
+  task automatic register_map();
+    // Reset values
+    expect_read(RegId, IdValue);
+    expect_read(RegConfig, {8'h0, 8'(Lanes), 4'h0, 4'(Beams), 8'(Channels)}, 32'h00FF_0FFF);
+    expect_read(RegCtrl, 32'h0);
+    expect_read(RegStatus, 32'h0);
+    expect_read(RegIrqEnable, 32'h0);
+    expect_read(RegState, 32'h1 << StateIdle, 32'h0000_000F);
+    for (logic [15:0] a = RegTriggerOverrunCount; a <= RegReadErrorFiring; a += 4)
+      expect_read(a, 32'h0);
+    for (int c = 0; c < Channels; c++) expect_read(RegSaturationCount0 + 16'(4 * c), 32'h0);
+    $display("register_map: reset values match");
+
+    // Read-write fields
+    write_read(RegIrqEnable, 32'h0000_07FF);
+    write_read(RegOutputBase, 32'hFFFF_FFF0);
+    write_read(RegOutputStride, 32'hFFFF_FFF0);
+    write_read(RegOutputMode, 32'h0000_0F31);
+    write_read(RegNcoStep, 32'hFFFF_FFFF);
+    write_read(RegElementPitch, 32'h3FFF_FFFF);
+    write_read(RegApertureSlope, 32'h0000_FFFF);
+    write_read(RegApertureMin, 32'h0000_FFFF);
+    write_read(RegDcControl, 32'h0000_000F);
+    write_read(RegDeadMask0, 32'h0000_000F);
+    write_read(RegTestPattern, 32'h0FFF_0007);
+    write_read(RegTestPatternInterval, 32'h0000_FFFF);
+    for (int k = 0; k < 8; k++) write_read(RegFilterCoef0 + 16'(4 * k), 32'h0000_FFFF);
+    for (int k = 0; k < 64; k += 9) write_read(RegWindow0 + 16'(4 * k), 32'h0000_FFFF);
+    $display("register_map: read-write fields hold their bits");
+
+    // Byte strobes and a descriptor word
+    write(RegNcoStep, 32'h1122_3344);
+    write(RegNcoStep, 32'hAABB_CCDD, 4'b0101);
+    expect_read(RegNcoStep, 32'h11BB_33DD);
+    write(RegDescriptor0 + 16'h28, 32'h0102_0304);
+    write(RegDescriptor0 + 16'h28, 32'hF0E0_D0C0, 4'b1010);
+    expect_read(RegDescriptor0 + 16'h28, 32'hF002_D004);
+
+    // Addresses that do not exist in the proof build
+    expect_error(1'b0, RegDeadMask1);
+    expect_error(1'b0, 16'h00F0);
+    expect_error(1'b0, RegSaturationCount0 + 16'(4 * Channels));
+    expect_error(1'b1, RegDescriptor0 + 16'(32 * 4));
+    $display("register_map: strobes, descriptor word and unmapped addresses match");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A trigger with ENABLE clear and the timebase stopped
+  // ---------------------------------------------------------------------------
+
+  task automatic disabled_trigger();
+    write(RegIrqEnable, 32'h1 << StatusTriggerDisabled);
+    write(RegCtrl, 32'h0);
+    expect_read(RegStatus, 32'h0);
+    if (irq !== 1'b0) fail("irq set before the trigger");
+
+    @(negedge clk);
+    trigger = 1'b1;
+    trigger_index = 10'd5;
+    @(negedge clk);
+    trigger = 1'b0;
+    repeat (8) @(posedge clk);
+
+    if (irq !== 1'b1) fail("irq not set after a disabled trigger");
+    expect_read(RegStatus, 32'h1 << StatusTriggerDisabled);
+    expect_read(RegTriggerDisabledCount, 32'd1);
+    expect_read(RegState, 32'h1 << StateIdle, (32'h1 << StateIdle) | (32'h1 << StateFiring));
+    write(RegStatus, 32'h1 << StatusTriggerDisabled);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b0) fail("irq still set after STATUS was cleared");
+    expect_read(RegStatus, 32'h0);
+    $display("disabled_trigger: status, counter and irq match");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One firing written to memory
+  // ---------------------------------------------------------------------------
+
+  // AFE strobes of every channel in one cycle of each period, samples zero
+  logic afe_running = 1'b0;
+  int afe_phase = 0;
+
+  always @(negedge clk) begin
+    afe_valid <= {Channels{afe_running && afe_phase == 0}};
+    afe_phase <= afe_running ? (afe_phase + 1) % 16 : 0;
+  end
+
+  task automatic write_descriptor(input int index, input logic [255:0] descriptor);
+    for (int word = 0; word < 8; word++)
+      write(RegDescriptor0 + 16'(32 * index + 4 * word), descriptor[32*word+:32]);
+  endtask
+
+  // The samples and the window are zero, so every output sample is zero and the
+  // test checks addresses, burst framing, the header and the status.
+  task automatic firing();
+    localparam logic [31:0] Base = 32'h0004_0000;
+    localparam logic [31:0] Stride = 32'h0000_0100;
+    localparam int Index = 1;
+    localparam int Slot = 3;
+    localparam int Angle = 2;
+    localparam int StartDepth = 4;
+    localparam int Count = 8;
+    localparam int CaptureDelay = 4;
+    localparam int OutputLag = 8;
+    localparam int LineBeats = (Count * Beams * 2 + 15) / 16;
+    localparam int StatusLineDone = 10;
+    localparam int StateTimebase = 2;
+    logic [255:0] descriptor;
+    logic [31:0] header[4];
+    logic [31:0] block;
+    int waited;
+
+    // A core reset alone clears the settings of the register test
+    @(negedge clk) rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    repeat (10) @(posedge pclk);
+    expect_read(RegTestPattern, 32'h0);
+    expect_read(RegStatus, 32'h0);
+
+    afe_running = 1'b1;
+
+    descriptor = '0;
+    descriptor[3*32+20+:10] = 10'(Slot);
+    descriptor[3*32+31] = 1'b1;
+    descriptor[4*32+20+:9] = 9'd128;
+    descriptor[5*32+:14] = 14'(StartDepth);
+    descriptor[5*32+28+:4] = 4'(Angle);
+    descriptor[6*32+:16] = 16'(CaptureDelay);
+    descriptor[6*32+16+:16] = 16'(OutputLag);
+    descriptor[7*32+:15] = 15'(Count);
+    descriptor[7*32+16+:16] = 16'h8000;
+    write_descriptor(Index, descriptor);
+
+    write(RegOutputBase, Base);
+    write(RegOutputStride, Stride);
+    write(RegOutputMode, 32'h1);
+    write(RegIrqEnable, 32'h1 << StatusLineDone);
+    write(RegCtrl, 32'h3);
+    expect_read(RegState, 32'h1 << StateTimebase, 32'h1 << StateTimebase);
+
+    @(negedge clk);
+    trigger = 1'b1;
+    trigger_index = 10'(Index);
+    @(negedge clk);
+    trigger = 1'b0;
+    trigger_index = '0;
+
+    waited = 0;
+    while (irq !== 1'b1 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (irq !== 1'b1) fail("no LINE_DONE interrupt");
+    repeat (20) @(posedge clk);
+    expect_read(RegStatus, 32'h1 << StatusLineDone);
+    expect_read(RegLastFiring, 32'(Index));
+    expect_read(RegState, {16'd1, 16'h1 << StateIdle}, 32'hFFFF_0003);
+
+    // Header fields (Interface specification, Line block in memory)
+    header[0] = 32'(LineBeats);
+    header[1] = 32'(Index) | (32'(Angle) << 10) | (32'h1 << 15) | (32'(Slot) << 16);
+    header[2] = (32'h1 << 8) | (32'(Beams) << 12) | (32'(LineBeats) << 16);
+    header[3] = 32'(StartDepth) | (32'(Count) << 16);
+    block = Base + 32'(Slot) * Stride;
+
+    if (beats != LineBeats + 1)
+      fail($sformatf("%0d beats written, expected %0d", beats, LineBeats + 1));
+    for (int beat = 0; beat < beats && beat < LineBeats; beat++) begin
+      if (beat_addr[beat] !== block + 32'(16 * (beat + 1)) || beat_data[beat] !== '0)
+        fail($sformatf("data beat %0d: %h at %h", beat, beat_data[beat], beat_addr[beat]));
+    end
+    if (beats == LineBeats + 1 && (beat_addr[LineBeats] !== block ||
+        beat_data[LineBeats] !== {header[3], header[2], header[1], header[0]}))
+      fail($sformatf("header %h at %h, expected %h at %h", beat_data[LineBeats],
+                     beat_addr[LineBeats], {header[3], header[2], header[1], header[0]}, block));
+    $display("firing: %0d beats at %h, header %h", beats, block, beat_data[LineBeats]);
+  endtask
+
+  initial begin
+    reset_from_x();
+    register_map();
+    disabled_trigger();
+    firing();
+    repeat (10) @(posedge clk);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // Hang guard
+  initial begin
+    #(200_000_000);
+    $display("TEST FAILED: time-out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,59 @@
+# Placement and routing of the units, and the gate-level check of the proof build.
+# Both run outside CI.
+
+FLOW_HOME ?= /opt/orfs/flow
+BUILD ?= build
+PYTHON ?= python3
+
+.PHONY: pnr pnr-unit gls
+
+# ---------------------------------------------------------------------------
+# Placement and routing, one unit at a time: make pnr, or make pnr-unit UNIT=name
+# ---------------------------------------------------------------------------
+
+PNR_UNITS ?= ubf_axi_master ubf_channel_sum ubf_output_writer ubf_register_block ubf_sequencer \
+	ubf_iq_demod
+PNR_JOBS ?= 2
+PNR_WORK := $(abspath $(BUILD))/pnr
+PNR_FLOW = TMPDIR=/tmp nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	UNIT=$(UNIT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_JOBS)
+
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py $(PNR_WORK) $(PNR_UNITS) && [ $$status -eq 0 ]
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: $(UNIT)"
+	@$(PNR_FLOW) finish > $(PNR_WORK)/$(UNIT)_flow.log 2>&1 \
+		|| { tail -30 $(PNR_WORK)/$(UNIT)_flow.log; exit 1; }
+	@$(PNR_FLOW) RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=7_corners run \
+		> $(PNR_WORK)/$(UNIT)_corners.log 2>&1 \
+		|| { tail -30 $(PNR_WORK)/$(UNIT)_corners.log; exit 1; }
+
+# ---------------------------------------------------------------------------
+# Gate-level check: the proof build's netlist, started from X in Icarus with the
+# platform's cell models: make gls
+# ---------------------------------------------------------------------------
+
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_WORK := $(abspath $(BUILD))/gls
+GLS_SYNTH_WORK := $(abspath $(BUILD))/synth_proof
+GLS_NETLIST := $(GLS_SYNTH_WORK)/results/asap7/ubf_proof/base/1_2_yosys.v
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+
+gls:
+	@mkdir -p $(GLS_WORK) $(GLS_SYNTH_WORK)
+	@test -n "$(GLS_CELLS)" || { echo "gls: no cell models in $(FLOW_HOME)"; exit 1; }
+	TMPDIR=/tmp nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYNTH_BUILD=proof \
+		WORK_HOME=$(GLS_SYNTH_WORK) NUM_CORES=2 synth > $(GLS_SYNTH_WORK)/flow.log 2>&1 \
+		|| { tail -30 $(GLS_SYNTH_WORK)/flow.log; exit 1; }
+	$(IVERILOG) -g2012 -s tb_gls -o $(GLS_WORK)/sim dv/gls/tb_gls.sv $(GLS_NETLIST) \
+		$(wildcard dv/macros/*.sv) $(GLS_CELLS) > $(GLS_WORK)/build.log 2>&1 \
+		|| { grep -v "sorry: ifnone" $(GLS_WORK)/build.log | tail -30; exit 1; }
+	cd $(GLS_WORK) && $(VVP) -n sim > run.log 2>&1; status=$$?; tail -12 run.log; \
+		[ $$status -eq 0 ] && grep -q "TEST PASSED" run.log && ! grep -qE "ERROR|TEST FAILED" run.log
