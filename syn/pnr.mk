@@ -15,7 +15,7 @@ PNR_UNITS ?= ubf_axi_master ubf_channel_sum ubf_output_writer ubf_register_block
 	ubf_iq_demod
 PNR_JOBS ?= 2
 PNR_WORK := $(abspath $(BUILD))/pnr
-PNR_FLOW = TMPDIR=/tmp nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	UNIT=$(UNIT) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_JOBS)
 
 pnr:

@@ -51,13 +51,13 @@ module tb_gls;
   localparam int StateFiring = 1;
 
   localparam int ClkHalfPs = 833;
-  localparam int PclkHalfPs = 4999;
+  localparam int PclkHalfPs = 1999;
   localparam int ApbTimeout = 200;
 
   logic clk = 1'b0;
   logic pclk = 1'b0;
-  logic rst_n = 1'b0;
-  logic presetn = 1'b0;
+  logic rst_n = 1'b1;
+  logic presetn = 1'b1;
 
   always #(ClkHalfPs) clk = ~clk;
   always #(PclkHalfPs) pclk = ~pclk;
@@ -126,17 +126,22 @@ module tb_gls;
     errors++;
   endtask
 
+  // Icarus 13 misreads $isunknown of a concatenation, so we use the reduction instead
+  function automatic logic unknown(input logic [7:0] bits);
+    return (^bits) === 1'bx;
+  endfunction
+
   // Control outputs must be known on every edge once checking starts
   logic check_known = 1'b0;
 
   always @(posedge clk) begin
-    if (check_known && $isunknown({aw_valid, w_valid, b_ready, ar_valid, r_ready, irq}))
+    if (check_known && unknown({2'b00, aw_valid, w_valid, b_ready, ar_valid, r_ready, irq}))
       fail($sformatf("AXI valid or ready or irq unknown: aw %b w %b b %b ar %b r %b irq %b",
                      aw_valid, w_valid, b_ready, ar_valid, r_ready, irq));
   end
 
   always @(posedge pclk) begin
-    if (check_known && $isunknown({pready, pslverr}))
+    if (check_known && unknown({6'b000000, pready, pslverr}))
       fail($sformatf("PREADY or PSLVERR unknown: %b %b", pready, pslverr));
   end
 
@@ -274,7 +279,11 @@ module tb_gls;
   // Reset from X
   // ---------------------------------------------------------------------------
 
+  // Both resets fall before the first clock edge, so the flip-flops are X up to then
   task automatic reset_from_x();
+    #(ClkHalfPs / 4);
+    rst_n = 1'b0;
+    presetn = 1'b0;
     repeat (3) @(posedge pclk);
     check_known = 1'b1;
     repeat (2) @(posedge pclk);
