@@ -9,8 +9,10 @@ is not laid out, because the large build is 1.2 million cells and the flow
 needs about an hour for 30,000 cells and 18 GB for 60,000.
 
 Every unit under 40,000 cells in the large build is laid out whole, at
-``Cfg = UBF_LARGE``. A unit above that is laid out at a reduced size of its
-own parameters, through a small harness in ``syn/pnr`` that sets them.
+``Cfg = UBF_LARGE``. A unit above that is to be laid out at a reduced size of
+its own parameters, through a harness in ``syn/pnr`` that sets them. The
+ingress is the only such unit, and it has not been run yet (see Units not laid
+out below).
 
 Running the flow
 ----------------
@@ -23,8 +25,8 @@ Target                             Result
 ``make gls``                       The proof build's netlist in Icarus, from X, with one test
 =================================  ===========================================================
 
-Both targets run outside CI. A unit runs with two threads (``PNR_JOBS``) and
-its results go to ``$(BUILD)/pnr``. After the flow's last step,
+All three run outside CI. A unit runs with two threads by default
+(``PNR_JOBS``), and its results go to ``$(BUILD)/pnr``. After the flow's last step,
 ``syn/pnr/corners.tcl`` reads the routed design with its extracted parasitics
 and writes the worst setup and hold slack of each corner and the number of
 unrouted nets. ``scripts/pnr_report.py`` then prints one row per unit from the
@@ -39,17 +41,18 @@ Configuration
 ``UNIT`` selects the module. It includes ``syn/recipe.mk``, so synthesis and
 the corners are those of ``make synth-unit``:
 
-=====================================  ================================================================
-Setting                                Value
-=====================================  ================================================================
-``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``  ``slang``, ``-noabc``
-``CORNER``, ``CORNERS``                 ``WC``, ``WC BC``
-``WC_LIB_FILES``, ``BC_LIB_FILES``      the platform's NLDM libraries of the corner and the macro libraries
-``MACRO_PLACE_HALO``                    ``2 2``
-``GDS_ALLOW_EMPTY``                     ``fake.*``, because the RAM macros have no layout
-``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``  the macros of ``UBF_MACROS``
-``CORE_UTILIZATION``, ``PLACE_DENSITY``  40 %, 0.5
-=====================================  ================================================================
+==========================================  ===============================================================
+Setting                                     Value
+==========================================  ===============================================================
+``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``      ``slang``, ``-noabc``
+``CORNER``, ``CORNERS``                     ``WC``, ``WC BC``
+``WC_LIB_FILES``, ``BC_LIB_FILES``          the platform's NLDM libraries of the corner and the macro
+                                            libraries
+``MACRO_PLACE_HALO``                        ``2 2``
+``GDS_ALLOW_EMPTY``                         ``fake.*``, because the RAM macros have no layout
+``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``    the macros of ``UBF_MACROS``
+``CORE_UTILIZATION``, ``PLACE_DENSITY``     40 %, 0.5
+==========================================  ===============================================================
 
 A unit can carry its own settings in ``syn/pnr/<unit>.mk`` and its own
 harness in ``syn/pnr/<unit>.sv``. ``ubf_register_block`` is such a harness. It
@@ -93,27 +96,76 @@ Exception                                          Reason
 Results
 -------
 
-The figures below are printed by ``make pnr``, one row per unit, after
-``make pnr-unit UNIT=<module>`` of each. Cells are the synthesized standard
-cells without macros, as in the Synthesis document. Slack is the worst over
-all paths of the unit at the corner, after routing, with parasitics from
-OpenRCX.
+``make pnr`` prints one row per unit with the synthesized standard cells
+without macros (as in the Synthesis document), the macros, the worst setup
+and hold slack at each corner after routing with parasitics from OpenRCX, the
+router's DRC count and the unrouted nets.
 
-RESULTS_TABLE
+No unit has finished the flow yet, so ``make pnr`` has no passing row so far.
+The first unit, ``ubf_axi_master``, was started with ``make pnr-unit
+UNIT=ubf_axi_master`` on a machine shared with other jobs, and its detailed
+routing was still running when this was written. Its stages so far:
+
+==============================  ==========  ===================================================
+Stage                           Time        Result
+==============================  ==========  ===================================================
+Synthesis                       15 s        11,043 standard cells, no macro
+Floorplan                       1 min       64 x 64 um die at 40 % utilization
+Placement                       7 min
+Clock tree                      3 min
+Global route                    28 min      19 min of it in pin access, no overflow
+Detailed route                  over 60     2,071 violations after the first pass, still
+                                min         running
+==============================  ==========  ===================================================
+
+After global routing, with parasitics estimated from the global routes, the
+flow's repair found no setup or hold violation, and OpenSTA gave the
+following worst slack (ps). These are not the pass figures, which need the
+detailed routes.
+
+==========  ==========  ==========  ==========
+WC setup    WC hold     BC setup    BC hold
+==========  ==========  ==========  ==========
+355         10          886         19
+==========  ==========  ==========  ==========
+
+The worst WC setup path ends at the ``read_error_capture_o`` registers, and
+the worst hold paths at the ``rd_data_o`` registers. The 10 ps of WC hold is
+the figure to watch once the detailed routes are in.
 
 Units not laid out
 ------------------
 
-NOT_RUN_TABLE
+The lane, the ingress, the compounding engine, the delay initialization and
+the beam geometry are being redesigned, so their present RTL was not laid
+out. The ingress is the one unit above 40,000 cells (54,251 in the unit
+synthesis table) and will need a harness at a reduced channel count.
+
+The cell counts are those of the unit table of the Synthesis document.
+
+========================  ==============  =================================================
+Unit                      Cells (large)   Status
+========================  ==============  =================================================
+``ubf_lane``              29,012          Not run, being redesigned
+``ubf_ingress``           54,251          Not run, being redesigned, above 40,000 cells
+``ubf_compound``          not measured    Not run, being redesigned
+``ubf_delay_init``        31,683          Not run, being redesigned
+``ubf_beam_geometry``     22,305          Not run, being redesigned
+``ubf_channel_sum``       7,025           Queued after ``ubf_axi_master``
+``ubf_output_writer``     13,038          Queued
+``ubf_register_block``    22,102          Queued, ``ubf_regs`` with ``ubf_apb_bridge``
+``ubf_sequencer``         22,190          Queued
+``ubf_iq_demod``          30,126          Queued
+========================  ==============  =================================================
 
 Known limits
 ------------
 
 The platform's fast-corner SIMPLE library names its XOR, XNOR and half-adder
 arcs differently from the slow-corner one, and OpenSTA warns for 28 arcs
-(STA-1111) that it finds no match for them. Those arcs are then timed at BC
-from the slow-corner tables, which are slower, so the BC hold slack of a path
-through such a cell can be optimistic. The routed results above include this.
+(STA-1111) that it finds no match for them. We have not checked which tables
+it then uses for those arcs at BC. If it falls back to the slow-corner ones,
+the BC hold slack of a path through such a cell is optimistic.
 
 Pins are placed by the flow on all four edges of each block, in no order of
 the top level, so a unit's wire lengths at its ports are not those of the
@@ -126,9 +178,9 @@ Gate-level check
 beams, 2 lanes) with ``syn/config.mk``, as ``make synth SYNTH_BUILD=proof``
 does, and simulates its netlist ``1_2_yosys.v`` in Icarus 13 with the
 platform's typical-corner cell models from ``$FLOW_HOME`` and our own RAM
-macro models in ``dv/macros``. Cell delays are zero. The shipped builds are
-too large to simulate at gate level in Icarus, so the proof build is the one
-checked. The testbench ``dv/gls/tb_gls.sv`` is written for Icarus and carries
+macro models in ``dv/macros``. Cell delays are zero. The proof build's
+netlist already takes 20 minutes for 6.5 us of simulated time, so the shipped
+builds (435,000 and 1.2 million cells) were not tried. The testbench ``dv/gls/tb_gls.sv`` is written for Icarus and carries
 its own copies of the port layouts and register addresses.
 
 The simulation starts with every flip-flop and RAM at X. Both resets fall
@@ -143,7 +195,8 @@ Test                      Checks
 Reset from X              Control outputs known from the reset on
 Register map              Reset values of ID, CONFIG, CTRL, STATUS, IRQ_ENABLE, STATE (IDLE
                           set, FIRING clear), the counters, error captures and saturation
-                          counts. Every read-write field with two patterns. Byte strobes, a
+                          counts. The read-write fields with two patterns each (eight of the
+                          64 WINDOW entries). Byte strobes, a
                           descriptor word, and PSLVERR with zero PRDATA for addresses that
                           the proof build lacks
 Disabled trigger          A trigger with ENABLE clear sets TRIGGER_DISABLED, counts once,
@@ -165,6 +218,5 @@ macros, no control output was unknown at any checked edge from the reset on,
 and all four tests passed. Icarus took about 20 minutes for the 6.5 us of
 simulated time on the shared machine.
 
-The same testbench also builds against the RTL in Verilator, which is how it
-was debugged. It passed there with four random initial states, but only the
-netlist run is part of ``make gls``.
+The testbench also compiles against the RTL in Verilator, where it passed
+with four random initial states. That run is not part of ``make gls``.
