@@ -84,7 +84,7 @@ def main():
         problems += ["unrouted nets"] if unrouted else []
         failed |= bool(problems)
         row = [unit, f"{cells:,}", str(macros)]
-        row += [f"{slacks[c, k]:.0f}" for c in CORNERS for k in CHECKS]
+        row += [f"{slacks[c, k]:.1f}" for c in CORNERS for k in CHECKS]
         row += [str(drc), str(unrouted), "FAIL: " + ", ".join(problems) if problems else "pass"]
         print("  ".join(f"{item:>10}" if i else f"{item:<20}" for i, item in enumerate(row)))
 
