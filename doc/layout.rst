@@ -114,8 +114,8 @@ Floorplan                       1 min       64 x 64 um die at 40 % utilization
 Placement                       7 min
 Clock tree                      3 min
 Global route                    28 min      19 min of it in pin access, no overflow
-Detailed route                  over 60     2,071 violations after the first pass, still
-                                min         running
+Detailed route                  over 75     2,071 violations after the first pass and 126
+                                min         after the second, still running
 ==============================  ==========  ===================================================
 
 After global routing, with parasitics estimated from the global routes, the
