@@ -101,37 +101,37 @@ without macros (as in the Synthesis document), the macros, the worst setup
 and hold slack at each corner after routing with parasitics from OpenRCX, the
 router's DRC count and the unrouted nets.
 
-No unit has finished the flow yet, so ``make pnr`` has no passing row so far.
-The first unit, ``ubf_axi_master``, was started with ``make pnr-unit
-UNIT=ubf_axi_master`` on a machine shared with other jobs, and its detailed
-routing was still running when this was written. Its stages so far:
+One unit has been through the flow so far, on a machine shared with other
+jobs. ``make pnr PNR_UNITS=ubf_axi_master`` prints:
+
+=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
+Unit                   Cells     Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
+=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
+``ubf_axi_master``     11,043    0       414.7     27.6     899.3     35.7     0    0         pass
+=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
+
+Slack is in picoseconds. The AXI master meets every pass criterion at both
+corners with no timing exception of its own. The 11,043 cells are those of the
+present recipe, against 6,147 in the unit table of the Synthesis document,
+which was measured with the previous one. The block is 64 x 64 um and ends at
+45 % utilization. The run took two hours, as follows:
 
 ==============================  ==========  ===================================================
-Stage                           Time        Result
+Stage                           Time        Notes
 ==============================  ==========  ===================================================
-Synthesis                       15 s        11,043 standard cells, no macro
-Floorplan                       1 min       64 x 64 um die at 40 % utilization
+Synthesis and floorplan         1 min
 Placement                       7 min
 Clock tree                      3 min
-Global route                    28 min      19 min of it in pin access, no overflow
-Detailed route                  over 75     2,071 violations after the first pass and 126
-                                min         after the second, still running
+Global route                    28 min      19 min of it in pin access
+Detailed route                  81 min      2,071, 126, 35 and 0 violations after the first
+                                            four passes, 4.7 GB peak
+Fill, extraction and reports    2 min
 ==============================  ==========  ===================================================
 
-After global routing, with parasitics estimated from the global routes, the
-flow's repair found no setup or hold violation, and OpenSTA gave the
-following worst slack (ps). These are not the pass figures, which need the
-detailed routes.
-
-==========  ==========  ==========  ==========
-WC setup    WC hold     BC setup    BC hold
-==========  ==========  ==========  ==========
-355         10          886         19
-==========  ==========  ==========  ==========
-
-The worst WC setup path ends at the ``read_error_capture_o`` registers, and
-the worst hold paths at the ``rd_data_o`` registers. The 10 ps of WC hold is
-the figure to watch once the detailed routes are in.
+Detailed routing dominates, and pin access alone took 19 minutes, with the
+machine's cores shared among several jobs. Scaled by cell count, which is
+only an estimate, the 30,000-cell IQ demodulator would take about six hours
+at the same load.
 
 Units not laid out
 ------------------
@@ -151,7 +151,7 @@ Unit                      Cells (large)   Status
 ``ubf_compound``          not measured    Not run, being redesigned
 ``ubf_delay_init``        31,683          Not run, being redesigned
 ``ubf_beam_geometry``     22,305          Not run, being redesigned
-``ubf_channel_sum``       7,025           Queued after ``ubf_axi_master``
+``ubf_channel_sum``       7,025           Running when this was written
 ``ubf_output_writer``     13,038          Queued
 ``ubf_register_block``    22,102          Queued, ``ubf_regs`` with ``ubf_apb_bridge``
 ``ubf_sequencer``         22,190          Queued
