@@ -1,0 +1,222 @@
+Layout
+======
+
+We lay out Unau-BF one unit at a time with the stock OpenROAD flow scripts
+for ASAP7. Each unit is synthesized with the recipe of the Synthesis document,
+then floorplanned, placed, clock-tree synthesized, routed and extracted as a
+block of its own, with its ports as pins on the block edge. The whole design
+is not laid out, because the large build is 1.2 million cells and the flow
+needs about an hour for 30,000 cells and 18 GB for 60,000.
+
+Every unit under 40,000 cells in the large build is laid out whole, at
+``Cfg = UBF_LARGE``. A unit above that is to be laid out at a reduced size of
+its own parameters, through a harness in ``syn/pnr`` that sets them. The
+ingress is the only such unit, and it has not been run yet (see Units not laid
+out below).
+
+Running the flow
+----------------
+
+=================================  ===========================================================
+Target                             Result
+=================================  ===========================================================
+``make pnr``                       Every unit of ``PNR_UNITS`` in turn, then the result table
+``make pnr-unit UNIT=<module>``    One unit through the whole flow and the corner timing
+``make gls``                       The proof build's netlist in Icarus, from X, with one test
+=================================  ===========================================================
+
+All three run outside CI. A unit runs with two threads by default
+(``PNR_JOBS``), and its results go to ``$(BUILD)/pnr``. After the flow's last step,
+``syn/pnr/corners.tcl`` reads the routed design with its extracted parasitics
+and writes the worst setup and hold slack of each corner and the number of
+unrouted nets. ``scripts/pnr_report.py`` then prints one row per unit from the
+flow's reports (``synth_stat.txt``, ``5_route_drc.rpt`` and that corner
+report). A missing report, a line it cannot read, negative slack, a DRC
+violation or an unrouted net fails the target.
+
+Configuration
+-------------
+
+``syn/pnr/config.mk`` is the one flow configuration for every unit, and
+``UNIT`` selects the module. It includes ``syn/recipe.mk``, so synthesis and
+the corners are those of ``make synth-unit``:
+
+==========================================  ===============================================================
+Setting                                     Value
+==========================================  ===============================================================
+``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``      ``slang``, ``-noabc``
+``CORNER``, ``CORNERS``                     ``WC``, ``WC BC``
+``WC_LIB_FILES``, ``BC_LIB_FILES``          the platform's NLDM libraries of the corner and the macro
+                                            libraries
+``MACRO_PLACE_HALO``                        ``2 2``
+``GDS_ALLOW_EMPTY``                         ``fake.*``, because the RAM macros have no layout
+``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``    the macros of ``UBF_MACROS``
+``CORE_UTILIZATION``, ``PLACE_DENSITY``     40 %, 0.5
+==========================================  ===============================================================
+
+A unit can carry its own settings in ``syn/pnr/<unit>.mk`` and its own
+harness in ``syn/pnr/<unit>.sv``. ``ubf_register_block`` is such a harness. It
+holds ``ubf_apb_bridge`` and ``ubf_regs`` connected as in ``ubf_top``, so the
+APB side and the register file are laid out together.
+
+Constraints
+-----------
+
+``syn/pnr/constraint.sdc`` applies to every unit. Times are in picoseconds.
+
+==================================  ===========================================================
+Constraint                          Value
+==================================  ===========================================================
+``clk``                             1,667 ps (600 MHz)
+``pclk``                            1,667 ps, asynchronous to ``clk``
+Input delay, every input            333 ps maximum, 83 ps minimum, of the port's own clock
+Output delay, every output          333 ps maximum, 83 ps minimum, of the port's own clock
+``rst_n``, ``presetn``              timed as inputs, with recovery and removal checks
+Clocks                              propagated after clock-tree synthesis
+==================================  ===========================================================
+
+The Register specification allows any ratio between ``pclk`` and ``clk`` and
+names no APB frequency, so the APB side is timed at the core clock. That
+bounds every APB clock up to 600 MHz. Input and output delays are 20 % and 5 %
+of the period. A port then stands for a register in the neighbouring unit
+with 80 % of the cycle left inside this one, and the minimum delay keeps a
+hold check on every port.
+
+The only timing exception is the clock group:
+
+=================================================  ===========================================================
+Exception                                          Reason
+=================================================  ===========================================================
+``set_clock_groups -asynchronous clk pclk``        The clocks are unrelated. Only the APB bridge's stored
+                                                   access and its phase bits cross, the phase bits through
+                                                   ``ubf_sync`` and the access held stable while its
+                                                   request is open (Register specification, APB bridge).
+=================================================  ===========================================================
+
+Results
+-------
+
+``make pnr`` prints one row per unit with the synthesized standard cells
+without macros (as in the Synthesis document), the macros, the worst setup
+and hold slack at each corner after routing with parasitics from OpenRCX, the
+router's DRC count and the unrouted nets.
+
+One unit has been through the flow so far, on a machine shared with other
+jobs. ``make pnr PNR_UNITS=ubf_axi_master`` prints:
+
+=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
+Unit                   Cells     Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
+=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
+``ubf_axi_master``     11,043    0       414.7     27.6     899.3     35.7     0    0         pass
+=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
+
+Slack is in picoseconds. The AXI master meets every pass criterion at both
+corners with no timing exception of its own. The 11,043 cells are those of the
+present recipe, against 6,147 in the unit table of the Synthesis document,
+which was measured with the previous one. The block is 64 x 64 um and ends at
+45 % utilization. The run took two hours, as follows:
+
+==============================  ==========  ===================================================
+Stage                           Time        Notes
+==============================  ==========  ===================================================
+Synthesis and floorplan         1 min
+Placement                       7 min
+Clock tree                      3 min
+Global route                    28 min      19 min of it in pin access
+Detailed route                  81 min      2,071, 126, 35 and 0 violations after the first
+                                            four passes, 4.7 GB peak
+Fill, extraction and reports    2 min
+==============================  ==========  ===================================================
+
+Detailed routing dominates, and pin access alone took 19 minutes, with the
+machine's cores shared among several jobs. Scaled by cell count, which is
+only an estimate, the 30,000-cell IQ demodulator would take about six hours
+at the same load.
+
+Units not laid out
+------------------
+
+The lane, the ingress, the compounding engine, the delay initialization and
+the beam geometry are being redesigned, so their present RTL was not laid
+out. The ingress is the one unit above 40,000 cells (54,251 in the unit
+synthesis table) and will need a harness at a reduced channel count.
+
+The cell counts are those of the unit table of the Synthesis document.
+
+========================  ==============  =================================================
+Unit                      Cells (large)   Status
+========================  ==============  =================================================
+``ubf_lane``              29,012          Not run, being redesigned
+``ubf_ingress``           54,251          Not run, being redesigned, above 40,000 cells
+``ubf_compound``          not measured    Not run, being redesigned
+``ubf_delay_init``        31,683          Not run, being redesigned
+``ubf_beam_geometry``     22,305          Not run, being redesigned
+``ubf_channel_sum``       7,025           Running when this was written
+``ubf_output_writer``     13,038          Queued
+``ubf_register_block``    22,102          Queued, ``ubf_regs`` with ``ubf_apb_bridge``
+``ubf_sequencer``         22,190          Queued
+``ubf_iq_demod``          30,126          Queued
+========================  ==============  =================================================
+
+Known limits
+------------
+
+The platform's fast-corner SIMPLE library names its XOR, XNOR and half-adder
+arcs differently from the slow-corner one, and OpenSTA warns for 28 arcs
+(STA-1111) that it finds no match for them. We have not checked which tables
+it then uses for those arcs at BC. If it falls back to the slow-corner ones,
+the BC hold slack of a path through such a cell is optimistic.
+
+Pins are placed by the flow on all four edges of each block, in no order of
+the top level, so a unit's wire lengths at its ports are not those of the
+assembled chip.
+
+Gate-level check
+----------------
+
+``make gls`` synthesizes the proof build (``ubf_top_proof``, 4 channels, 2
+beams, 2 lanes) with ``syn/config.mk``, as ``make synth SYNTH_BUILD=proof``
+does, and simulates its netlist ``1_2_yosys.v`` in Icarus 13 with the
+platform's typical-corner cell models from ``$FLOW_HOME`` and our own RAM
+macro models in ``dv/macros``. Cell delays are zero. The proof build's
+netlist already takes 20 minutes for 6.5 us of simulated time, so the shipped
+builds (435,000 and 1.2 million cells) were not tried. The testbench ``dv/gls/tb_gls.sv`` is written for Icarus and carries
+its own copies of the port layouts and register addresses.
+
+The simulation starts with every flip-flop and RAM at X. Both resets fall
+before the first clock edge. From the third ``pclk`` edge of the reset on,
+every ``clk`` edge checks that AW and W valid, B and R ready, AR valid and
+``irq_o`` are 0 or 1, and every ``pclk`` edge checks PREADY and PSLVERR. The
+tests then run with the check left on:
+
+========================  ===================================================================
+Test                      Checks
+========================  ===================================================================
+Reset from X              Control outputs known from the reset on
+Register map              Reset values of ID, CONFIG, CTRL, STATUS, IRQ_ENABLE, STATE (IDLE
+                          set, FIRING clear), the counters, error captures and saturation
+                          counts. The read-write fields with two patterns each (eight of the
+                          64 WINDOW entries). Byte strobes, a
+                          descriptor word, and PSLVERR with zero PRDATA for addresses that
+                          the proof build lacks
+Disabled trigger          A trigger with ENABLE clear sets TRIGGER_DISABLED, counts once,
+                          raises ``irq_o`` and clears with STATUS
+One firing                After a core reset alone, one descriptor, AFE strobes with zero
+                          samples, RF mode and a trigger. The line block must be two data
+                          beats of zero at block address + 16 and + 32 and then the header
+                          beat, in INCR bursts of 16 bytes with every strobe set. The header
+                          words, LINE_DONE, LAST_FIRING and STATE.FRAME are computed from the
+                          Interface specification
+========================  ===================================================================
+
+STATE.IDLE and STATE.FIRING are the busy and idle indications that software
+sees, so they are read over APB. The AXI subordinate of the testbench accepts
+every request at once and answers each burst with OKAY.
+
+``make gls`` passes. The netlist has 185,705 standard cells and 14 RAM
+macros, no control output was unknown at any checked edge from the reset on,
+and all four tests passed. Icarus took about 20 minutes for the 6.5 us of
+simulated time on the shared machine.
+
+The testbench also compiles against the RTL in Verilator, where it passed
+with four random initial states. That run is not part of ``make gls``.
