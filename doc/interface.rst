@@ -323,8 +323,9 @@ descriptor of the first angle has ``accumulate`` clear, and its line is a
 plain write. Every later angle has ``accumulate`` set and an angle index one
 above the previous one. The last firing of the frame has ``frame_end`` set,
 which advances the frame number for the next frame. Compounding works in IQ
-and RF mode and at every decimation, and all angles of a line must use the
-same mode, decimation, start depth and range step.
+and RF mode and at every decimation. All angles of a line must use the same
+mode, decimation, start depth and range step, and the same block address, so
+OUTPUT_BASE and OUTPUT_STRIDE may change between frames but not within one.
 
 For an accumulating firing the engine reads the whole line block (header and
 the line's expected data beats) into its read buffer before the writes, adds
@@ -333,25 +334,50 @@ as a plain line. Each 16-bit sample (I, Q or RF) is added on its own with
 saturation to -32,768 and 32,767. A saturated sum sets SATURATED in the
 header.
 
-The stored header decides how the partial sums are used:
+Whether the partial sums count is decided by two things. The header read from
+memory says which line the block holds. The engine also keeps a record of
+every line slot (1,024 of them) that holds the frame number and angle index
+of the last line written to that slot since ``rst_n``, or nothing if no line
+has been. The record is written when a line reaches the engine, plain or
+accumulating, and is not visible to software.
 
 ==========================================================  ==============================================
-Stored header                                               Partial sums
+Record and stored header                                    Partial sums
 ==========================================================  ==============================================
-Same frame number, angle index one below the line's         Used, up to the stored valid length
-Any other frame or angle (also an accumulating angle 0)     Zero, ANGLE_SEQUENCE in the header and STATUS
-Read with an error response                                 Zero, READ_ERROR
+Both give the line's frame number and the angle one below   Used, up to the stored valid length
+Either gives another frame or angle, or the record is       Zero, ANGLE_SEQUENCE in the header and STATUS
+empty (also an accumulating angle 0)
+Header read with an error response                          Zero, READ_ERROR
 ==========================================================  ==============================================
 
 A first angle that was dropped, skipped or reset away therefore never has a
-later angle added to it, and neither has the previous frame. The check cannot
-tell a block that no line wrote, or one written before ``rst_n`` restarted
-the frame number at 0, from a real angle. Software must therefore write the
-first angle of every slot it compounds onto after ``rst_n`` (and before the
-first frame) before an accumulating angle of that slot is triggered. Because the
-frame number advances on the frame-end flag of every trigger, accepted or
-not, a frame that lost any firing to an ignored trigger is never joined by
-the next frame's angles.
+later angle added to it, and neither has the previous frame. The header alone
+cannot tell a real angle from a block that no line wrote since ``rst_n``,
+because the frame number restarts at 0 and an unwritten block reads as frame
+0, angle 0. The record alone cannot tell which block it describes, because
+OUTPUT_BASE and OUTPUT_STRIDE can change between frames. For example, frames
+alternate between two buffers, and before a reset frame 1 wrote angle 0 of
+slot 5 in the second buffer. After the reset frame 0 writes slot 5 in the
+first buffer, and in frame 1 angle 0 of slot 5 is lost. Angle 1 then reads
+the old header (frame 1, angle 0) in the second buffer, but the record gives
+frame 0, so the line is flagged. Because the frame number advances on the
+frame-end flag of every trigger, accepted or not, a frame that lost any
+firing to an ignored trigger is never joined by the next frame's angles.
+
+After ``rst_n`` the engine clears the record with a sweep that writes two
+slots per cycle and takes 512 cycles from the first rising edge of ``clk``
+after the reset is released. During the sweep:
+
+* STATE.IDLE reads 0. STATE.FIRING is not affected.
+* APB accesses complete as at any other time.
+* A trigger is accepted or ignored as at any other time. In the large build
+  the smallest legal W + L (71 periods) is longer than the sweep, so the line
+  of a trigger accepted during the sweep reaches the engine after it. In the
+  small build a line with a short W + L can arrive earlier. Its data go on,
+  but its record, its partial-sum read and its header wait until the sweep
+  ends, so the line is always checked against a cleared record.
+
+Software therefore needs no rule for the first frame after ``rst_n``.
 
 When the line continues, partial-sum beats at or beyond the stored valid
 length count as zero, and the new header carries the smaller of its own

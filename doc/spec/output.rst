@@ -70,7 +70,8 @@ Port                      Dir    Type                       Description
 ``sums_ready_i`` and ``sums_done_i`` are looked at only for accumulating
 lines. Without a compounding engine they are tied to all ones.
 
-``ubf_compound`` (parameter ``Cfg``):
+``ubf_compound`` (parameters ``Cfg`` and ``RecordSlots``, the number of line
+slots in the record, 1,024 unless a proof harness narrows the slots):
 
 ========================  =====  =========================  ==========================================================
 Port                      Dir    Type                       Description
@@ -279,8 +280,8 @@ accumulating line goes through four steps.
    the first one, which holds the header, because the rest of the line will
    not be written.
 3. Partial sums. R beats come back in order. The header beat is checked
-   against the line's frame and angle, and its valid length and flags are
-   kept in the table. Each data beat is written into the read buffer, or zero
+   against the line's frame and angle, and so is the line's slot record (see
+   below). Its valid length and flags are kept in the table. Each data beat is written into the read buffer, or zero
    in its place when the line does not continue, when the beat index is at
    or beyond the stored valid length, or when the beat had an error
    response. ``sums_ready_o[ctx]`` counts the data beats of the line that
@@ -293,6 +294,29 @@ accumulating line goes through four steps.
    header of an accumulating line is issued only with ``sums_done_o`` set,
    and the engine merges the stored header into it on its way out, as the
    Interface specification, section Compounding, gives.
+
+The slot record holds one entry of 21 bits per line slot: a valid bit, the
+16-bit frame number and the 4-bit angle index of the last line that reached
+the engine on that slot since ``rst_n``. Two entries share a word of a
+``ubf_ram_1r1w`` of 512 words of 42 bits, which maps onto four
+``fakeregfile_128x64`` macros. Every line, plain or accumulating, joins a
+four-entry queue of contexts when it opens. The queue is served in line
+order, one line every two cycles: the engine reads the word of the line's
+slot, notes whether the entry holds the line's frame at the previous angle,
+and writes the line's own entry back with the write mask of its half in the
+next cycle, so a read and a write of the RAM never fall in one cycle. Until a
+line has been served, its read is not issued and its header command is not
+taken from the writer. The header hold keeps a context from being released,
+and so reused, with its entry still queued, which is why four entries are
+enough. An accumulating line continues only if both the record and the
+stored header give its frame at the previous angle.
+
+After ``rst_n`` the engine writes zero into every word, one word per cycle,
+before it serves the queue. The sweep takes 512 cycles, counted from the
+first rising edge of ``clk`` after the reset is released, and ``busy_o`` is
+high throughout, so STATE.IDLE reads 0. Lines may open during the sweep and
+wait in the queue. The Interface specification, section Compounding, gives
+what a trigger and an APB access do meanwhile.
 
 The read buffer is a ``ubf_ram_1r1w`` of 256 beats of 128 bits (32 in the
 proof build), used as one queue in line order. Entries of a line that the
@@ -389,6 +413,8 @@ Reset
 
 ``rst_n`` empties every queue, the line table, the hazard records and the
 read buffer, and no line context is released for the lines that were open.
+The slot record is not reset. It is cleared by the sweep that follows the
+reset (section Compounding engine).
 A reset in the middle of a read-add-write leaves AXI with no valid asserted,
 like a reset in a plain write. The subordinate on the AXI link must be reset
 with ``rst_n``, because a burst cut in half cannot be completed by one side
@@ -527,3 +553,7 @@ Known limitations
 
 * The header's valid and expected counts are 16 bits wide, which holds the
   longest legal line (32,768 beats in a large-build IQ line at decimation 1).
+* The frame number is 16 bits wide and wraps. An accumulating angle whose
+  first angle was lost still continues a block if its slot was last written,
+  at the same address, by the previous angle of a frame exactly a multiple of
+  65,536 frames earlier.

@@ -2,12 +2,14 @@
 // pass through. For an accumulating line we read its header and partial sums
 // ahead into the read buffer, once no write to its line slot from an earlier
 // firing is left, and add them to the writer's beats on their way to AXI. The
-// stored header decides whether the sums count, and it is merged into the new
-// header as that goes out.
+// sums count only if both the stored header and our own record of the slot's
+// last line since reset give the line's frame at the previous angle. The
+// stored header is merged into the new header as that goes out.
 module ubf_compound
   import ubf_pkg::*;
 #(
-    parameter ubf_cfg_t Cfg = UBF_LARGE
+    parameter ubf_cfg_t Cfg = UBF_LARGE,
+    parameter int unsigned RecordSlots = 1 << LINE_SLOT_W
 ) (
     input  logic                                                 clk,
     // rst_n also disables the assertions, which Verilator counts as a synchronous use.
@@ -70,6 +72,9 @@ module ubf_compound
   localparam int unsigned FlagSaturated = 5;
   localparam int unsigned FrameLow = 16;
   localparam int unsigned AngleLow = 42;
+  localparam int unsigned RecordWords = RecordSlots / 2;
+  localparam int unsigned RecordAddrW = (RecordWords <= 2) ? 1 : $clog2(RecordWords);
+  localparam int unsigned RecordW = 1 + FRAME_W + ANGLE_W;
 
   typedef struct packed {
     logic [2:0]                 reserved;
@@ -91,6 +96,12 @@ module ubf_compound
   } read_order_t;
 
   typedef logic signed [OUT_SAMPLE_W-1:0] halfword_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [FRAME_W-1:0] frame;
+    logic [ANGLE_W-1:0] angle;
+  } record_t;
 
   // Line table
   logic [CONTEXTS-1:0] open_q;
@@ -118,6 +129,30 @@ module ubf_compound
   tag_t response_tag;
   tag_t command_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Slot record
+  logic record_sweep_q;
+  logic [RecordAddrW-1:0] record_sweep_word_q;
+  logic record_queue_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic record_queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CONTEXT_INDEX_W-1:0] record_queue_ctx;
+  logic [CONTEXTS-1:0] record_pending_q;
+  logic [CONTEXTS-1:0] record_continues_q;
+  logic record_issue;
+  logic record_lookup_q;
+  logic [CONTEXT_INDEX_W-1:0] record_ctx_q;
+  logic [RecordAddrW-1:0] record_word_q;
+  logic record_half_q;
+  logic [1:0][RecordW-1:0] record_rdata;
+  record_t record_found;
+  record_t record_new;
+  logic record_matches;
+  logic record_we;
+  logic [RecordAddrW-1:0] record_waddr;
+  logic [2*RecordW-1:0] record_wdata;
+  logic [2*RecordW-1:0] record_wmask;
 
   // Read issue
   logic read_queue_empty;
@@ -156,6 +191,7 @@ module ubf_compound
   logic return_burst_done;
   logic [CONTEXT_INDEX_W-1:0] return_ctx;
   logic header_matches;
+  logic line_continues;
   logic beat_zero;
   logic [BufferAddrW-1:0] write_pointer_q;
 
@@ -252,6 +288,107 @@ module ubf_compound
   end
 
   // ---------------------------------------------------------------------------
+  // Slot record: frame and angle of the last line on each slot since reset
+  // ---------------------------------------------------------------------------
+
+  if (RecordSlots < 2 || (RecordSlots & (RecordSlots - 1)) != 0) begin : g_record_slots_check
+    $error("ubf_compound: RecordSlots must be a power of two, at least 2");
+  end
+
+  // Two slots share a RAM word
+  function automatic logic [RecordAddrW-1:0] record_word(input logic [LINE_SLOT_W-1:0] slot);
+    return RecordAddrW'((32'(slot) & (RecordSlots - 1)) >> 1);
+  endfunction
+
+  // Every line queues for the record in line order, plain lines too
+  ubf_flop_fifo #(
+      .Depth (CONTEXTS),
+      .data_t(logic [CONTEXT_INDEX_W-1:0])
+  ) u_record_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (line_open_i.valid),
+      .data_i (line_open_i.ctx),
+      .pop_i  (record_issue),
+      .data_o (record_queue_ctx),
+      .empty_o(record_queue_empty),
+      .full_o (record_queue_full)
+  );
+
+  // A lookup reads the slot's word in one cycle and writes it back in the
+  // next, so the RAM never sees a read and a write of one word together.
+  assign record_issue = !record_sweep_q && !record_lookup_q && !record_queue_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_sweep_q <= 1'b1;
+      record_sweep_word_q <= '0;
+      record_lookup_q <= 1'b0;
+      record_ctx_q <= '0;
+      record_word_q <= '0;
+      record_half_q <= 1'b0;
+      record_pending_q <= '0;
+      record_continues_q <= '0;
+    end else begin
+      // Sweep after reset
+      if (record_sweep_q) begin
+        record_sweep_word_q <= record_sweep_word_q + 1'b1;
+        if (32'(record_sweep_word_q) == RecordWords - 1) record_sweep_q <= 1'b0;
+      end
+
+      // Lookup
+      record_lookup_q <= record_issue;
+      if (record_issue) begin
+        record_ctx_q <= record_queue_ctx;
+        record_word_q <= record_word(line_ctx_i[record_queue_ctx].line_slot);
+        record_half_q <= line_ctx_i[record_queue_ctx].line_slot[0];
+      end
+
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (record_lookup_q && record_ctx_q == CONTEXT_INDEX_W'(ctx)) begin
+          record_pending_q[ctx] <= 1'b0;
+          record_continues_q[ctx] <= record_matches;
+        end
+        if (context_opens[ctx]) begin
+          record_pending_q[ctx] <= 1'b1;
+          record_continues_q[ctx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign record_found = record_t'(record_rdata[record_half_q]);
+  assign record_new.valid = 1'b1;
+  assign record_new.frame = line_ctx_i[record_ctx_q].frame;
+  assign record_new.angle = line_ctx_i[record_ctx_q].angle;
+  assign record_matches = record_found.valid && record_found.frame == record_new.frame &&
+      record_new.angle != '0 && record_found.angle == record_new.angle - 1'b1;
+
+  assign record_we = record_sweep_q || record_lookup_q;
+  assign record_waddr = record_sweep_q ? record_sweep_word_q : record_word_q;
+  assign record_wdata = record_sweep_q ? '0 : {record_new, record_new};
+
+  always_comb begin
+    record_wmask = '1;
+    if (!record_sweep_q) record_wmask = record_half_q ? {{RecordW{1'b1}}, {RecordW{1'b0}}} :
+        {{RecordW{1'b0}}, {RecordW{1'b1}}};
+  end
+
+  ubf_ram_1r1w #(
+      .Depth(RecordWords),
+      .Width(2 * RecordW)
+  ) u_record (
+      .clk    (clk),
+      .we_i   (record_we),
+      .waddr_i(record_waddr),
+      .wdata_i(record_wdata),
+      .wmask_i(record_wmask),
+      .re_i   (record_issue),
+      .raddr_i(record_word(line_ctx_i[record_queue_ctx].line_slot)),
+      .rdata_o(record_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
   // Read issue, one accumulating line at a time in line order
   // ---------------------------------------------------------------------------
 
@@ -282,7 +419,8 @@ module ubf_compound
   assign burst_data_beats = burst_cap_q - BurstBeatsW'(issuer_first_q);
   assign buffer_room = (32'(reserved_q) + 32'(burst_data_beats) <= BufferBeats);
 
-  assign issuer_load = !issuer_loaded_q && !read_queue_empty && hazard_q[read_queue_ctx] == '0;
+  assign issuer_load = !issuer_loaded_q && !read_queue_empty && hazard_q[read_queue_ctx] == '0 &&
+      !record_pending_q[read_queue_ctx];
   assign issuer_cancel = issuer_loaded_q && issuer_settle_q == '0 && !issuer_first_q &&
       ended_q[issuer_ctx_q];
   assign read_issue = issuer_loaded_q && issuer_settle_q == '0 && !issuer_cancel &&
@@ -394,6 +532,8 @@ module ubf_compound
       line_ctx_i[return_ctx].angle != '0 &&
       rd_data_i.data[AngleLow+:ANGLE_W] == line_ctx_i[return_ctx].angle - 1'b1;
 
+  assign line_continues = header_matches && record_continues_q[return_ctx];
+
   assign beat_zero = rd_data_i.error || !continues_q[return_ctx] ||
       arrived_q[return_ctx] >= stored_valid_q[return_ctx];
 
@@ -438,8 +578,8 @@ module ubf_compound
         // Header check
         if (return_header && returns) begin
           header_arrived_q[ctx] <= 1'b1;
-          continues_q[ctx] <= header_matches;
-          mismatch_q[ctx] <= !rd_data_i.error && !header_matches;
+          continues_q[ctx] <= line_continues;
+          mismatch_q[ctx] <= !rd_data_i.error && !line_continues;
           stored_valid_q[ctx] <= rd_data_i.data[BeatCountW-1:0];
           stored_flags_q[ctx] <= rd_data_i.data[FlagsLow+:FlagsW];
         end
@@ -521,7 +661,10 @@ module ubf_compound
   assign order_in.header = command_tag.header;
   assign order_in.ctx = command_tag.ctx;
   assign order_in.beats = BurstBeatsW'(wr_cmd_i.len) + 1'b1;
-  assign wr_cmd_ready_o = !command_full && !order_full;
+  // A header waits for its line's record, so no context is released with
+  // its record lookup still queued
+  assign wr_cmd_ready_o = !command_full && !order_full &&
+      !(command_tag.header && record_pending_q[command_tag.ctx]);
 
   ubf_flop_fifo #(
       .Depth (CommandDepth),
@@ -672,11 +815,12 @@ module ubf_compound
       events_o <= '0;
     end else begin
       events_o <= '0;
-      events_o.angle_sequence <= return_header && !rd_data_i.error && !header_matches;
+      events_o.angle_sequence <= return_header && !rd_data_i.error && !line_continues;
     end
   end
 
-  assign busy_o = |open_q || !read_queue_empty || issuer_loaded_q || rd_cmd_valid_o ||
+  assign busy_o = record_sweep_q || !record_queue_empty || record_lookup_q ||
+      |open_q || !read_queue_empty || issuer_loaded_q || rd_cmd_valid_o ||
       !read_order_empty || rd_data_valid_i || !command_empty || !order_empty || stage_valid_q ||
       !output_empty;
 
@@ -757,6 +901,26 @@ module ubf_compound
   open_on_free_context :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_open_i.valid |-> !open_q[line_open_i.ctx]);
+
+  // Record
+  record_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_open_i.valid |-> !record_queue_full);
+
+  record_read_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) record_issue |-> !record_sweep_q);
+
+  read_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue |-> !record_pending_q[issuer_ctx_q]);
+
+  header_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_cmd_valid_i && wr_cmd_ready_o && command_tag.header |->
+      !record_pending_q[command_tag.ctx]);
+
+  release_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_resp_valid_i && response_tag.header |-> !record_pending_q[response_tag.ctx]);
 `endif
 
 endmodule

@@ -65,6 +65,7 @@ module compound_harness
     bit expect_overflow;
     bit expect_mismatch;
     bit expect_continue;
+    bit record_continues;
     logic [2*OUT_SAMPLE_W-1:0] samples[$];
     logic [127:0] beats[$];
     bit got_write_error;
@@ -249,6 +250,12 @@ module compound_harness
   logic [127:0] committed[bit [31:0]];
   bit written_since_reset[bit [31:0]];
 
+  // Frame and angle of the last line opened on each slot since reset
+  int record_frame[int];
+  int record_angle[int];
+  int record_mismatches = 0;
+  int sweeps_checked = 0;
+
   int ready_percent = 100;
   int r_percent = 100;
   int latency_min = 0;
@@ -279,6 +286,7 @@ module compound_harness
     bit [31:0] address;
     int beats;
     int sent;
+    int firing_index;
   } read_t;
 
   burst_t address_queue[$];
@@ -444,6 +452,7 @@ module compound_harness
         read.address = axi_req.ar.addr;
         read.beats = int'(axi_req.ar.len) + 1;
         read.sent = 0;
+        read.firing_index = int'(open_lines[reader].context_value.firing_index);
         read_queue.push_back(read);
         reads_outstanding++;
         if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
@@ -525,12 +534,10 @@ module compound_harness
           axi_resp.r.resp <= AXI_RESP_SLVERR;
           read_errors_sent++;
           begin
+            // The line that issued the burst, noted at its AR
             response_t response;
-            int reader;
-            reader = int'(u_compound.read_order_head.ctx);
             response.address = address;
-            response.firing_index =
-                (reader >= 0) ? int'(open_lines[reader].context_value.firing_index) : -1;
+            response.firing_index = read_queue[0].firing_index;
             read_error_queue.push_back(response);
           end
         end else begin
@@ -663,10 +670,16 @@ module compound_harness
         header_read_errors++;
       end else if (stored_header[31:16] == line.context_value.frame &&
                    line.context_value.angle != 0 &&
-                   stored_header[45:42] == line.context_value.angle - 1'b1) begin
+                   stored_header[45:42] == line.context_value.angle - 1'b1 &&
+                   line.record_continues) begin
         continues = 1;
       end else begin
         mismatch = 1;
+        if (stored_header[31:16] == line.context_value.frame &&
+            line.context_value.angle != 0 &&
+            stored_header[45:42] == line.context_value.angle - 1'b1) begin
+          record_mismatches++;
+        end
       end
       if (continues) continued_lines++;
       if (mismatch) mismatch_lines++;
@@ -764,6 +777,7 @@ module compound_harness
     int decimation;
     int count;
     int start_depth;
+    logic [31:0] base;
   } firing_t;
 
   int sample_style = 0;
@@ -786,13 +800,13 @@ module compound_harness
     line.context_value.line_slot = LINE_SLOT_W'(firing.slot);
     line.context_value.settings.rf_mode = firing.rf_mode;
     line.context_value.settings.decimation = DECIM_W'(firing.decimation);
-    line.context_value.settings.output_base = Base;
+    line.context_value.settings.output_base = firing.base;
     line.context_value.settings.output_stride = Stride;
     line.depths = firing.rf_mode ? firing.count :
         (firing.count + (1 << firing.decimation) - 1) / (1 << firing.decimation);
     bytes_per_depth = Beams * (firing.rf_mode ? 2 : 4);
     line.expected_beats = (line.depths * bytes_per_depth + 15) / 16;
-    line.address = Base + Stride * firing.slot;
+    line.address = firing.base + Stride * firing.slot;
 
     // Full-scale values now and then, so that sums saturate
     for (int depth = 0; depth < line.depths; depth++) begin
@@ -863,6 +877,7 @@ module compound_harness
           sample = '0;
           return;
         end
+        if (depth == 0 && beam == 0) open_record(line);
         value = '0;
         value.valid = 1'b1;
         value.beam = 3'(beam);
@@ -885,6 +900,18 @@ module compound_harness
     sample = '0;
   endtask
 
+  // The record rule of the Interface specification, section Compounding, at
+  // the line's first sample, which opens it at the writer
+  function automatic void open_record(input line_t line);
+    int slot = int'(line.context_value.line_slot);
+    int frame = int'(line.context_value.frame);
+    int angle = int'(line.context_value.angle);
+    line.record_continues = record_frame.exists(slot) && record_frame[slot] == frame &&
+        angle != 0 && record_angle[slot] == angle - 1;
+    record_frame[slot] = frame;
+    record_angle[slot] = angle;
+  endfunction
+
   // Plans read errors on the header or a data beat of an accumulating line
   task automatic plan_read_error(input line_t line, input bit on_header);
     int beat;
@@ -905,6 +932,7 @@ module compound_harness
     value.decimation = decimation;
     value.count = count;
     value.start_depth = 100;
+    value.base = Base;
     return value;
   endfunction
 
@@ -930,11 +958,32 @@ module compound_harness
     read_error_plan.delete();
     read_error_served.delete();
     written_since_reset.delete();
+    record_frame.delete();
+    record_angle.delete();
     rst_n = 1'b1;
     in_reset = 0;
   endtask
 
   always @(posedge clk) after_reset <= !rst_n;
+
+  // The record sweep takes 512 cycles after every reset, and no read and no
+  // header leaves the engine before it is over
+  localparam int unsigned SweepCycles = 512;
+  int since_reset = 0;
+  int lines_in_sweep = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+    end else begin
+      since_reset <= since_reset + 1;
+      if (since_reset < SweepCycles) begin
+        if (rd_cmd_valid) fail("read command during the record sweep");
+        if (wr_cmd_valid && wr_cmd.tag[12]) fail("header command during the record sweep");
+        if (line_open.valid) lines_in_sweep++;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Phases
@@ -1130,6 +1179,84 @@ module compound_harness
     wait_idle("reset");
   endtask
 
+  // Slot record: the sweep length, lines that open during the sweep, an
+  // accumulating angle onto a matching header from before the reset, and two
+  // buffers of one slot where the other buffer holds a matching header
+  task automatic phase_record();
+    localparam logic [31:0] OtherBase = Base + 32'h0100_0000;
+    line_t line;
+    firing_t value;
+    int busy_cycles;
+    int frame_before;
+    ready_percent = 80;
+    r_percent = 80;
+    latency_min = 1;
+    latency_max = 200;
+    read_latency_min = 1;
+    read_latency_max = 200;
+
+    // Sweep alone
+    apply_reset(3);
+    busy_cycles = 0;
+    do begin
+      @(negedge clk);
+      busy_cycles++;
+    end while (compound_busy && busy_cycles < 4 * SweepCycles);
+    if (busy_cycles != SweepCycles)
+      fail($sformatf("busy for %0d cycles after reset, the sweep takes %0d", busy_cycles,
+                     SweepCycles));
+    sweeps_checked++;
+
+    // Lines that open during the sweep, a first angle and two that continue it
+    apply_reset(3);
+    for (int angle = 0; angle < 3; angle++) begin
+      line = make_line(firing(10, frame_number, angle, angle != 0, 0, 2, 20));
+      line.expect_continue = (angle != 0);
+      send_line(line, 0, 0, angle == 0);
+    end
+    frame_number++;
+    wait_idle("record sweep");
+
+    // Before the reset: slot 11 gets angle 0 of a frame, and slot 12 angle 0
+    // in the other buffer
+    frame_before = frame_number;
+    line = make_line(firing(11, frame_before, 0, 0, 0, 1, 30));
+    send_line(line, 0, 0);
+    value = firing(12, frame_before, 0, 0, 1, 0, 30);
+    value.base = OtherBase;
+    line = make_line(value);
+    send_line(line, 0, 0);
+    wait_idle("record before reset");
+    apply_reset(3);
+
+    // The same frame at angle 1 finds a matching header but no record, and
+    // angle 2 continues the flagged line
+    for (int angle = 1; angle < 3; angle++) begin
+      line = make_line(firing(11, frame_before, angle, 1, 0, 1, 30));
+      line.expect_mismatch = (angle == 1);
+      line.expect_continue = (angle == 2);
+      send_line(line, 0, 0);
+    end
+
+    // Slot 12: a whole frame in the first buffer, then the frame of the old
+    // header in the other buffer loses its angle 0
+    for (int angle = 0; angle < 2; angle++) begin
+      line = make_line(firing(12, frame_before - 1, angle, angle != 0, 1, 0, 30));
+      line.expect_continue = (angle != 0);
+      send_line(line, 0, 0);
+    end
+    for (int angle = 1; angle < 3; angle++) begin
+      value = firing(12, frame_before, angle, 1, 1, 0, 30);
+      value.base = OtherBase;
+      line = make_line(value);
+      line.expect_mismatch = (angle == 1);
+      line.expect_continue = (angle == 2);
+      send_line(line, 0, 0);
+    end
+    frame_number++;
+    wait_idle("record");
+  endtask
+
   // Back-to-back compounding onto one slot at decimation 1 with the smallest
   // W + L between lines, 2 us write and read latency and one 2,048-cycle stall
   task automatic phase_sizing();
@@ -1196,6 +1323,8 @@ module compound_harness
     end
     phase_reset();
     $display("[%s] cycle %0d: reset done, %0d lines checked", Name, cycle, lines_checked);
+    phase_record();
+    $display("[%s] cycle %0d: record done, %0d lines checked", Name, cycle, lines_checked);
 
     // Every case must have happened
     if (lines_checked + 1 != lines_started) begin
@@ -1214,6 +1343,8 @@ module compound_harness
     if (hazard_holds == 0) fail("no read held by the hazard");
     if (buffer_full_cycles == 0) fail("read buffer never full");
     if (truncated_continues == 0) fail("no continued line after a truncated angle");
+    if (record_mismatches < 2) fail("record never refused a matching header");
+    if (lines_in_sweep == 0 || sweeps_checked == 0) fail("record sweep not covered");
     if (max_reads_outstanding < 8) fail($sformatf("at most %0d reads outstanding", max_reads_outstanding));
     for (int mode = 0; mode < 2; mode++) begin
       for (int decimation = 0; decimation < 4; decimation++) begin
@@ -1232,6 +1363,8 @@ module compound_harness
         Name, reads_checked, hazard_holds, read_errors_sent, header_read_errors, write_errors_sent,
         buffer_full_cycles, max_reads_outstanding);
     $display("[%s] peak FIFO %0d beats, sizing peak %0d beats", Name, peak_fifo, sizing_peak_fifo);
+    $display("[%s] %0d matching headers refused by the record, %0d lines opened during a sweep",
+             Name, record_mismatches, lines_in_sweep);
     failures_o = failures;
     checks_o = lines_checked;
     done_o = 1;
