@@ -341,20 +341,21 @@ of the last line written to that slot since ``rst_n``, or nothing if no line
 has been. The record is written when a line reaches the engine, plain or
 accumulating, and is not visible to software.
 
-==========================================================  ==============================================
-Record and stored header                                    Partial sums
-==========================================================  ==============================================
-Both give the line's frame number and the angle one below   Used, up to the stored valid length
-Either gives another frame or angle, or the record is       Zero, ANGLE_SEQUENCE in the header and STATUS
-empty (also an accumulating angle 0)
-Header read with an error response                          Zero, READ_ERROR
-==========================================================  ==============================================
+==============================================================  ==============================================
+Record and stored header                                        Partial sums
+==============================================================  ==============================================
+Both give the line's frame number and the angle one below       Used, up to the stored valid length
+Either gives another frame or angle, or the record is empty     Zero, ANGLE_SEQUENCE in the header and STATUS
+Header read with an error response                              Zero, READ_ERROR
+==============================================================  ==============================================
+
+An accumulating angle 0 never continues.
 
 A first angle that was dropped, skipped or reset away therefore never has a
 later angle added to it, and neither has the previous frame. The header alone
 cannot tell a real angle from a block that no line wrote since ``rst_n``,
-because the frame number restarts at 0 and an unwritten block reads as frame
-0, angle 0. The record alone cannot tell which block it describes, because
+because such a block holds whatever was there before, and the frame number
+restarts at 0. The record alone cannot tell which block it describes, because
 OUTPUT_BASE and OUTPUT_STRIDE can change between frames. For example, frames
 alternate between two buffers, and before a reset frame 1 wrote angle 0 of
 slot 5 in the second buffer. After the reset frame 0 writes slot 5 in the
@@ -377,7 +378,8 @@ after the reset is released. During the sweep:
   but its record, its partial-sum read and its header wait until the sweep
   ends, so the line is always checked against a cleared record.
 
-Software therefore needs no rule for the first frame after ``rst_n``.
+Software therefore need not write the first angle of every slot after
+``rst_n`` before it compounds.
 
 When the line continues, partial-sum beats at or beyond the stored valid
 length count as zero, and the new header carries the smaller of its own
@@ -391,7 +393,7 @@ Field                                      Value
 Valid data beats                           Own count, or the smaller of own and stored when continuing
 OVERFLOW, WRITE_ERROR, WINDOW_ERROR        Own flag, ORed with the stored flag when continuing
 READ_ERROR                                 A read of this line had an error, ORed as above
-ANGLE_SEQUENCE                             The stored header did not continue the frame, ORed as above
+ANGLE_SEQUENCE                             The record or the stored header did not continue the frame, ORed as above
 SATURATED                                  A sum of this line saturated, ORed as above
 Other fields                               As for a plain line
 =========================================  ==========================================================

@@ -303,8 +303,10 @@ the engine on that slot since ``rst_n``. Two entries share a word of a
 four-entry queue of contexts when it opens. The queue is served in line
 order, one line every two cycles: the engine reads the word of the line's
 slot, notes whether the entry holds the line's frame at the previous angle,
-and writes the line's own entry back with the write mask of its half in the
-next cycle, so a read and a write of the RAM never fall in one cycle. Until a
+and in the next cycle writes the word back with the line's own entry in its
+half, so a read and a write of the RAM never fall in one cycle. The write
+mask is held at all ones, because a mask net that reaches all four macros is
+far too slow before placement. Until a
 line has been served, its read is not issued and its header command is not
 taken from the writer. The header hold keeps a context from being released,
 and so reused, with its entry still queued, which is why four entries are
@@ -468,22 +470,34 @@ to three interleaved slots in every mode and decimation with error responses
 on R (data and header beats) and B; a lost first angle, an accumulating angle
 0 and sixteen angles on one slot; lines three times longer
 than the read buffer under 1,200-cycle read latency; a first angle cut by
-overflow followed by two angles; the sizing case (large build); and ``rst_n``
+overflow followed by two angles; the sizing case (large build); ``rst_n``
 in the middle of a read-add-write, followed by an angle of a new frame onto
-the block from before the reset. It is run with ``make unit UNIT=compound BUILD=<folder>``.
+the block from before the reset; and the slot record. The record phase
+checks that ``busy_o`` stays high for exactly the 512 cycles of the sweep,
+sends three angles of one slot from the first cycle after a reset (they open
+during the sweep), and after another reset sends an accumulating angle onto a
+block whose header from before the reset matches its frame and previous
+angle, and the lost first angle of a frame in the second of two buffers of
+one slot whose old header matches. Both must be flagged ANGLE_SEQUENCE and
+the angle after each must continue. A monitor checks after every reset that
+no read and no header leaves the engine during the sweep. The scoreboard
+keeps its own record of the last line opened on each slot since reset. It is
+run with ``make unit UNIT=compound BUILD=<folder>``.
 
 =========================================================  ========  ========
 Result                                                     Large     Small
 =========================================================  ========  ========
-Lines checked (accumulating)                               116 (68)  162 (104)
-Lines that continued their frame                           63        96
-Lines flagged ANGLE_SEQUENCE                               3         3
-Lines with a saturated sum                                 31        28
+Lines checked (accumulating)                               127 (75)  173 (111)
+Lines that continued their frame                           68        101
+Lines flagged ANGLE_SEQUENCE                               5         5
+Matching stored headers refused by the slot record         2         2
+Lines opened during a record sweep                         9         12
+Lines with a saturated sum                                 32        28
 Angles that kept a shorter stored valid length             2         2
-Reads checked against earlier writes                       898       756
-Lines whose read was held by the hazard                    55        67
+Reads checked against earlier writes                       910       766
+Lines whose read was held by the hazard                    60        76
 R error beats (on headers)                                 4 (2)     10 (5)
-Cycles with a read waiting for read-buffer room            57,966    80,821
+Cycles with a read waiting for read-buffer room            57,746    80,714
 Most reads outstanding                                     16        16
 Sizing phase peak FIFO occupancy (beats), no overflow      483       not run
 =========================================================  ========  ========

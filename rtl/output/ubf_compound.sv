@@ -151,8 +151,7 @@ module ubf_compound
   logic record_matches;
   logic record_we;
   logic [RecordAddrW-1:0] record_waddr;
-  logic [2*RecordW-1:0] record_wdata;
-  logic [2*RecordW-1:0] record_wmask;
+  logic [1:0][RecordW-1:0] record_wdata;
 
   // Read issue
   logic read_queue_empty;
@@ -315,8 +314,10 @@ module ubf_compound
       .full_o (record_queue_full)
   );
 
-  // A lookup reads the slot's word in one cycle and writes it back in the
-  // next, so the RAM never sees a read and a write of one word together.
+  // A lookup reads the slot's word in one cycle and writes the whole word back
+  // in the next, so the RAM never sees a read and a write of one word
+  // together. The write mask stays constant, because a mask net that reaches
+  // every macro of the RAM is far too slow before placement.
   assign record_issue = !record_sweep_q && !record_lookup_q && !record_queue_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -366,12 +367,11 @@ module ubf_compound
 
   assign record_we = record_sweep_q || record_lookup_q;
   assign record_waddr = record_sweep_q ? record_sweep_word_q : record_word_q;
-  assign record_wdata = record_sweep_q ? '0 : {record_new, record_new};
 
   always_comb begin
-    record_wmask = '1;
-    if (!record_sweep_q) record_wmask = record_half_q ? {{RecordW{1'b1}}, {RecordW{1'b0}}} :
-        {{RecordW{1'b0}}, {RecordW{1'b1}}};
+    record_wdata = record_rdata;
+    record_wdata[record_half_q] = record_new;
+    if (record_sweep_q) record_wdata = '0;
   end
 
   ubf_ram_1r1w #(
@@ -382,7 +382,7 @@ module ubf_compound
       .we_i   (record_we),
       .waddr_i(record_waddr),
       .wdata_i(record_wdata),
-      .wmask_i(record_wmask),
+      .wmask_i('1),
       .re_i   (record_issue),
       .raddr_i(record_word(line_ctx_i[record_queue_ctx].line_slot)),
       .rdata_o(record_rdata)
