@@ -88,14 +88,17 @@ def ser_db(reference, value):
     return math.inf if error == 0 else 10 * math.log10(float(np.sum(reference ** 2)) / error)
 
 
-def compound(build, outcome, blocks, ring, faults):
+def compound(build, outcome, blocks, ring, faults, stored=None):
     """Turn the per-firing line blocks into the blocks memory holds after each firing.
 
     Each block gets the compounded real values, the bit-exact twin's values, a mask of
     the samples whose value the rules define, and its final header. The outcome's
-    STATUS bits and counts are updated with the compounding and bus events.
+    STATUS bits and counts are updated with the compounding and bus events. `stored`
+    holds the blocks that memory kept from before the last reset, by address, and is
+    updated in place. The slot record starts empty, as after the sweep.
     """
-    stored = {}
+    stored = {} if stored is None else stored
+    record = {}
     for order, block in enumerate(blocks):
         fault = faults.get(order, LineFaults())
         firing = block.firing
@@ -118,11 +121,14 @@ def compound(build, outcome, blocks, ring, faults):
         defined = np.ones(beat.shape, dtype=bool)
         block.alone = None
         previous = stored.get(block.address)
+        recorded = record.get(desc.line_slot)
+        record[desc.line_slot] = (firing.frame, desc.angle)
 
         if desc.accumulate:
             continues = (previous is not None and not fault.header_read_error
                          and previous.frame == firing.frame and desc.angle > 0
-                         and previous.angle == desc.angle - 1)
+                         and previous.angle == desc.angle - 1
+                         and recorded == (firing.frame, desc.angle - 1))
             if fault.header_read_error:
                 flags |= FLAG_READ_ERROR
             elif not continues:
@@ -217,9 +223,24 @@ class CompoundCase(Case):
     faults: dict = field(default_factory=dict)
     bus: list = field(default_factory=list)
     captures: list = field(default_factory=list)
+    before: object = None
+    reset_trigger: object = None
+    sweep_trigger: object = None
 
     def finish(self, build, outcome, blocks, ring):
-        blocks = compound(build, outcome, blocks, ring, self.faults)
+        stored = {}
+        self.before_run = None
+        if self.before is not None:
+            # Memory keeps the blocks of the run before the core reset
+            self.before_run = run_case(self.before, build)
+            stored = self.before.stored
+        if self.reset_trigger is not None:
+            # Fired in the first cycle after the reset, with ENABLE clear
+            if self.descriptors[self.reset_trigger].frame_end:
+                raise ValueError("the trigger after the reset must not end a frame")
+            outcome.flag("TRIGGER_DISABLED")
+        self.stored = stored
+        blocks = compound(build, outcome, blocks, ring, self.faults, stored)
         worst = min((ser_db(np.concatenate([b.in_phase[b.defined], b.quadrature[b.defined]]),
                             np.concatenate([b.exact[0][b.defined], b.exact[1][b.defined]]))
                      for b in blocks), default=math.inf)
@@ -231,6 +252,9 @@ class CompoundCase(Case):
         return blocks
 
     def write_extra(self, out, blocks, exact):
+        if self.before_run is not None:
+            from make_case import write_case
+            write_case(out / "before", self.before, *self.before_run, exact)
         write_expected(out / "expected.txt", blocks)
         if exact:
             write_expected(out / "exact.txt", blocks, exact=True)
@@ -253,13 +277,38 @@ class CompoundCase(Case):
                 else:
                     kind, period, cycles = action
                     file.write(f"{kind} {period} {cycles}\n")
+            if self.reset_trigger is not None:
+                file.write(f"RESET_TRIGGER {self.reset_trigger}\n")
+            if self.sweep_trigger is not None:
+                file.write(f"SWEEP_TRIGGER {self.sweep_trigger}\n")
         with open(out / "status.txt", "a") as file:
             for kind, address, firing in self.captures:
                 file.write(f"CAPTURE {kind} {address:08x} {firing}\n")
 
 
+def run_case(case, build):
+    """Sequencer, samples and compounded blocks of a case that runs before a core reset,
+    as make_case does for a named case."""
+    from beamformer import dc_removal, load_interp_table
+    from line_block import line_block
+    from make_case import attach_physical, check_timeline
+    from sequencer import run_sequencer
+
+    check_timeline(case)
+    outcome = run_sequencer(build, case.setup, case.timeline)
+    attach_physical(case, outcome.firings)
+    samples = case.samples()
+    ring = dc_removal(samples, case.dc_shift)
+    table = load_interp_table()
+    blocks = [line_block(build, firing, ring, table) for firing in outcome.firings]
+    if any(block.clipped for block in blocks):
+        raise ValueError("an output of the case saturates, lower its gain")
+    blocks = case.finish(build, outcome, blocks, ring)
+    return outcome, samples, blocks
+
+
 def self_check(check, generate):
-    """The compounded blocks of two cases against sums rebuilt from the plain lines."""
+    """Compounded blocks against sums rebuilt from the plain lines, and the slot record."""
     from line_block import line_block
     from beamformer import dc_removal, load_interp_table
 
@@ -291,3 +340,19 @@ def self_check(check, generate):
     own = line_block(case.build, blocks[2].firing, ring, table)
     check(np.array_equal(blocks[2].in_phase, own.in_phase),
           "compounding: the line after ANGLE_SEQUENCE holds its own samples only")
+
+    # Across a core reset the slot record refuses a matching header from before it
+    for name, expected in (("compound_stale_header", [FLAG_ANGLE_SEQUENCE, FLAG_ANGLE_SEQUENCE]),
+                           ("compound_ping_pong", [0, 0, FLAG_ANGLE_SEQUENCE])):
+        case, outcome, samples, blocks = generate(name, "large")
+        flags = [block.header[2] & FLAGS for block in blocks]
+        flagged = next(k for k, flag in enumerate(flags) if flag)
+        before = case.before_run[2]
+        stale = any(old.address == blocks[flagged].address
+                    and (old.header[0] >> 16) == blocks[flagged].firing.frame
+                    and ((old.header[1] >> 10) & 0xF) == blocks[flagged].firing.descriptor.angle - 1
+                    for old in before)
+        ring = dc_removal(samples, case.dc_shift)
+        own = line_block(case.build, blocks[flagged].firing, ring, load_interp_table())
+        check(flags == expected and stale and np.array_equal(blocks[flagged].in_phase, own.in_phase),
+              f"compounding: {name} flags the angle after the reset and keeps its own samples")

@@ -7,7 +7,8 @@ from cases import (FIRST_TRIGGER, PROBE, Scatterers, _finish, base_settings, bea
                    enable, fit_lag, focused_descriptor)
 from compound import ANGLES, CompoundCase, LineFaults, data_burst
 from echo import PlaneWaveTransmit
-from formats import BEAT_BYTES, CTRL_ENABLE, REG_CTRL, Descriptor
+from formats import (BEAT_BYTES, CTRL_ENABLE, CTRL_SHADOW_COMMIT, REG_CTRL, REG_ELEMENT_PITCH,
+                     REG_OUTPUT_BASE, Descriptor)
 from sequencer import INIT_PERIODS
 
 # Descriptors of a frame start here, one per angle
@@ -302,6 +303,109 @@ def compound_reset(build):
     return _finish(case, end)
 
 
+# Cases across a core reset. The run before the reset is a case of its own, and
+# memory keeps its blocks. The testbench writes the main case's descriptors
+# before the reset, because the table is not reset, and its registers after it.
+
+def _stale_before(build, base=0x1000_0000):
+    """Angle 0 of frame 0 on slot 0, the block that the main run finds after the reset."""
+    settings = base_settings(decimation=2, gain_shift=3, base=base)
+    case = _new(build, settings, 60)
+    frame = Frame(case, settings, steering(3), 120, 128)
+    enable(case)
+    end = frame.fire(case, 0, FIRST_TRIGGER)
+    case.scatterers = _speckle(61) + _points(build, settings)
+    return _finish(case, end)
+
+
+def compound_stale_header(build):
+    """After the reset, angle 1 of frame 0 finds the header of angle 0 of frame 0 from
+    before the reset. The slot record is empty, so the line is flagged ANGLE_SEQUENCE and
+    holds its own samples only. Angle 2 then continues it."""
+    settings = base_settings(decimation=2, gain_shift=3)
+    case = _new(build, settings, 62)
+    frame = Frame(case, settings, steering(3), 120, 128)
+    enable(case)
+    period = frame.fire(case, 1, FIRST_TRIGGER)
+    period = frame.fire(case, 2, period)
+    case.scatterers = _speckle(63) + _points(build, settings)
+    case.before = _stale_before(build)
+    return _finish(case, period)
+
+
+def _switch_base(case, base, period):
+    """Move OUTPUT_BASE to the other buffer for the firings after `period`."""
+    case.write(REG_OUTPUT_BASE, base, period)
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_SHADOW_COMMIT, period + 4)
+    return period + 10
+
+
+PING = 0x1000_0000
+PONG = 0x2000_0000
+
+
+def _ping_pong_before(build):
+    """Frame 0 whole in the first buffer, then angle 0 of frame 1 in the second."""
+    settings = base_settings(decimation=2, gain_shift=3, base=PING)
+    case = _new(build, settings, 64)
+    frame = Frame(case, settings, steering(2, 5.0), 120, 128)
+    enable(case)
+    period = _run_frame(case, frame, FIRST_TRIGGER)
+    period = _switch_base(case, PONG, period)
+    period = frame.fire(case, 0, period)
+    case.scatterers = _speckle(65) + _points(build, settings)
+    return _finish(case, period)
+
+
+def compound_ping_pong(build):
+    """Frames alternate between two buffers. After the reset frame 0 is whole in the first
+    buffer, and angle 0 of frame 1 is lost to a trigger overrun. Angle 1 finds the header
+    of angle 0 of frame 1 from before the reset in the second buffer, but the slot record
+    gives frame 0, so the line is flagged and holds its own samples only."""
+    settings = base_settings(decimation=2, gain_shift=3, base=PING)
+    case = _new(build, settings, 66)
+    frame = Frame(case, settings, steering(2, 5.0), 120, 128)
+    enable(case)
+    period = _run_frame(case, frame, FIRST_TRIGGER)
+    # The lost trigger falls in the last step period of frame 0
+    case.trigger(period - 1, frame.indices[0], frame.transmits[0])
+    period = _switch_base(case, PONG, period + 2)
+    period = frame.fire(case, 1, period)
+    case.scatterers = _speckle(67) + _points(build, settings)
+    case.before = _ping_pong_before(build)
+    return _finish(case, period)
+
+
+# The trigger during the sweep lands this many periods after period 0
+SWEEP_PERIOD = 8
+
+
+def compound_sweep_trigger(build):
+    """A trigger in the first cycle after the reset, with ENABLE clear, is ignored. After
+    the reset only ELEMENT_PITCH and CTRL are written before the strobes start, so a
+    trigger of angle 1 is accepted during the record sweep with the reset settings
+    (block at address 0, zero weights). It finds the header of angle 0 from before the
+    reset at address 0, is flagged and holds zeros. Once the settings are written, a
+    first angle and two accumulating angles follow on the same block."""
+    settings = base_settings(decimation=2, gain_shift=3, base=0)
+    case = _new(build, settings, 68)
+    case.setup.clear()
+    frame = Frame(case, settings, steering(3), 120, 128)
+    case.write(REG_ELEMENT_PITCH, settings.element_pitch)
+    enable(case)
+    case.reset_trigger = frame.indices[1]
+    case.sweep_trigger = SWEEP_PERIOD
+    period = frame.fire(case, 1, SWEEP_PERIOD)
+    period = max(period, 40)
+    period = case.write_settings(settings, period)
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_SHADOW_COMMIT, period)
+    period = max(period + 10, FIRST_TRIGGER)
+    period = _run_frame(case, frame, period)
+    case.scatterers = _speckle(69) + _points(build, settings)
+    case.before = _stale_before(build, base=0)
+    return _finish(case, period)
+
+
 COMPOUND_CASES = {
     "compound_points": compound_points,
     "compound_speckle": compound_speckle,
@@ -317,4 +421,7 @@ COMPOUND_CASES = {
     "compound_drain": compound_drain,
     "compound_throughput": compound_throughput,
     "compound_reset": compound_reset,
+    "compound_stale_header": compound_stale_header,
+    "compound_ping_pong": compound_ping_pong,
+    "compound_sweep_trigger": compound_sweep_trigger,
 }

@@ -89,7 +89,8 @@ function automatic void load_compound_expected(input string path);
 endfunction
 
 // bus.txt: "STALL_WRITES|STALL <period> <cycles>" and
-// "WRITE_ERROR|READ_ERROR <low> <high> <resp> <skip>"
+// "WRITE_ERROR|READ_ERROR <low> <high> <resp> <skip>", and for a case across a
+// core reset "RESET_TRIGGER <index>" and "SWEEP_TRIGGER <period>"
 typedef struct {
   longint unsigned period;
   bit all_channels;
@@ -189,6 +190,9 @@ function automatic void load_bus(input string path);
                   plan.depth_bytes, plan.beats) != 5)
         fail($sformatf("%s: bad LINE line", path));
       if ($test$plusargs("rates")) line_plans.push_back(plan);
+    end else if (kind == "RESET_TRIGGER" || kind == "SWEEP_TRIGGER") begin
+      int unsigned value;
+      if ($fscanf(fd, "%d", value) != 1) fail($sformatf("%s: bad %s line", path, kind));
     end else if (kind == "WRITE_ERROR" || kind == "READ_ERROR") begin
       logic [AXI_ADDR_W-1:0] low;
       logic [AXI_ADDR_W-1:0] high;
@@ -202,6 +206,37 @@ function automatic void load_bus(input string path);
                skip);
     end else begin
       fail($sformatf("%s: unexpected token %s", path, kind));
+    end
+  end
+  $fclose(fd);
+endfunction
+
+// The trigger in the first cycle after the core reset, and the period of the
+// trigger that must fall in the record sweep
+bit reset_trigger_set;
+int unsigned reset_trigger_index;
+bit sweep_trigger_set;
+longint unsigned sweep_trigger_period;
+
+function automatic void load_reset_plan(input string path);
+  int fd;
+  string kind;
+  string rest;
+  reset_trigger_set = 1'b0;
+  sweep_trigger_set = 1'b0;
+  fd = open_file(path);
+  while ($fscanf(
+      fd, "%s", kind
+  ) == 1) begin
+    if (kind == "RESET_TRIGGER") begin
+      if ($fscanf(fd, "%d", reset_trigger_index) != 1) fail($sformatf("%s: bad %s line", path, kind));
+      reset_trigger_set = 1'b1;
+    end else if (kind == "SWEEP_TRIGGER") begin
+      if ($fscanf(fd, "%d", sweep_trigger_period) != 1)
+        fail($sformatf("%s: bad %s line", path, kind));
+      sweep_trigger_set = 1'b1;
+    end else begin
+      void'($fgets(rest, fd));
     end
   end
   $fclose(fd);
@@ -366,9 +401,34 @@ task automatic check_blocks_in_turn(input int unsigned stop_after, ref int unsig
   end
 endtask
 
-// The setup goes in before the timebase starts, so period 0 carries sample 0
-task automatic start_case_traffic(input string dir);
-  apply_setup({dir, "/setup.txt"});
+// Setup writes to the descriptor table only, or to the registers only
+task automatic apply_setup_part(input string path, input bit descriptors);
+  int fd;
+  string token;
+  logic [31:0] addr;
+  logic [31:0] data;
+  int unsigned writes;
+  fd = open_file(path);
+  writes = 0;
+  while ($fscanf(
+      fd, "%s", token
+  ) == 1) begin
+    if (token != "W" || $fscanf(fd, "%h %h", addr, data) != 2)
+      fail($sformatf("%s: bad line after %0d writes", path, writes));
+    if ((addr >= 32'(REG_DESCRIPTOR0)) == descriptors) begin
+      u_apb.write(APB_ADDR_W'(addr), data);
+      writes++;
+    end
+  end
+  $fclose(fd);
+  $display("setup: %0d %s writes", writes, descriptors ? "descriptor" : "register");
+endtask
+
+// The setup goes in before the timebase starts, so period 0 carries sample 0.
+// After a core reset between two runs the descriptors are already in place.
+task automatic start_case_traffic(input string dir, input bit registers_only = 1'b0);
+  if (registers_only) apply_setup_part({dir, "/setup.txt"}, 1'b0);
+  else apply_setup({dir, "/setup.txt"});
   u_afe.start();
   fork
     run_triggers();
@@ -410,6 +470,33 @@ task automatic reset_in_read_add_write();
   u_apb.expect_read(REG_STATUS, 32'h0);
   u_apb.expect_read(REG_CTRL, 32'h0);
   wait_idle(50);
+  u_memory.clear_statistics();
+endtask
+
+// Quiesce, then reset the core with the memory model, whose contents stay.
+// A trigger may come in the first cycle after the reset, with ENABLE clear.
+localparam int unsigned SweepCycles = 512;
+longint unsigned reset_release_cycle = 0;
+
+task automatic reset_between_runs();
+  u_apb.write(REG_CTRL, 32'h0);
+  wait_idle(50);
+  #(ClkHalfPs / 3) rst_n = 1'b0;
+  trigger <= 1'b0;
+  u_afe.running = 1'b0;
+  wait_cycles(12);
+  @(posedge clk);
+  #(ClkHalfPs / 2) rst_n = 1'b1;
+  reset_release_cycle = cycle;
+  if (reset_trigger_set) begin
+    trigger <= 1'b1;
+    trigger_index <= FIRING_INDEX_W'(reset_trigger_index);
+    @(posedge clk);
+    trigger <= 1'b0;
+    $display("trigger of descriptor %0d in the first cycle after the core reset",
+             reset_trigger_index);
+  end
+  wait_bridge_ready();
   u_memory.clear_statistics();
 endtask
 
@@ -469,8 +556,35 @@ function automatic void print_rates();
 endfunction
 
 // A compounded model case. +reset_line=N resets the core in the read-add-write
-// of line N and then runs the whole case again from its setup.
+// of line N and then runs the whole case again from its setup. A case with a
+// before/ folder runs that case first, then resets the core between the two.
 task automatic run_compound(input string dir);
+  int fd;
+  fd = $fopen({dir, "/before/expected.txt"}, "r");
+  if (fd == 0) begin
+    run_compound_case(dir, 1'b0);
+    return;
+  end
+  $fclose(fd);
+  $display("case %s: run before the core reset", dir);
+  run_compound_case({dir, "/before"}, 1'b0);
+  load_reset_plan({dir, "/bus.txt"});
+  apply_setup_part({dir, "/setup.txt"}, 1'b1);
+  reset_between_runs();
+  $display("case %s: run after the core reset", dir);
+  run_compound_case(dir, 1'b1);
+  if (sweep_trigger_set) begin
+    longint unsigned edge_index;
+    edge_index = period_cycle(sweep_trigger_period) + 4;
+    if (edge_index - reset_release_cycle >= SweepCycles)
+      fail($sformatf("trigger of period %0d came %0d cycles after the reset, after the sweep",
+                     sweep_trigger_period, edge_index - reset_release_cycle));
+    $display("trigger of period %0d came %0d cycles after the reset, during the sweep",
+             sweep_trigger_period, edge_index - reset_release_cycle);
+  end
+endtask
+
+task automatic run_compound_case(input string dir, input bit registers_only);
   longint unsigned last_period;
   int unsigned drain_periods;
   int unsigned reset_line;
@@ -481,6 +595,9 @@ task automatic run_compound(input string dir);
   void'($value$plusargs("reset_line=%d", reset_line));
 
   u_afe.load({dir, "/afe.txt"});
+  timeline.delete();
+  firing_period.delete();
+  truncated_seen = 1'b0;
   load_timeline({dir, "/timeline.txt"});
   load_compound_expected({dir, "/expected.txt"});
   load_bus({dir, "/bus.txt"});
@@ -504,7 +621,7 @@ task automatic run_compound(input string dir);
     truncated_seen = 1'b0;
     $display("case %s: run again after the reset", dir);
   end
-  start_case_traffic(dir);
+  start_case_traffic(dir, registers_only);
   check_blocks_in_turn(blocks.size(), headers_seen);
 
   last_period = 0;
