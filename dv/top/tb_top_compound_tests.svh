@@ -421,7 +421,8 @@ task automatic apply_setup_part(input string path, input bit descriptors);
     end
   end
   $fclose(fd);
-  $display("setup: %0d %s writes", writes, descriptors ? "descriptor" : "register");
+  if (descriptors) $display("setup: %0d descriptor writes", writes);
+  else $display("setup: %0d register writes", writes);
 endtask
 
 // The setup goes in before the timebase starts, so period 0 carries sample 0.
