@@ -520,6 +520,11 @@ zero. It is a bounded proof of 16 cycles, and it passed in 182 s. The shortest
 trace in which a read waits for an earlier line of its slot and then leaves is
 about 12 cycles. The same properties run as concurrent assertions with random
 data in ``make formal-sim``, which counted 250 reads, 196 of them after a hold.
+These figures predate the slot record. With the default record of 1,024 slots
+the 512-cycle sweep holds every read past the bound, so the harness must set
+``RecordSlots`` to 2, which matches its one-bit slots and makes the sweep one
+cycle long. A copy of the harness with that setting passed the 16-cycle bound
+in 29 s. The record lookup adds two cycles before a line's read can leave.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros):
@@ -537,6 +542,25 @@ AXI master grew by its read channel, mostly the 16-entry queue of outstanding
 reads. The writer misses timing by 21 ps on the path from its line queue
 through the burst size to the per-line pending count, which the credit check
 lengthened.
+
+The slot record was measured the same way on the compounding engine before
+and after it was added:
+
+=======================  ===============  ===============  ================
+``ubf_compound``         Cells            RAM macros       Worst slack (ps)
+=======================  ===============  ===============  ================
+Without the record       10,392           4                +85
+With the record          11,482           8                +133
+=======================  ===============  ===============  ================
+
+The record costs 1,090 cells, of which 342 are the row multiplexer and glue of
+its RAM wrapper and the rest the lookup queue, the compare, the word merge and
+the sweep counter. Its four macros hold 21,504 bits. A first version wrote
+one half of the word with the write mask and failed by 1,564 ps, because one
+gate drove the mask pins of all four macros, so the whole word is now written
+back with a constant mask. With the writer (13,038 cells) and the AXI master
+(11,043 cells) at their last measured figures, the three units take 35,563
+cells of their 37,000.
 
 The concurrent assertions in the RTL cover the handshakes between the units
 and towards AXI, the FIFO (no write when full, no read when empty), the line
