@@ -558,9 +558,9 @@ its RAM wrapper and the rest the lookup queue, the compare, the word merge and
 the sweep counter. Its four macros hold 21,504 bits. A first version wrote
 one half of the word with the write mask and failed by 1,564 ps, because one
 gate drove the mask pins of all four macros, so the whole word is now written
-back with a constant mask. With the writer (13,038 cells) and the AXI master
-(11,043 cells) at their last measured figures, the three units take 35,563
-cells of their 37,000.
+back with a constant mask. Measured on the same tree, the writer has 13,038
+cells (+261 ps) and the AXI master 11,043 (+642 ps), so the three units take
+35,563 cells of their 37,000.
 
 The concurrent assertions in the RTL cover the handshakes between the units
 and towards AXI, the FIFO (no write when full, no read when empty), the line
@@ -584,7 +584,14 @@ with random stimulus for 30,000 cycles each and requires every marker to be
 delivered.
 
 Not covered: the compounding rules at the top level with the IQ demodulator in
-front are left to the top-level compounding tests.
+front are left to the top-level compounding tests. Three of them run a case,
+reset the core with the memory model kept, and run a second case onto the
+blocks left behind: ``compound_stale_header`` (a matching header of the same
+frame), ``compound_ping_pong`` (a lost first angle in the second of two
+buffers) and ``compound_sweep_trigger`` (a trigger in the first cycle after
+the reset, ignored because ENABLE is clear, and an accumulating trigger
+accepted 261 cycles after the reset, during the sweep, followed by a whole
+frame on the same block).
 
 Known limitations
 -----------------
