@@ -175,11 +175,13 @@ task automatic test_register_map();
   u_apb.expect_read(REG_CTRL, 32'h0);
   u_apb.expect_read(REG_STATUS, 32'h0);
   u_apb.expect_read(REG_IRQ_ENABLE, 32'h0);
-  u_apb.expect_read(REG_STATE, 32'h1, 32'hFFFF_000F);
+  // IDLE is low while the compounding record is swept after the reset
+  u_apb.expect_read(REG_STATE, 32'h0, 32'hFFFF_000E);
   for (logic [15:0] a = REG_TRIGGER_OVERRUN_COUNT; a <= REG_READ_ERROR_FIRING; a += 4)
     u_apb.expect_read(a, 32'h0);
   for (logic [15:0] a = REG_OUTPUT_BASE; a < REG_DEAD_MASK0 + 16'(Channels / 8); a += 4)
     u_apb.expect_read(a, 32'h0);
+  wait_idle(50);
   for (int i = 0; i < (Channels + 31) / 32; i++)
     u_apb.expect_read(REG_ALIGN_ERROR0 + 16'(4 * i), 32'h0);
   for (int i = 0; i < Channels; i++) u_apb.expect_read(REG_SATURATION_COUNT0 + 16'(4 * i), 32'h0);
