@@ -70,7 +70,8 @@ Port                      Dir    Type                       Description
 ``sums_ready_i`` and ``sums_done_i`` are looked at only for accumulating
 lines. Without a compounding engine they are tied to all ones.
 
-``ubf_compound`` (parameter ``Cfg``):
+``ubf_compound`` (parameters ``Cfg`` and ``RecordSlots``, the number of line
+slots in the record, 1,024 unless a proof harness narrows the slots):
 
 ========================  =====  =========================  ==========================================================
 Port                      Dir    Type                       Description
@@ -279,8 +280,8 @@ accumulating line goes through four steps.
    the first one, which holds the header, because the rest of the line will
    not be written.
 3. Partial sums. R beats come back in order. The header beat is checked
-   against the line's frame and angle, and its valid length and flags are
-   kept in the table. Each data beat is written into the read buffer, or zero
+   against the line's frame and angle, and so is the line's slot record (see
+   below). Its valid length and flags are kept in the table. Each data beat is written into the read buffer, or zero
    in its place when the line does not continue, when the beat index is at
    or beyond the stored valid length, or when the beat had an error
    response. ``sums_ready_o[ctx]`` counts the data beats of the line that
@@ -293,6 +294,31 @@ accumulating line goes through four steps.
    header of an accumulating line is issued only with ``sums_done_o`` set,
    and the engine merges the stored header into it on its way out, as the
    Interface specification, section Compounding, gives.
+
+The slot record holds one entry of 21 bits per line slot: a valid bit, the
+16-bit frame number and the 4-bit angle index of the last line that reached
+the engine on that slot since ``rst_n``. Two entries share a word of a
+``ubf_ram_1r1w`` of 512 words of 42 bits, which maps onto four
+``fakeregfile_128x64`` macros. Every line, plain or accumulating, joins a
+four-entry queue of contexts when it opens. The queue is served in line
+order, one line every two cycles: the engine reads the word of the line's
+slot, notes whether the entry holds the line's frame at the previous angle,
+and in the next cycle writes the word back with the line's own entry in its
+half, so a read and a write of the RAM never fall in one cycle. The write
+mask is held at all ones, because a mask net that reaches all four macros is
+far too slow before placement. Until a
+line has been served, its read is not issued and its header command is not
+taken from the writer. The header hold keeps a context from being released,
+and so reused, with its entry still queued, which is why four entries are
+enough. An accumulating line continues only if both the record and the
+stored header give its frame at the previous angle.
+
+After ``rst_n`` the engine writes zero into every word, one word per cycle,
+before it serves the queue. The sweep takes 512 cycles, counted from the
+first rising edge of ``clk`` after the reset is released, and ``busy_o`` is
+high throughout, so STATE.IDLE reads 0. Lines may open during the sweep and
+wait in the queue. The Interface specification, section Compounding, gives
+what a trigger and an APB access do meanwhile.
 
 The read buffer is a ``ubf_ram_1r1w`` of 256 beats of 128 bits (32 in the
 proof build), used as one queue in line order. Entries of a line that the
@@ -389,6 +415,8 @@ Reset
 
 ``rst_n`` empties every queue, the line table, the hazard records and the
 read buffer, and no line context is released for the lines that were open.
+The slot record is not reset. It is cleared by the sweep that follows the
+reset (section Compounding engine).
 A reset in the middle of a read-add-write leaves AXI with no valid asserted,
 like a reset in a plain write. The subordinate on the AXI link must be reset
 with ``rst_n``, because a burst cut in half cannot be completed by one side
@@ -442,22 +470,34 @@ to three interleaved slots in every mode and decimation with error responses
 on R (data and header beats) and B; a lost first angle, an accumulating angle
 0 and sixteen angles on one slot; lines three times longer
 than the read buffer under 1,200-cycle read latency; a first angle cut by
-overflow followed by two angles; the sizing case (large build); and ``rst_n``
+overflow followed by two angles; the sizing case (large build); ``rst_n``
 in the middle of a read-add-write, followed by an angle of a new frame onto
-the block from before the reset. It is run with ``make unit UNIT=compound BUILD=<folder>``.
+the block from before the reset; and the slot record. The record phase
+checks that ``busy_o`` stays high for exactly the 512 cycles of the sweep,
+sends three angles of one slot from the first cycle after a reset (they open
+during the sweep), and after another reset sends an accumulating angle onto a
+block whose header from before the reset matches its frame and previous
+angle, and the lost first angle of a frame in the second of two buffers of
+one slot whose old header matches. Both must be flagged ANGLE_SEQUENCE and
+the angle after each must continue. A monitor checks after every reset that
+no read and no header leaves the engine during the sweep. The scoreboard
+keeps its own record of the last line opened on each slot since reset. It is
+run with ``make unit UNIT=compound BUILD=<folder>``.
 
 =========================================================  ========  ========
 Result                                                     Large     Small
 =========================================================  ========  ========
-Lines checked (accumulating)                               116 (68)  162 (104)
-Lines that continued their frame                           63        96
-Lines flagged ANGLE_SEQUENCE                               3         3
-Lines with a saturated sum                                 31        28
+Lines checked (accumulating)                               127 (75)  173 (111)
+Lines that continued their frame                           68        101
+Lines flagged ANGLE_SEQUENCE                               5         5
+Matching stored headers refused by the slot record         2         2
+Lines opened during a record sweep                         9         12
+Lines with a saturated sum                                 32        28
 Angles that kept a shorter stored valid length             2         2
-Reads checked against earlier writes                       898       756
-Lines whose read was held by the hazard                    55        67
+Reads checked against earlier writes                       910       766
+Lines whose read was held by the hazard                    60        76
 R error beats (on headers)                                 4 (2)     10 (5)
-Cycles with a read waiting for read-buffer room            57,966    80,821
+Cycles with a read waiting for read-buffer room            57,746    80,714
 Most reads outstanding                                     16        16
 Sizing phase peak FIFO occupancy (beats), no overflow      483       not run
 =========================================================  ========  ========
@@ -480,6 +520,11 @@ zero. It is a bounded proof of 16 cycles, and it passed in 182 s. The shortest
 trace in which a read waits for an earlier line of its slot and then leaves is
 about 12 cycles. The same properties run as concurrent assertions with random
 data in ``make formal-sim``, which counted 250 reads, 196 of them after a hold.
+These figures predate the slot record. With the default record of 1,024 slots
+the 512-cycle sweep holds every read past the bound, so the harness must set
+``RecordSlots`` to 2, which matches its one-bit slots and makes the sweep one
+cycle long. A copy of the harness with that setting passed the 16-cycle bound
+in 29 s. The record lookup adds two cycles before a line's read can leave.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros):
@@ -497,6 +542,25 @@ AXI master grew by its read channel, mostly the 16-entry queue of outstanding
 reads. The writer misses timing by 21 ps on the path from its line queue
 through the burst size to the per-line pending count, which the credit check
 lengthened.
+
+The slot record was measured the same way on the compounding engine before
+and after it was added:
+
+=======================  ===============  ===============  ================
+``ubf_compound``         Cells            RAM macros       Worst slack (ps)
+=======================  ===============  ===============  ================
+Without the record       10,392           4                +85
+With the record          11,482           8                +133
+=======================  ===============  ===============  ================
+
+The record costs 1,090 cells, of which 342 are the row multiplexer and glue of
+its RAM wrapper and the rest the lookup queue, the compare, the word merge and
+the sweep counter. Its four macros hold 21,504 bits. A first version wrote
+one half of the word with the write mask and failed by 1,564 ps, because one
+gate drove the mask pins of all four macros, so the whole word is now written
+back with a constant mask. Measured on the same tree, the writer has 13,038
+cells (+261 ps) and the AXI master 11,043 (+642 ps), so the three units take
+35,563 cells of their 37,000.
 
 The concurrent assertions in the RTL cover the handshakes between the units
 and towards AXI, the FIFO (no write when full, no read when empty), the line
@@ -520,10 +584,21 @@ with random stimulus for 30,000 cycles each and requires every marker to be
 delivered.
 
 Not covered: the compounding rules at the top level with the IQ demodulator in
-front are left to the top-level compounding tests.
+front are left to the top-level compounding tests. Three of them run a case,
+reset the core with the memory model kept, and run a second case onto the
+blocks left behind: ``compound_stale_header`` (a matching header of the same
+frame), ``compound_ping_pong`` (a lost first angle in the second of two
+buffers) and ``compound_sweep_trigger`` (a trigger in the first cycle after
+the reset, ignored because ENABLE is clear, and an accumulating trigger
+accepted 261 cycles after the reset, during the sweep, followed by a whole
+frame on the same block).
 
 Known limitations
 -----------------
 
 * The header's valid and expected counts are 16 bits wide, which holds the
   longest legal line (32,768 beats in a large-build IQ line at decimation 1).
+* The frame number is 16 bits wide and wraps. An accumulating angle whose
+  first angle was lost still continues a block if its slot was last written,
+  at the same address, by the previous angle of a frame exactly a multiple of
+  65,536 frames earlier.
