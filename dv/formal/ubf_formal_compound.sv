@@ -77,8 +77,10 @@ module ubf_formal_compound
   ubf_events_t events;
   logic busy;
 
+  // Two record slots match the harness's one-bit line slot and keep the sweep short
   ubf_compound #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .RecordSlots(2)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
