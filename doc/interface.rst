@@ -90,7 +90,9 @@ acknowledge handshake and holds PREADY low until the core side answers.
 Quiescing before a reset of the block alone
    Software clears ENABLE and waits for STATE.IDLE, which is set once no
    firing, FIFO entry or outstanding AXI transaction remains. ``rst_n`` can
-   then be asserted without touching the memory system.
+   then be asserted without touching the memory system. After the reset
+   STATE.IDLE reads 0 for the 512 cycles of the compounding record sweep
+   (section Compounding).
 
 Every case is specified in full in the Register specification, section
 Resets, and each is tested alone, in mid-traffic, with an access in the first

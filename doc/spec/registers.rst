@@ -286,7 +286,7 @@ Port                       Dir  Type                     Description
 ``sat_req_clear_o``        out  1                        1 clears the count, 0 reads it
 ``sat_ack_i``              in   1                        Answer of the ingress, one cycle
 ``sat_count_i``            in   16                       Count, valid with ``sat_ack_i``
-``idle_i``                 in   1                        STATE.IDLE
+``idle_i``                 in   1                        STATE.IDLE, low during the record sweep after ``rst_n``
 ``busy_i``                 in   1                        STATE.FIRING
 ``timebase_running_i``     in   1                        STATE.TIMEBASE_RUNNING
 ``frame_i``                in   16                       STATE.FRAME
