@@ -29,7 +29,7 @@ def copy_tree(target):
     if target.exists():
         shutil.rmtree(target)
     target.mkdir(parents=True)
-    for item in ("rtl", "dv", "scripts", "Makefile"):
+    for item in ("rtl", "dv", "scripts", "syn", "Makefile"):
         if Path(item).is_dir():
             shutil.copytree(item, target / item)
         else:
