@@ -1,0 +1,284 @@
+"""Cases that raise the error events of the Interface specification at the top level."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from beamformer import Firing, apodization, delays, quantize_delay, step_chunks, tap_valid
+from cases import (FIRST_TRIGGER, PROBE, Case, FocusedTransmit, Scatterers, _finish, _single,
+                   base_settings, beam_line, begin, enable, focused_descriptor)
+from compound import FLAG_SATURATED, TWIN_SER_DB, CompoundCase, compound, ser_db
+from compound_cases import Frame, steering
+from formats import SAMPLE_MAX, SAMPLE_MIN, STATUS_BITS
+
+REG_WINDOW_ERROR_COUNT = 0x024
+REG_ALIGN_ERROR = 0x0C0
+REG_SATURATION_COUNT = 0x200
+
+# A strobe at skew s lands on slot 8 + s. Skew 6 puts it on slot 14, outside the window.
+SKEW_OUTSIDE = 6
+SKEW_DOUBLE = 3
+
+
+@dataclass
+class RegisterCase(Case):
+    """A plain case with register reads after the run and strobe moves during it.
+
+    ``missing`` holds (channel, first frame, end frame) stretches in which the strobe
+    lies outside the window, so the ring takes 0. ``doubled`` holds (channel, frame)
+    with a second strobe in the window, which is dropped.
+    """
+
+    missing: list = field(default_factory=list)
+    doubled: list = field(default_factory=list)
+    reads: list = field(default_factory=list)
+
+    def ingress(self, samples):
+        ring = samples.copy()
+        for channel, first, end in self.missing:
+            ring[channel, first:end] = 0
+        return ring
+
+    def align_channels(self):
+        return sorted({item[0] for item in self.missing + self.doubled})
+
+    def finish(self, build, outcome, blocks, ring):
+        if self.align_channels():
+            outcome.status |= 1 << STATUS_BITS["ALIGN_ERROR"]
+            for word in range(build.channels // 32):
+                bits = sum(1 << (c - 32 * word) for c in self.align_channels()
+                           if 32 * word <= c < 32 * word + 32)
+                self.reads.append((REG_ALIGN_ERROR + 4 * word, bits, 0xFFFF_FFFF))
+        return blocks
+
+    def write_extra(self, out, blocks, exact):
+        with open(out / "strobes.txt", "w") as file:
+            for channel in self.align_channels():
+                file.write(f"INITIAL {channel} 0\n")
+            moves = []
+            for channel, first, end in self.missing:
+                moves += [(first, 2, channel, SKEW_OUTSIDE), (end, 2, channel, 0)]
+            for channel, frame in self.doubled:
+                moves += [(frame, 9, channel, SKEW_DOUBLE), (frame, 13, channel, 0)]
+            for period, slot, channel, skew in sorted(moves):
+                file.write(f"SKEW {period} {slot} {channel} {skew}\n")
+        with open(out / "registers.txt", "w") as file:
+            for address, value, mask in self.reads:
+                file.write(f"R {address:04x} {value:08x} {mask:08x}\n")
+
+
+def _focused_line(build, settings, seed, speckle_seed, kind=RegisterCase, n0=300, count=400):
+    rng = np.random.default_rng(speckle_seed)
+    scatterers = Scatterers.speckle(rng, 3000, (-100.0, 100.0), (150.0, 550.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 250.0), (6.0, 330.0), (-8.0, 420.0)])
+    transmit = FocusedTransmit(0.0, 350.0, fire=16.0)
+    line, descriptor = _single(build, settings, transmit, scatterers, n0, count)
+    case = kind(build, seed=seed)
+    case.__dict__.update({name: value for name, value in line.__dict__.items()
+                          if name != "seed"})
+    return case, descriptor
+
+
+def read_span(build, firing):
+    """First and last frame that a weighted tap of the firing reads."""
+    low, high = None, None
+    for steps in step_chunks(firing.descriptor.sample_count):
+        read, _ = quantize_delay(delays(build, firing, steps))
+        weighted = apodization(build, firing, steps) != 0
+        first_tap = firing.capture_index + read[weighted] - 1
+        low = int(first_tap.min()) if low is None else min(low, int(first_tap.min()))
+        high = int(first_tap.max()) + 3 if high is None else max(high, int(first_tap.max()) + 3)
+    return low, high
+
+
+def align_error(build):
+    """Strobes moved out of the window and doubled on channels in the aperture.
+
+    Two channels lose their strobe over stretches of frames that the line reads, and
+    a third for a few frames before the trigger. Two more get a second strobe in one
+    window. The missing samples are zero in the ring, and the doubled ones keep their
+    first strobe.
+    """
+    settings = base_settings(decimation=1, gain_shift=3)
+    case, descriptor = _focused_line(build, settings, 71, 72)
+    low, high = read_span(build, Firing(0, descriptor, settings, FIRST_TRIGGER))
+    middle = build.channels // 2
+    span = high - low
+    case.missing = [(middle - 2, low + span // 4, low + span // 4 + 60),
+                    (middle + 3, low + span // 2, low + span // 2 + 3),
+                    (5, 100, 104)]
+    case.doubled = [(middle + 1, low + span // 3), (build.channels - 1, 200)]
+    return case
+
+
+def saturation_reads(build, samples):
+    counts = ((samples == SAMPLE_MIN) | (samples == SAMPLE_MAX)).sum(axis=1)
+    counts = np.minimum(counts, 0xFFFF)
+    if not counts.any():
+        raise ValueError("no AFE sample reaches full scale")
+    return [(REG_SATURATION_COUNT + 4 * c, int(counts[c]), 0xFFFF_FFFF)
+            for c in range(build.channels)]
+
+
+class SaturationCase(RegisterCase):
+    def ingress(self, samples):
+        self.reads = saturation_reads(self.build, samples)
+        return super().ingress(samples)
+
+
+def input_saturation(build):
+    """Echoes strong enough to clip at the AFE on the channels nearest the points.
+
+    Every full-scale sample is counted per channel, and the clipped samples go
+    through the line like any other.
+    """
+    settings = base_settings(decimation=1, gain_shift=4)
+    case, _ = _focused_line(build, settings, 73, 74, kind=SaturationCase)
+    case.afe_peak = 3400.0
+    return case
+
+
+def window_error(build):
+    """A line whose read point falls out of the back of the ring half way down.
+
+    With dr = 1/4 the delay grows by half a sample per step while a frame is
+    written every period, so the read point falls behind. The lag is 40 periods
+    past the latest one that keeps the whole line inside the ring, so the pairs of
+    the last part of the line read overwritten samples.
+    """
+    settings = base_settings(decimation=1, gain_shift=3)
+    rng = np.random.default_rng(75)
+    scatterers = Scatterers.speckle(rng, 3000, (-80.0, 80.0), (60.0, 200.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 90.0), (5.0, 130.0), (-5.0, 170.0)])
+    transmit = FocusedTransmit(0.0, 120.0, fire=16.0)
+    case = RegisterCase(build, seed=76)
+    begin(case, settings)
+    spacing = PROBE.pitch / 2
+    x0 = beam_line(build, 0.0, spacing)
+    descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 240, 400, dr=0.25,
+                                    late=True)
+    descriptor.output_lag += 40
+    case.write_descriptor(0, descriptor)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.scatterers = scatterers
+    firing = Firing(0, descriptor, settings, FIRST_TRIGGER)
+    case.reads.append((REG_WINDOW_ERROR_COUNT, window_error_cycles(build, firing), 0xFFFF_FFFF))
+    return _finish(case, firing.last_step_period)
+
+
+def window_error_cycles(build, firing):
+    """Cycles in which any lane reports a weighted pair outside the ring.
+
+    Slot s of every lane serves lane channel s / beams and beam s % beams, so a step
+    has one such cycle for every slot where any lane's pair is in error.
+    """
+    periods = firing.step_periods()
+    per_lane = build.channels // build.lanes
+    cycles = 0
+    for steps in step_chunks(firing.descriptor.sample_count):
+        read, _ = quantize_delay(delays(build, firing, steps))
+        weighted = apodization(build, firing, steps) != 0
+        valid = tap_valid(build, firing.capture_index + read - 1, periods[steps][:, None, None])
+        error = weighted & ~valid
+        by_lane = error.reshape(len(steps), build.beams, build.lanes, per_lane)
+        cycles += int(by_lane.any(axis=2).sum())
+    return cycles
+
+
+@dataclass
+class ContextCase(CompoundCase):
+    """Plain lines whose headers are held back by a write stall, so the contexts fill.
+
+    ``skipped`` is the order of the accepted firing of the sequencer model that finds
+    every context in use, and is skipped with CONTEXT_FULL.
+    """
+
+    skipped: int = -1
+
+    def finish(self, build, outcome, blocks, ring):
+        del outcome.firings[self.skipped]
+        del blocks[self.skipped]
+        outcome.status |= 1 << STATUS_BITS["CONTEXT_FULL"]
+        return super().finish(build, outcome, blocks, ring)
+
+
+def context_full(build):
+    """Four short lines back to back while AW and W are held, then a fifth trigger.
+
+    No header can have its response before the stall ends, so the four contexts stay
+    in use and the fifth firing is skipped with CONTEXT_FULL. The four lines then
+    drain whole, and a sixth firing is accepted. The sixth trigger comes after the
+    last step that the fifth firing would have had, so the sequencer model, which
+    knows no contexts, agrees on every other outcome.
+    """
+    settings = base_settings(decimation=0, gain_shift=3)
+    case = ContextCase(build, seed=77, skipped=4)
+    begin(case, settings)
+    rng = np.random.default_rng(78)
+    scatterers = Scatterers.speckle(rng, 2000, (-60.0, 60.0), (90.0, 145.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 110.0), (-6.0, 125.0)])
+    transmit = FocusedTransmit(0.0, 120.0, fire=16.0)
+    spacing = PROBE.pitch / 2
+    x0 = beam_line(build, 0.0, spacing)
+    period = FIRST_TRIGGER
+    for index in range(6):
+        descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 200, 64,
+                                        wait=24, line_slot=index, trigger=period)
+        case.write_descriptor(index, descriptor)
+        if index == 0:
+            enable(case)
+        case.trigger(period, index, transmit)
+        if index == 4:
+            # The stall ends 20 periods after the trigger that finds no context
+            case.bus.append(("STALL_WRITES", FIRST_TRIGGER, (period + 20 - FIRST_TRIGGER) * 16))
+        period = Firing(index, descriptor, settings, period).last_step_period + 1
+    case.scatterers = scatterers
+    return _finish(case, period)
+
+
+class SaturatingCompound(CompoundCase):
+    """A compounded frame whose sums must saturate."""
+
+    def finish(self, build, outcome, blocks, ring):
+        blocks = compound(build, outcome, blocks, ring, self.faults)
+        worst = min(ser_db(np.concatenate([b.in_phase[b.defined], b.quadrature[b.defined]]),
+                           np.concatenate([b.exact[0][b.defined], b.exact[1][b.defined]]))
+                    for b in blocks)
+        print(f"lowest SER of the bit-exact twin over the blocks: {worst:.1f} dB")
+        if worst < TWIN_SER_DB:
+            raise ValueError(f"the bit-exact twin reaches only {worst:.1f} dB on this case")
+        if not blocks[-1].header[2] & FLAG_SATURATED:
+            raise ValueError("the compounded sum does not saturate, raise the gain")
+        return blocks
+
+
+def compound_saturated(build):
+    """Two angles of a bright point, each below full scale, whose sum is not."""
+    settings = base_settings(decimation=1, gain_shift=1)
+    case = SaturatingCompound(build, seed=79)
+    begin(case, settings)
+    case.afe_peak = 1900.0
+    frame = Frame(case, settings, steering(2, 3.0), 120, 160)
+    enable(case)
+    period = frame.fire(case, 0, FIRST_TRIGGER)
+    period = frame.fire(case, 1, period)
+    rng = np.random.default_rng(80)
+    scatterers = Scatterers.speckle(rng, 1000, (-40.0, 40.0), (60.0, 150.0))
+    scatterers.amplitude *= 0.1
+    spacing = PROBE.pitch / 2
+    x0 = beam_line(build, 0.0, spacing)
+    case.scatterers = scatterers + Scatterers.points([(x0 + 4 * spacing, 100.0)])
+    return _finish(case, period)
+
+
+COVERAGE_CASES = {
+    "align_error": align_error,
+    "input_saturation": input_saturation,
+    "window_error": window_error,
+    "context_full": context_full,
+    "compound_saturated": compound_saturated,
+}
