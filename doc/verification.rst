@@ -433,6 +433,39 @@ are set per test in its row. Every test runs on the large build except
    * - ``random_4``
      - Sequence ``random_4`` of the random test (section Random test).
      - R3, R6
+   * - ``align_error``
+     - Strobes of three channels moved outside the window for 60, 3 and 4
+       frames, and a second strobe in one window of two more channels. The
+       line must match the model with those samples taken as 0, and
+       ALIGN_ERROR0..3 must hold exactly the five channels.
+     - Errors, ALIGN_ERROR
+   * - ``input_saturation``
+     - Echoes that clip at the AFE on the channels nearest three points.
+       Every SATURATION_COUNT must equal the model's count of full-scale
+       samples, and the line must match the model.
+     - Ingress saturation counters
+   * - ``window_error``
+     - A focused line at dr = 1/4 whose read point falls out of the back of
+       the ring near its end. The line, the WINDOW_ERROR flag and STATUS bit,
+       and WINDOW_ERROR_COUNT must match the model.
+     - Errors, WINDOW_ERROR
+   * - ``context_full``
+     - Four short lines back to back while AW and W are held for 19,000
+       cycles, so no header gets its response. A fifth trigger is skipped
+       with CONTEXT_FULL, the four lines then land whole, and a sixth firing
+       is accepted.
+     - Trigger against the line contexts
+   * - ``compound_saturated``
+     - Two angles of a bright point, each below full scale, whose sum
+       saturates. The saturated sums and the SATURATED flag must match the
+       model.
+     - Compounding, SATURATED
+   * - ``descriptor_access_waits``
+     - A descriptor read, a whole write and a byte write, each started inside
+       400 consecutive triggers with ENABLE clear. Each access must complete
+       only after the last trigger, the writes must land whole, and every
+       trigger must be counted and advance the frame number.
+     - Descriptor table against the sequencer
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the
@@ -441,6 +474,16 @@ crosses the APB bridge and reaches the frames within a few periods of the
 period it is issued in, and the model takes it as landing 12 periods later.
 The case generator refuses a case in which a weighted tap of any firing
 reads a frame in those 12 periods, so the exact landing period never matters.
+
+The rows with ``+test=case_registers`` run a model case and then read the
+registers that its ``registers.txt`` lists (``R <address> <value> <mask>``),
+once every AFE period of the case has passed. Their ``strobes.txt`` moves the
+strobe of a channel by changing its skew in the AFE model at a given slot of a
+period. A skew of 6 puts the strobe on slot 14, outside the window, and a
+change from 0 to 3 in slot 9 adds a second strobe on slot 11 after the one on
+slot 8. The model counts WINDOW_ERROR_COUNT as one cycle for every step and
+slot in which any lane has a weighted pair outside the ring, because slot s of
+every lane serves the same lane channel and beam.
 
 The row of ``range_step_limit`` sets a watchdog of 400,000 cycles. A design
 that accepts the first descriptor ignores the second trigger as an overrun,

@@ -577,6 +577,7 @@ module tb_top;
   `include "tb_top_reset_tests.svh"
   `include "tb_top_compound_tests.svh"
   `include "tb_top_random.svh"
+  `include "tb_top_coverage_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -622,6 +623,11 @@ module tb_top;
       "fifo_overflow": test_fifo_overflow();
       "throughput": test_throughput();
       "random": test_random();
+      "case_registers": begin
+        if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
+        test_case_registers(case_dir);
+      end
+      "descriptor_access_waits": test_descriptor_access_waits();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
