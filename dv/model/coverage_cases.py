@@ -140,7 +140,7 @@ def input_saturation(build):
 
 
 def window_error(build):
-    """A line whose read point falls out of the back of the ring half way down.
+    """A line whose read point falls out of the back of the ring near its end.
 
     With dr = 1/4 the delay grows by half a sample per step while a frame is
     written every period, so the read point falls behind. The lag is 40 periods

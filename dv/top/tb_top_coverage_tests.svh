@@ -121,7 +121,7 @@ task automatic access_during_triggers(input int unsigned index, input bit write_
   if (done <= burst_end)
     fail($sformatf("descriptor access to %h completed at cycle %0d inside the trigger burst ending at %0d",
                    addr, done, burst_end));
-  $display("descriptor %s of %h completed %0d cycles after the last of %0d triggers",
+  $display("descriptor %0s of %h completed %0d cycles after the last of %0d triggers",
            write_access ? "write" : "read", addr, done - burst_end, TriggerBurstCycles);
 endtask
 
