@@ -70,6 +70,7 @@ module tb_apb_bridge;
   logic [31:0] memory[Words];
   access_t received[$];
   int unsigned latency_q = 0;
+  int unsigned max_latency = 5;
   logic busy_q = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -80,7 +81,7 @@ module tb_apb_bridge;
       reg_rsp.ready <= 1'b0;
       if (reg_req.valid && !busy_q && !reg_rsp.ready) begin
         busy_q <= 1'b1;
-        latency_q <= $urandom_range(0, 5);
+        latency_q <= $urandom_range(0, max_latency);
       end else if (busy_q) begin
         if (latency_q == 0) begin
           busy_q <= 1'b0;
@@ -328,6 +329,87 @@ module tb_apb_bridge;
     if (slverr) resolve(access);
   endtask
 
+  // rst_n during a read or a write, with the request phase going to 0 or to 1. With
+  // after_answer set, rst_n falls a given time after the core answered, while the
+  // acknowledge is still crossing to pclk. Otherwise it falls at a random point.
+  task automatic rst_n_cut(input bit write, input bit phase, input bit after_answer,
+                           input int unsigned delay);
+    access_t access;
+    logic [31:0] rdata;
+    bit slverr;
+    outcome_e outcome;
+    bit reset_hit = 1'b0;
+    bit answered = 1'b0;
+    bit error_address;
+    logic [15:0] addr;
+
+    // Pad with one access to set the phase of the cut access
+    if (u_dut.req_phase_q == phase) random_access();
+
+    if ($urandom_range(0, 7) == 0) addr = 16'(ErrorBase + 4 * $urandom_range(0, 63));
+    else addr = 16'(4 * $urandom_range(0, Words - 1));
+    error_address = addr >= 16'(ErrorBase);
+    access = '{write, addr, write ? $urandom() : 32'h0, write ? 4'($urandom_range(1, 15)) : 4'h0};
+    sent.push_back('{access, 1'b1});
+    fork
+      apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
+      begin
+        if (after_answer) begin
+          @(posedge clk iff reg_rsp.ready);
+          answered = 1'b1;
+        end
+        #(delay);
+        if (in_transfer) begin
+          rst_n = 1'b0;
+          reset_hit = 1'b1;
+        end
+      end
+    join
+    if (outcome != Completed) fail("access aborted without presetn");
+
+    // The core model keeps its contents through rst_n, so the answer it gave is known.
+    if (!reset_hit || !slverr) begin
+      if (reset_hit && !answered && !after_answer) begin
+        // Answered before the reset fell at a random point
+        answered = 1'b1;
+      end
+      if (slverr != error_address) begin
+        fail($sformatf("addr %h write %0d cut by rst_n: pslverr %0d, expected %0d", addr, write,
+                       slverr, error_address));
+      end
+      if (!error_address) begin
+        if (write) expected[addr[7:2]] = merge(expected[addr[7:2]], access.wdata, access.strb);
+        else if (rdata != expected[addr[7:2]]) begin
+          fail($sformatf("read %h cut by rst_n: %h, expected %h", addr, rdata, expected[addr[7:2]]
+               ));
+        end
+      end
+      sent[$].may_drop = 1'b0;
+    end else if (answered) begin
+      // PSLVERR although the core took the access
+      if (write && !error_address) begin
+        expected[addr[7:2]] = merge(expected[addr[7:2]], access.wdata, access.strb);
+      end
+      sent[$].may_drop = 1'b0;
+    end
+    if (!reset_hit) return;
+
+    checked_access(1'b0, 16'h0010, '0, '0, 1'b1);
+    repeat ($urandom_range(0, 6)) @(posedge clk);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // First pclk cycle after the reset ends
+    @(posedge pclk);
+    #1;
+    checked_access(1'b0, 16'h0010, '0, '0, 1'b1);
+    repeat (4) @(posedge pclk);
+    #1;
+    checked_access(1'b0, 16'h0014, '0, '0, 1'b0);
+    if (write && slverr && !answered) resolve(access);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
@@ -378,6 +460,19 @@ module tb_apb_bridge;
         wait_quiet();
         repeat (5) random_access();
       end
+      check_order();
+
+      // rst_n during reads and writes of both phases, swept across the acknowledge crossing
+      for (int k = 0; k < 16; k++) begin
+        rst_n_cut(k[0], k[1], 1'b1, 2 * (k[3:2] * pclk_half + $urandom_range(0, pclk_half)) + 1);
+        wait_quiet();
+      end
+      max_latency = 20;
+      for (int k = 0; k < 16; k++) begin
+        rst_n_cut(k[0], k[1], 1'b0, 2 * $urandom_range(0, 30 * (clk_half + pclk_half)) + 1);
+        wait_quiet();
+      end
+      max_latency = 5;
       check_order();
     end
 
