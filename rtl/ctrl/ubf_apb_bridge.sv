@@ -5,6 +5,8 @@
 // the core reset domain (rst_n brought into pclk), so a presetn reset alone leaves the
 // handshake in step and the core finishes whatever it has started. The bridge learns
 // of a core reset through its own reset synchronizer and answers PSLVERR meanwhile.
+// The held answer is not reset, so an answer already crossing when rst_n falls still
+// carries the data and error the core gave.
 module ubf_apb_bridge
   import ubf_pkg::*;
 #(
@@ -220,8 +222,6 @@ module ubf_apb_bridge
       core_state_q <= CoreIdle;
       ack_phase_q <= 1'b0;
       reg_req_q <= '0;
-      rsp_rdata_q <= '0;
-      rsp_error_q <= 1'b0;
     end else begin
       unique case (core_state_q)
         CoreIdle: begin
@@ -237,14 +237,22 @@ module ubf_apb_bridge
         CoreBusy: begin
           if (reg_rsp_i.ready) begin
             reg_req_q.valid <= 1'b0;
-            rsp_rdata_q <= reg_rsp_i.rdata;
-            rsp_error_q <= reg_rsp_i.error;
             ack_phase_q <= !ack_phase_q;
             core_state_q <= CoreIdle;
           end
         end
         default: core_state_q <= CoreIdle;
       endcase
+    end
+  end
+
+  // Held answer, left out of the core reset. The pclk side may still take it for up to
+  // two edges after rst_n falls, because the acknowledge crossing is longer than the
+  // link-status one, and clearing it there would turn a good answer into zero data.
+  always_ff @(posedge clk) begin
+    if (core_state_q == CoreBusy && reg_rsp_i.ready) begin
+      rsp_rdata_q <= reg_rsp_i.rdata;
+      rsp_error_q <= reg_rsp_i.error;
     end
   end
 

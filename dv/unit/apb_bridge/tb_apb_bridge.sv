@@ -255,6 +255,7 @@ module tb_apb_bridge;
       apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
       begin
         #(delay);
+        if ($time % 2 == 0) #1;
         if (in_transfer) begin
           presetn   = 1'b0;
           reset_hit = 1'b1;
@@ -294,6 +295,7 @@ module tb_apb_bridge;
       apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
       begin
         #(delay);
+        if ($time % 2 == 0) #1;
         if (in_transfer) begin
           rst_n = 1'b0;
           reset_hit = 1'b1;
@@ -359,6 +361,7 @@ module tb_apb_bridge;
           answered = 1'b1;
         end
         #(delay);
+        if ($time % 2 == 0) #1;
         if (in_transfer) begin
           rst_n = 1'b0;
           reset_hit = 1'b1;
