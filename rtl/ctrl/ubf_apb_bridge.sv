@@ -277,6 +277,14 @@ module ubf_apb_bridge
   reg_rsp_only_when_requested :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_i.ready |-> reg_req_o.valid);
 
+  // Held answer changes only with a new acknowledge
+  answer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {rsp_rdata_q, rsp_error_q}
+  ) |-> ack_phase_q != $past(
+      ack_phase_q
+  ));
+
   ack_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n) ack_phase_q != $past(
       ack_phase_q

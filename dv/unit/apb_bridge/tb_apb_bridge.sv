@@ -356,13 +356,11 @@ module tb_apb_bridge;
     fork
       apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
       begin
-        if (after_answer) begin
-          @(posedge clk iff reg_rsp.ready);
-          answered = 1'b1;
-        end
+        if (after_answer) @(posedge clk iff reg_rsp.ready);
         #(delay);
         if ($time % 2 == 0) #1;
         if (in_transfer) begin
+          answered = u_dut.ack_phase_q == phase;
           rst_n = 1'b0;
           reset_hit = 1'b1;
         end
@@ -370,15 +368,19 @@ module tb_apb_bridge;
     join
     if (outcome != Completed) fail("access aborted without presetn");
 
-    // The core model keeps its contents through rst_n, so the answer it gave is known.
+    // Only an answer given before the reset may complete normally. The core model
+    // keeps its contents through rst_n, so that answer is known.
+    if (reset_hit && !answered && !slverr)
+      fail("access cut before its answer ended without PSLVERR");
     if (!reset_hit || !slverr) begin
-      if (reset_hit && !answered && !after_answer) begin
-        // Answered before the reset fell at a random point
-        answered = 1'b1;
-      end
       if (slverr != error_address) begin
-        fail($sformatf("addr %h write %0d cut by rst_n: pslverr %0d, expected %0d", addr, write,
-                       slverr, error_address));
+        fail($sformatf(
+             "addr %h write %0d cut by rst_n: pslverr %0d, expected %0d",
+             addr,
+             write,
+             slverr,
+             error_address
+             ));
       end
       if (!error_address) begin
         if (write) expected[addr[7:2]] = merge(expected[addr[7:2]], access.wdata, access.strb);
