@@ -79,7 +79,9 @@ acknowledge handshake and holds PREADY low until the core side answers.
    be reset with ``rst_n``, because a burst that was cut in half cannot be
    finished or forgotten by one side alone. While ``rst_n`` is held, APB
    accesses complete with PSLVERR, and triggers and samples are ignored. An
-   APB access pending when ``rst_n`` falls completes with PSLVERR.
+   APB access pending when ``rst_n`` falls completes with PSLVERR, unless the
+   core had already answered it. Such an access can instead complete normally
+   with the answer the core gave.
 
 ``presetn`` alone
    The APB side drops its pending access and returns PREADY for no further

@@ -193,6 +193,11 @@ cycle:
   ``sat_ack_o`` follows in the next cycle with the count on ``sat_count_o``
   (0 for a clear).
 
+So ``sat_ack_o`` comes at most 17 cycles after ``sat_req_i`` rises. The
+longest wait is that of a request for channel 0 that arrives in slot 14 of
+period k, its own stage-2 slot. It is served in slot 14 of period k + 1 and
+acknowledged in slot 15.
+
 For example, a read of channel 20 (group 2) that arrives in slot 3 waits until
 slot 0 of the next period, and the acknowledge comes in slot 1, 14 cycles
 after the request.

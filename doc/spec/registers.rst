@@ -70,6 +70,19 @@ synchronizer, without any answer from the core. That path is one stage shorter
 than the acknowledge path, so when a core reset clears the acknowledge bit,
 the bridge sees the reset first.
 
+The request phase bit is cleared as soon as ``rst_n`` falls, but that alone
+never ends an open access. While it waits, the APB side compares the
+acknowledge with the phase it expects, which it keeps in the ``presetn``
+domain, and not with the request phase. The request phase is only compared in
+idle, to decide whether a new access may start. An access that starts in the
+two edges before the bridge sees the core reset waits and ends with PSLVERR
+like any other open access.
+
+An acknowledge that the core gave just before ``rst_n`` fell may still reach
+the APB side before the reset does. The access then completes normally, so
+the answer data and error flag are not reset by ``rst_n`` and keep the answer
+the core gave. Only a new acknowledge changes them.
+
 In the table, an edge is a rising edge of ``pclk``, and the counts are those of
 the RTL without metastability, which can add one edge to any synchronizer.
 
@@ -79,10 +92,12 @@ Case                                          Outcome
 ``rst_n`` falls, no access open               Nothing happens on APB. The bridge sees the reset at the 2nd edge
                                               after ``rst_n`` falls, and every access decided at a later edge is
                                               answered PSLVERR.
-``rst_n`` falls while an access is open       The access completes with PSLVERR and no wait beyond the edge at
-                                              which the bridge sees the reset. If its answer had already reached
-                                              the APB side, it completes normally instead. A write may or may not
-                                              have taken effect in the core, but never in part.
+``rst_n`` falls while an access is open       If the core had not answered the access when ``rst_n`` fell, it
+                                              completes with PSLVERR and no wait beyond the edge at which the
+                                              bridge sees the reset. If the core had answered it, it completes
+                                              either with PSLVERR or normally with that answer (read data and
+                                              error as the core gave them). A write that ends with PSLVERR may or
+                                              may not have taken effect in the core, but never in part.
 Access while the bridge sees the core in      PSLVERR with zero wait states (PREADY in the first access cycle).
 reset                                         No access reaches the core.
 First access after ``rst_n`` rises            PSLVERR if its setup phase is sampled at one of the first four edges
@@ -221,9 +236,12 @@ SATURATION_COUNT is kept in the ingress. An access to it raises
 ``sat_req_o`` with the channel, and ``sat_req_clear_o`` set for a write, and
 holds them until ``sat_ack_i``. A read returns ``sat_count_i`` of that cycle,
 and a write with at least one strobe clears the counter and reads as zero. A
-write with no strobes answers at once and changes nothing. The ingress answers
-within 16 cycles (Ingress specification), so the access takes at most 17
-cycles of ``clk`` longer than one to another register.
+write with no strobes answers at once and changes nothing. The ingress
+acknowledges at most 17 cycles after ``sat_req_o`` rises (Ingress
+specification), and the register file answers in the cycle after the
+acknowledge. So the access takes at most 18 cycles of ``clk`` longer than
+one to another register, and its APB wait grows by the same 18 ``clk``
+cycles.
 
 Error capture
 ~~~~~~~~~~~~~
@@ -309,11 +327,17 @@ Verilator 5.052 and pass:
 latency, at eight fixed and six random pclk to clk ratios between 1:20 and
 20:1. Each ratio gets random reads and writes with random strobes (a tenth of
 them to addresses that answer PSLVERR), twelve ``presetn`` resets and twelve
-``rst_n`` resets, each alone and asserted at a random point of a write. It
-checks every read against a reference memory, that a write cut off by a reset
-is found whole or not at all, that the core sees the APB accesses in order with
-none duplicated, PSLVERR during and right after a core reset, and an access in
-the first cycle after each reset ends. About 3,000 accesses are checked.
+``rst_n`` resets, each alone and asserted at a random point of a write. At each
+fixed ratio it then cuts 32 reads and writes with ``rst_n``, as many with the
+request phase going to 0 as to 1. Half of them are cut at set times after the
+core answered, across the acknowledge crossing, and half at a random point
+while the core takes 1 to 21 cycles to answer. It checks every read against a
+reference memory, that a write cut off by a reset is found whole or not at all,
+that the core sees the APB accesses in order with none duplicated, that an
+access cut by ``rst_n`` before the core answered ends with PSLVERR and one
+answered before it ends with PSLVERR or that answer, PSLVERR during and right
+after a core reset, and an access in the first cycle after each reset ends.
+About 3,700 accesses are checked.
 
 ``tb_regs`` runs the large and the proof build side by side. It checks ID and
 CONFIG, every RW register with random data and strobes, the read-only
