@@ -77,10 +77,11 @@ module ubf_formal_compound
   ubf_events_t events;
   logic busy;
 
-  // Two record slots match the harness's one-bit line slot and keep the sweep short
+  // A record of two words covers the one-bit line slot of the harness and keeps the
+  // sweep short. One word would leave its address bit outside the RAM depth.
   ubf_compound #(
       .Cfg        (Cfg),
-      .RecordSlots(2)
+      .RecordSlots(4)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
