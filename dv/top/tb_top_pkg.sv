@@ -81,7 +81,9 @@ package tb_top_pkg;
   endfunction
 
   // A plain descriptor for the directed tests: every element at the beam
-  // origin (pitch 0 is set separately), so the delay is just the range.
+  // origin (pitch 0 is set separately), so the delay is the range plus the
+  // transmit term. The largest legal range step (3/4) and a transmit slope of
+  // 1/4 move the delay by one sample per step, in step with the ring.
   function automatic ubf_desc_t plain_descriptor(
       input int unsigned line_slot, input int unsigned start_depth, input int unsigned sample_count,
       input int unsigned capture_delay, input int unsigned output_lag);
@@ -93,7 +95,8 @@ package tb_top_pkg;
     desc.capture_delay = WAIT_W'(capture_delay);
     desc.output_lag = WAIT_W'(output_lag);
     desc.step_rate = RATE_W'(RATE_ONE);
-    desc.range_step = RANGE_STEP_W'(1 << RANGE_STEP_FRAC);
+    desc.range_step = RANGE_STEP_W'(3 << (RANGE_STEP_FRAC - 2));
+    {desc.tx_slope_high, desc.tx_slope_low} = TX_T1_W'(1) << (TX_T1_FRAC - 2);
     return desc;
   endfunction
 
