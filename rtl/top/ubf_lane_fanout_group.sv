@@ -110,7 +110,8 @@ module ubf_lane_fanout_group
 
   always_ff @(posedge clk) begin
     frame_index_q <= frame_index_i;
-    frame_sample_q <= frame_sample_i;
+    // The lanes write the frame into their rings over the following period
+    if (frame_valid_i) frame_sample_q <= frame_sample_i;
     capture_index_q <= lane_ctx_i.capture_index;
     tx_slope_q <= lane_ctx_i.tx_slope;
     window_load_bank_q <= lane_ctx_i.window_load.bank;
