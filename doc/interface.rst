@@ -401,8 +401,9 @@ Whether the partial sums count is decided by two things. The header read from
 memory says which line the block holds. The engine also keeps a record of
 every line slot (1,024 of them) that holds the frame number and angle index
 of the last line written to that slot since ``rst_n``, or nothing if no line
-has been. The record is written when a line reaches the engine, plain or
-accumulating, and is not visible to software.
+has been or the header write of that line had an error response. The record
+is written when a line reaches the engine, plain or accumulating, and is not
+visible to software.
 
 ==============================================================  ==============================================
 Record and stored header                                        Partial sums
@@ -413,6 +414,18 @@ Header read with an error response                              Zero, READ_ERROR
 ==============================================================  ==============================================
 
 An accumulating angle 0 never continues.
+
+A line whose header write gets an error response (SLVERR or DECERR) is never
+continued, because its block may still hold the header and data of an older
+line. The next accumulating angle on the slot takes zero partial sums and is
+flagged ANGLE_SEQUENCE, whether it opened before or after that response.
+For example, in the large build a line in IQ mode at decimation 1 with N =
+640 has 1,280 data beats. Before a reset, frame 0 angle 0 writes a full line
+to slot 5 with a clean header. After the reset, frame 0 angle 0 of slot 5
+overflows after 300 beats and its header write gets SLVERR, so the block
+still holds the old header (frame 0, angle 0, 1,280 valid beats) and 980 old
+data beats. Angle 1 finds a matching header but does not continue it, and
+angle 2 continues angle 1 as usual.
 
 A first angle that was dropped, skipped or reset away therefore never has a
 later angle added to it, and neither has the previous frame. The header alone

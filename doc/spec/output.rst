@@ -313,6 +313,24 @@ and so reused, with its entry still queued, which is why four entries are
 enough. An accumulating line continues only if both the record and the
 stored header give its frame at the previous angle.
 
+A header write with an error response must stop the next angle of the slot
+from continuing, and when the response arrives that angle may not have
+opened yet or may already be past its lookup. We cover both cases. Each
+context keeps its predecessor, the line opened just before it on the same
+slot while that line is still in flight, and a failed header response of
+the predecessor marks the line as not continuing. If no later line of the
+slot has opened, the failing line is still the newest one on its slot, and
+its slot joins a four-entry clear queue. A clear reads the word and writes it
+back with that half zeroed, like a lookup, and clears are served before
+lookups, so a line that opens in or after the response cycle finds the entry
+empty. When a later line has opened, the entry is left alone, because the
+later line's lookup writes its own entry, which must survive. Only the
+immediate predecessor counts. With angles 0, 1 and 2 of a slot in flight and
+the header of angle 0 failing, angle 1 is flagged ANGLE_SEQUENCE and angle 2
+continues angle 1. The clear queue cannot overflow, because a released
+context's next line needs its lookup before its header is taken, and
+lookups wait until the queue is empty.
+
 After ``rst_n`` the engine writes zero into every word, one word per cycle,
 before it serves the queue. The sweep takes 512 cycles, counted from the
 first rising edge of ``clk`` after the reset is released, and ``busy_o`` is
@@ -470,7 +488,8 @@ to three interleaved slots in every mode and decimation with error responses
 on R (data and header beats) and B; a lost first angle, an accumulating angle
 0 and sixteen angles on one slot; lines three times longer
 than the read buffer under 1,200-cycle read latency; a first angle cut by
-overflow followed by two angles; the sizing case (large build); ``rst_n``
+overflow followed by two angles; first angles whose header write fails; the
+sizing case (large build); ``rst_n``
 in the middle of a read-add-write, followed by an angle of a new frame onto
 the block from before the reset; and the slot record. The record phase
 checks that ``busy_o`` stays high for exactly the 512 cycles of the sweep,
@@ -480,24 +499,35 @@ block whose header from before the reset matches its frame and previous
 angle, and the lost first angle of a frame in the second of two buffers of
 one slot whose old header matches. Both must be flagged ANGLE_SEQUENCE and
 the angle after each must continue. A monitor checks after every reset that
-no read and no header leaves the engine during the sweep. The scoreboard
-keeps its own record of the last line opened on each slot since reset. It is
-run with ``make unit UNIT=compound BUILD=<folder>``.
+no read and no header leaves the engine during the sweep. The header error
+phase lets bursts with an error response leave memory as it was. A clean
+angle 0 is written, and then angle 0 of the same frame again with SLVERR on
+its header, so the header in memory matches angle 1. This is done once
+across a reset, with the first data burst failing too and angle 1 opening
+after the response, and once with a 900-cycle write latency, so that angles
+1 and 2 open while the failing line is in flight and are held by the hazard.
+Each time angle 1 must be flagged ANGLE_SEQUENCE with zero partial sums and
+angle 2 must continue it. The scoreboard keeps its own record of the last
+line opened on each slot since reset, and a line whose record entry came from
+a line with a failed header write does not continue. It is run with ``make
+unit UNIT=compound BUILD=<folder>``.
 
 =========================================================  ========  ========
 Result                                                     Large     Small
 =========================================================  ========  ========
-Lines checked (accumulating)                               127 (75)  173 (111)
-Lines that continued their frame                           68        101
-Lines flagged ANGLE_SEQUENCE                               5         5
+Lines checked (accumulating)                               135 (79)  181 (115)
+Lines that continued their frame                           70        100
+Lines flagged ANGLE_SEQUENCE                               7         10
 Matching stored headers refused by the slot record         2         2
-Lines opened during a record sweep                         9         12
-Lines with a saturated sum                                 32        28
+Failed header writes                                       3         8
+Matching stored headers refused after a failed header      2         5
+Lines opened during a record sweep                         10        13
+Lines with a saturated sum                                 37        26
 Angles that kept a shorter stored valid length             2         2
-Reads checked against earlier writes                       910       766
-Lines whose read was held by the hazard                    60        76
+Reads checked against earlier writes                       930       775
+Lines whose read was held by the hazard                    63        79
 R error beats (on headers)                                 4 (2)     10 (5)
-Cycles with a read waiting for read-buffer room            57,746    80,714
+Cycles with a read waiting for read-buffer room            57,791    80,733
 Most reads outstanding                                     16        16
 Sizing phase peak FIFO occupancy (beats), no overflow      483       not run
 =========================================================  ========  ========
@@ -525,6 +555,8 @@ the 512-cycle sweep holds every read past the bound, so the harness must set
 ``RecordSlots`` to 2, which matches its one-bit slots and makes the sweep one
 cycle long. A copy of the harness with that setting passed the 16-cycle bound
 in 29 s. The record lookup adds two cycles before a line's read can leave.
+The proof in its current form (k-induction at depth 2) passes in 78 s with
+the clear queue in place.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros):
@@ -551,6 +583,7 @@ and after it was added:
 =======================  ===============  ===============  ================
 Without the record       10,392           4                +85
 With the record          11,482           8                +133
+With the header clear    11,761           8                +41
 =======================  ===============  ===============  ================
 
 The record costs 1,090 cells, of which 342 are the row multiplexer and glue of
@@ -561,6 +594,12 @@ gate drove the mask pins of all four macros, so the whole word is now written
 back with a constant mask. Measured on the same tree, the writer has 13,038
 cells (+261 ps) and the AXI master 11,043 (+642 ps), so the three units take
 35,563 cells of their 37,000.
+
+Clearing the entry of a failed header adds 279 cells for the clear queue, the
+predecessor bits and the read address multiplexer of the record, which brings
+the three units to 35,842 cells. The worst path of the engine (+41 ps) runs
+from the read issuer into the read-buffer reservation, which the change does
+not touch.
 
 The concurrent assertions in the RTL cover the handshakes between the units
 and towards AXI, the FIFO (no write when full, no read when empty), the line

@@ -4,7 +4,9 @@
 // firing is left, and add them to the writer's beats on their way to AXI. The
 // sums count only if both the stored header and our own record of the slot's
 // last line since reset give the line's frame at the previous angle. The
-// stored header is merged into the new header as that goes out.
+// stored header is merged into the new header as that goes out. A header
+// write with an error response takes its line out of the record, so the next
+// angle on the slot starts again from zero.
 module ubf_compound
   import ubf_pkg::*;
 #(
@@ -124,6 +126,10 @@ module ubf_compound
   logic [CONTEXTS-1:0] context_releases;
   logic [CONTEXTS-1:0] context_ends;
   logic [CONTEXTS-1:0] same_slot;
+  logic [CONTEXTS-1:0] header_failures;
+  logic [CONTEXTS-1:0] latest_q;
+  logic [CONTEXTS-1:0][CONTEXTS-1:0] predecessor_q;
+  logic [CONTEXTS-1:0] predecessor_failed_q;
   // Only the header bit and the context of a tag are looked at here
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t response_tag;
@@ -152,6 +158,15 @@ module ubf_compound
   logic record_we;
   logic [RecordAddrW-1:0] record_waddr;
   logic [1:0][RecordW-1:0] record_wdata;
+  logic clear_push;
+  logic clear_queue_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic clear_queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LINE_SLOT_W-1:0] clear_queue_slot;
+  logic clear_issue;
+  logic record_clear_q;
+  logic [LINE_SLOT_W-1:0] record_read_slot;
 
   // Read issue
   logic read_queue_empty;
@@ -254,6 +269,7 @@ module ubf_compound
       context_ends[ctx] = line_end_i.valid && line_end_i.ctx == CONTEXT_INDEX_W'(ctx);
       same_slot[ctx] = open_q[ctx] && !context_releases[ctx] &&
           line_ctx_i[ctx].line_slot == line_ctx_i[line_open_i.ctx].line_slot;
+      header_failures[ctx] = context_releases[ctx] && wr_resp_i.error;
     end
   end
 
@@ -262,14 +278,29 @@ module ubf_compound
       open_q <= '0;
       ended_q <= '0;
       hazard_q <= '0;
+      latest_q <= '0;
+      predecessor_q <= '0;
+      predecessor_failed_q <= '0;
     end else begin
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
         // Earlier lines with the same slot, each cleared by its header response
         for (int other = 0; other < CONTEXTS; other++) begin
           if (context_releases[other]) hazard_q[ctx][other] <= 1'b0;
+          if (context_releases[other]) predecessor_q[ctx][other] <= 1'b0;
         end
+
+        // The line just before this one on the slot, while it is in flight.
+        // Our lookup reads or overwrites that line's entry, so a failed
+        // header of that line must reach us here rather than through the record.
+        if ((predecessor_q[ctx] & header_failures) != '0) predecessor_failed_q[ctx] <= 1'b1;
+        if (context_opens[ctx] || context_releases[ctx]) latest_q[ctx] <= 1'b0;
+        if (line_open_i.valid && same_slot[ctx]) latest_q[ctx] <= 1'b0;
+
         if (context_opens[ctx]) begin
           hazard_q[ctx] <= same_slot & ~(CONTEXTS'(1) << ctx);
+          predecessor_q[ctx] <= same_slot & latest_q & ~(CONTEXTS'(1) << ctx);
+          predecessor_failed_q[ctx] <= 1'b0;
+          latest_q[ctx] <= 1'b1;
           open_q[ctx] <= 1'b1;
           ended_q[ctx] <= 1'b0;
         end
@@ -314,17 +345,44 @@ module ubf_compound
       .full_o (record_queue_full)
   );
 
-  // A lookup reads the slot's word in one cycle and writes the whole word back
-  // in the next, so the RAM never sees a read and a write of one word
-  // together. The write mask stays constant, because a mask net that reaches
-  // every macro of the RAM is far too slow before placement.
-  assign record_issue = !record_sweep_q && !record_lookup_q && !record_queue_empty;
+  // A failed header of the slot's newest line empties the slot's entry. Once
+  // a later line of the slot has opened, its lookup writes its own entry,
+  // which must survive, and the failure reaches it through its predecessor
+  // bit instead.
+  assign clear_push = |(header_failures & latest_q);
+
+  ubf_flop_fifo #(
+      .Depth (CONTEXTS),
+      .data_t(logic [LINE_SLOT_W-1:0])
+  ) u_clear_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (clear_push),
+      .data_i (line_ctx_i[response_tag.ctx].line_slot),
+      .pop_i  (clear_issue),
+      .data_o (clear_queue_slot),
+      .empty_o(clear_queue_empty),
+      .full_o (clear_queue_full)
+  );
+
+  // A lookup or a clear reads the slot's word in one cycle and writes the
+  // whole word back in the next, so the RAM never sees a read and a write of
+  // one word together. The write mask stays constant, because a mask net that
+  // reaches every macro of the RAM is far too slow before placement. Clears
+  // go first, so a line that opens once a failed header is answered finds the
+  // entry empty.
+  assign clear_issue = !record_sweep_q && !record_lookup_q && !record_clear_q && !clear_queue_empty;
+  assign record_issue = !record_sweep_q && !record_lookup_q && !record_clear_q &&
+      clear_queue_empty && !record_queue_empty;
+  assign record_read_slot = clear_issue ? clear_queue_slot :
+      line_ctx_i[record_queue_ctx].line_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_sweep_q <= 1'b1;
       record_sweep_word_q <= '0;
       record_lookup_q <= 1'b0;
+      record_clear_q <= 1'b0;
       record_ctx_q <= '0;
       record_word_q <= '0;
       record_half_q <= 1'b0;
@@ -337,12 +395,13 @@ module ubf_compound
         if (32'(record_sweep_word_q) == RecordWords - 1) record_sweep_q <= 1'b0;
       end
 
-      // Lookup
+      // Lookup or clear
       record_lookup_q <= record_issue;
-      if (record_issue) begin
-        record_ctx_q <= record_queue_ctx;
-        record_word_q <= record_word(line_ctx_i[record_queue_ctx].line_slot);
-        record_half_q <= line_ctx_i[record_queue_ctx].line_slot[0];
+      record_clear_q <= clear_issue;
+      if (record_issue) record_ctx_q <= record_queue_ctx;
+      if (record_issue || clear_issue) begin
+        record_word_q <= record_word(record_read_slot);
+        record_half_q <= record_read_slot[0];
       end
 
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
@@ -365,12 +424,12 @@ module ubf_compound
   assign record_matches = record_found.valid && record_found.frame == record_new.frame &&
       record_new.angle != '0 && record_found.angle == record_new.angle - 1'b1;
 
-  assign record_we = record_sweep_q || record_lookup_q;
+  assign record_we = record_sweep_q || record_lookup_q || record_clear_q;
   assign record_waddr = record_sweep_q ? record_sweep_word_q : record_word_q;
 
   always_comb begin
     record_wdata = record_rdata;
-    record_wdata[record_half_q] = record_new;
+    record_wdata[record_half_q] = record_clear_q ? '0 : record_new;
     if (record_sweep_q) record_wdata = '0;
   end
 
@@ -383,8 +442,8 @@ module ubf_compound
       .waddr_i(record_waddr),
       .wdata_i(record_wdata),
       .wmask_i('1),
-      .re_i   (record_issue),
-      .raddr_i(record_word(line_ctx_i[record_queue_ctx].line_slot)),
+      .re_i   (record_issue || clear_issue),
+      .raddr_i(record_word(record_read_slot)),
       .rdata_o(record_rdata)
   );
 
@@ -532,7 +591,8 @@ module ubf_compound
       line_ctx_i[return_ctx].angle != '0 &&
       rd_data_i.data[AngleLow+:ANGLE_W] == line_ctx_i[return_ctx].angle - 1'b1;
 
-  assign line_continues = header_matches && record_continues_q[return_ctx];
+  assign line_continues = header_matches && record_continues_q[return_ctx] &&
+      !predecessor_failed_q[return_ctx];
 
   assign beat_zero = rd_data_i.error || !continues_q[return_ctx] ||
       arrived_q[return_ctx] >= stored_valid_q[return_ctx];
@@ -820,6 +880,7 @@ module ubf_compound
   end
 
   assign busy_o = record_sweep_q || !record_queue_empty || record_lookup_q ||
+      !clear_queue_empty || record_clear_q ||
       |open_q || !read_queue_empty || issuer_loaded_q || rd_cmd_valid_o ||
       !read_order_empty || rd_data_valid_i || !command_empty || !order_empty || stage_valid_q ||
       !output_empty;
@@ -908,6 +969,13 @@ module ubf_compound
 
   record_read_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) record_issue |-> !record_sweep_q);
+
+  clear_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_push |-> !clear_queue_full);
+
+  one_latest_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_open_i.valid |-> $onehot0(same_slot & latest_q));
 
   read_after_record :
   assert property (@(posedge clk) disable iff (!rst_n)

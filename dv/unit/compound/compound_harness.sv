@@ -66,12 +66,15 @@ module compound_harness
     bit expect_mismatch;
     bit expect_continue;
     bit record_continues;
+    line_t predecessor;
+    bit header_failed;
     logic [2*OUT_SAMPLE_W-1:0] samples[$];
     logic [127:0] beats[$];
     bit got_write_error;
     bit held_by_hazard;
     logic [127:0] written[bit [31:0]];
     int write_times[bit [31:0]];
+    bit dropped[bit [31:0]];
   endclass
 
   rng_t source_rng = new(Seed);
@@ -253,8 +256,11 @@ module compound_harness
   // Frame and angle of the last line opened on each slot since reset
   int record_frame[int];
   int record_angle[int];
+  line_t record_line[int];
   int record_mismatches = 0;
   int sweeps_checked = 0;
+  int failed_headers = 0;
+  int refused_after_failed_header = 0;
 
   int ready_percent = 100;
   int r_percent = 100;
@@ -264,6 +270,8 @@ module compound_harness
   int read_latency_max = 0;
   int write_error_percent = 0;
   bit stall = 0;
+  // Bursts with an error response leave memory as it was
+  bit drop_failed_writes = 0;
 
   typedef struct {
     bit [31:0] address;
@@ -415,6 +423,7 @@ module compound_harness
             burst.error = 1'b1;
           end
           if (burst.error && !burst.header) open_lines[burst.ctx].got_write_error = 1'b1;
+          if (burst.error && burst.header) open_lines[burst.ctx].header_failed = 1'b1;
           if (burst.error) write_errors_sent++;
         end
         address_queue.push_back(burst);
@@ -467,11 +476,12 @@ module compound_harness
           bit [31:0] beat_address;
           beat_address = address_queue[0].address + 16 * address_queue[0].received;
           if (axi_req.w.strb != '1) fail("W strobes not all set");
-          memory[beat_address] = axi_req.w.data;
+          if (!(drop_failed_writes && address_queue[0].error)) memory[beat_address] = axi_req.w.data;
           if (context_busy[address_queue[0].ctx]) begin
             line_t line;
             line = open_lines[address_queue[0].ctx];
             line.written[beat_address] = axi_req.w.data;
+            if (drop_failed_writes && address_queue[0].error) line.dropped[beat_address] = 1;
             if (line.write_times.exists(beat_address)) line.write_times[beat_address]++;
             else line.write_times[beat_address] = 1;
           end
@@ -664,22 +674,23 @@ module compound_harness
     end
     continues = 0;
     mismatch = 0;
+    if (line.header_failed) failed_headers++;
     if (line.context_value.accumulate) begin
+      bit header_fits;
+      bit predecessor_failed;
       accumulated_lines++;
+      header_fits = stored_header[31:16] == line.context_value.frame &&
+          line.context_value.angle != 0 &&
+          stored_header[45:42] == line.context_value.angle - 1'b1;
+      predecessor_failed = line.predecessor != null && line.predecessor.header_failed;
       if (read_error_served.exists(line.address)) begin
         header_read_errors++;
-      end else if (stored_header[31:16] == line.context_value.frame &&
-                   line.context_value.angle != 0 &&
-                   stored_header[45:42] == line.context_value.angle - 1'b1 &&
-                   line.record_continues) begin
+      end else if (header_fits && line.record_continues && !predecessor_failed) begin
         continues = 1;
       end else begin
         mismatch = 1;
-        if (stored_header[31:16] == line.context_value.frame &&
-            line.context_value.angle != 0 &&
-            stored_header[45:42] == line.context_value.angle - 1'b1) begin
-          record_mismatches++;
-        end
+        if (header_fits && !line.record_continues) record_mismatches++;
+        if (header_fits && line.record_continues) refused_after_failed_header++;
       end
       if (continues) continued_lines++;
       if (mismatch) mismatch_lines++;
@@ -754,7 +765,9 @@ module compound_harness
     end
 
     // The block as this line leaves it is what the next angle reads
-    foreach (line.written[address]) committed[address] = line.written[address];
+    foreach (line.written[address]) begin
+      if (!line.dropped.exists(address)) committed[address] = line.written[address];
+    end
     written_since_reset[line.address] = 1;
     for (int beat = 0; beat <= line.expected_beats; beat++) begin
       bit [31:0] address = line.address + 16 * beat;
@@ -908,8 +921,12 @@ module compound_harness
     int angle = int'(line.context_value.angle);
     line.record_continues = record_frame.exists(slot) && record_frame[slot] == frame &&
         angle != 0 && record_angle[slot] == angle - 1;
+    // A line whose header write fails leaves nothing for the next angle
+    // to continue, whether that angle opens before or after the response
+    line.predecessor = record_line.exists(slot) ? record_line[slot] : null;
     record_frame[slot] = frame;
     record_angle[slot] = angle;
+    record_line[slot] = line;
   endfunction
 
   // Plans read errors on the header or a data beat of an accumulating line
@@ -960,6 +977,7 @@ module compound_harness
     written_since_reset.delete();
     record_frame.delete();
     record_angle.delete();
+    record_line.delete();
     rst_n = 1'b1;
     in_reset = 0;
   endtask
@@ -1257,6 +1275,64 @@ module compound_harness
     wait_idle("record");
   endtask
 
+  // A first angle whose header write fails, with the header left in memory
+  // matching the next angle, must not be continued. Failed writes leave
+  // memory untouched, as a real subordinate may.
+  task automatic phase_header_error();
+    line_t line;
+    int frame_before;
+    ready_percent = 80;
+    r_percent = 80;
+    latency_min = 1;
+    latency_max = 100;
+    read_latency_min = 1;
+    read_latency_max = 100;
+    drop_failed_writes = 1;
+
+    // Across a reset: slot 13 holds a clean angle 0 of the frame, and after
+    // the reset angle 0 again fails on its first data burst and its header
+    frame_before = frame_number;
+    line = make_line(firing(13, frame_before, 0, 0, 1, 1, 60));
+    send_line(line, 0, 0);
+    wait_idle("header error before reset");
+    apply_reset(3);
+    line = make_line(firing(13, frame_before, 0, 0, 1, 1, 60));
+    line.data_error = 1;
+    line.header_error = 1;
+    send_line(line, 0, 0, 1'b1);
+    wait_idle("header error after reset");
+    for (int angle = 1; angle < 3; angle++) begin
+      line = make_line(firing(13, frame_before, angle, 1, 1, 1, 60));
+      line.expect_mismatch = (angle == 1);
+      line.expect_continue = (angle == 2);
+      send_line(line, 0, 0);
+    end
+    wait_idle("header error, next angles");
+    frame_number++;
+
+    // Held lines: with a long write latency angles 1 and 2 open while the
+    // failing angle 0 is still in flight. Angle 1 follows the failed line and
+    // is flagged, and angle 2 follows angle 1 and continues it.
+    latency_min = 900;
+    latency_max = 900;
+    line = make_line(firing(14, frame_number, 0, 0, 0, 0, 30));
+    send_line(line, 0, 0);
+    wait_idle("held, clean angle 0");
+    line = make_line(firing(14, frame_number, 0, 0, 0, 0, 30));
+    line.header_error = 1;
+    send_line(line, 0, 0);
+    for (int angle = 1; angle < 3; angle++) begin
+      line = make_line(firing(14, frame_number, angle, 1, 0, 0, 30));
+      line.expect_mismatch = (angle == 1);
+      line.expect_continue = (angle == 2);
+      send_line(line, 0, 0);
+      if (!line.held_by_hazard) fail($sformatf("line %0d: not held behind the failing line", line.id));
+    end
+    frame_number++;
+    wait_idle("held after header error");
+    drop_failed_writes = 0;
+  endtask
+
   // Back-to-back compounding onto one slot at decimation 1 with the smallest
   // W + L between lines, 2 us write and read latency and one 2,048-cycle stall
   task automatic phase_sizing();
@@ -1317,6 +1393,8 @@ module compound_harness
     $display("[%s] cycle %0d: buffer done, %0d lines checked", Name, cycle, lines_checked);
     phase_overflow();
     $display("[%s] cycle %0d: overflow done, %0d lines checked", Name, cycle, lines_checked);
+    phase_header_error();
+    $display("[%s] cycle %0d: header error done, %0d lines checked", Name, cycle, lines_checked);
     if (RunSizing) begin
       phase_sizing();
       $display("[%s] cycle %0d: sizing done, %0d lines checked", Name, cycle, lines_checked);
@@ -1345,6 +1423,7 @@ module compound_harness
     if (truncated_continues == 0) fail("no continued line after a truncated angle");
     if (record_mismatches < 2) fail("record never refused a matching header");
     if (lines_in_sweep == 0 || sweeps_checked == 0) fail("record sweep not covered");
+    if (refused_after_failed_header < 2) fail("no matching header refused after a failed header");
     if (max_reads_outstanding < 8) fail($sformatf("at most %0d reads outstanding", max_reads_outstanding));
     for (int mode = 0; mode < 2; mode++) begin
       for (int decimation = 0; decimation < 4; decimation++) begin
@@ -1365,6 +1444,8 @@ module compound_harness
     $display("[%s] peak FIFO %0d beats, sizing peak %0d beats", Name, peak_fifo, sizing_peak_fifo);
     $display("[%s] %0d matching headers refused by the record, %0d lines opened during a sweep",
              Name, record_mismatches, lines_in_sweep);
+    $display("[%s] %0d failed header writes, %0d matching lines refused after one", Name,
+             failed_headers, refused_after_failed_header);
     failures_o = failures;
     checks_o = lines_checked;
     done_o = 1;
