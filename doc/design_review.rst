@@ -7,14 +7,21 @@ and the plan was changed before the RTL was written. A second review of the
 plan added rows S1 to S6. After the first build came out far over its area
 and short of its accuracy on a sparse RF line, the delay generator and the
 area budget were planned again and reviewed once more, which added rows R10
-to R13.
+to R13. The second build was still a third over its area, so the delay search
+was centred on the transmit move, the apodization index product was split,
+compounding gained a record of the line slots written since reset, and a
+further review of that plan added rows R14 to R17. The revised unit
+specifications that came out of that work (the saturation counters behind a
+request port, the compounding record and the centred delay search) were
+reviewed once more against the requirements and the plan, which added rows V1
+to V5.
 
 The last column names the test or run that covers the row. A top-level test
 is a row of ``dv/top/tests.txt`` and runs with ``make top``, a unit test is a
 folder of ``dv/unit`` and runs with ``make unit``, and a proof is a
 ``dv/formal/*.sby`` file and runs with ``make formal``. Every test named here
-passes on main. Row R13 names a synthesis run, whose result misses its target
-and is stated in the row.
+passes on main. Rows R13 and R15 name synthesis runs, whose results are stated
+in the rows, and row V4 is open and listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -252,3 +259,133 @@ and is stated in the row.
        12,800 cells against its share of 5,500 and misses it by more than a
        factor of two. This is an open issue, stated in the Delay generator
        specification, section Timing and area.
+   * - R14
+     - The pair term P is added to h at every step and is itself a running
+       sum of c times the search offset, with c = 32 T1 - 2 m_c. If c is
+       rounded to the 2^-24 step of h, the error of h grows with the square
+       of the line length. A 30 degree plane wave with dr = 0.5 on the
+       on-axis element over 32,767 steps puts h off by about 82, which moves
+       the decision point by 1.3 times the whole 2^-17 sample budget.
+     - serious
+     - c is held at the full fraction of T1, which lies on the grid of h, so
+       P and its updates are exact, and so is every running sum of the beam
+       broadcast. Only terms added fresh at each step are rounded.
+     - Unit tests ``delay_large``, ``delay_small`` and ``delay_proof``
+       (plane waves at 30 degrees with dr of 0.54 and 3/4 over 32,767
+       steps, T1 of zero, negative and at the field ends). Every tap
+       position equals the exact rounding of the programmed fields, and the
+       largest error before the rounding is 1.5e-6 sample.
+   * - R15
+     - The delay engine's share of 5,500 cells is below a recount of the
+       centred engine (about 5,970 cells), and the budget total kept a margin
+       of 3,000 cells.
+     - serious
+     - The engine's share is 6,000 cells, the interpolator, buffer glue, IQ
+       and output shares are set to their measured figures, and the engine
+       is synthesized alone before the rest is trimmed. The whole-design run
+       is the figure that counts.
+     - ``make synth-unit UNIT=ubf_delay_engine`` gives 6,148 cells and misses
+       the share by 148. ``make synth SYNTH_BUILD=large`` gives the whole
+       large build (README, Measured results).
+   * - R16
+     - A check of the header in memory alone cannot see a line block left
+       from before a reset of the block, because the frame number restarts
+       at 0. Frame 1 at base B1 writes angle 0 of slot 5, then ``rst_n``,
+       then frame 0 at base B0 writes slot 5. In frame 1 at B1 the first
+       angle of slot 5 is skipped, and angle 1 reads the header that B1 kept
+       from before the reset (frame 1, angle 0), passes the check and adds
+       onto the old sums without a flag.
+     - serious
+     - The compounding engine keeps a record of the last write to every line
+       slot since reset (valid bit, low bits of the frame number, angle
+       index) in a RAM, cleared by a sweep after reset while busy is
+       asserted. An accumulating firing continues a line only if both the
+       record and the header read from memory show the same frame at the
+       previous angle.
+     - Top-level tests ``compound_stale_header`` (a matching header left from
+       before ``rst_n``), ``compound_ping_pong`` (two buffers with a lost
+       first angle) and ``compound_sweep_trigger`` (a trigger in the first
+       cycle after reset and one accepted during the sweep); unit test
+       ``compound`` (record phase).
+   * - R17
+     - The window index floor(32 (u + 1)) puts u = +k/32 into entry 32 + k
+       but u = -k/32 into entry 32 - k, whose mirror is not 31 - k. With a
+       minimum aperture of eight pitches every element lies on a bin edge,
+       the pair at one pitch either side reads entries 36 and 28, and the
+       edge pair reads entry 0 on one side and weight zero on the other.
+     - minor
+     - The index is taken by sign and magnitude, 32 + floor(32 abs(u)) for
+       u >= 0 and 31 - floor(32 abs(u)) for u < 0, with weight zero for
+       abs(u) >= 1.
+     - Unit test ``apodization`` (bin edges on both sides of the centre and
+       mirrored pairs with a symmetric window, against the direct product);
+       top-level test ``apodization_bin_edges``. The case uses h_min of
+       4095/16 samples, because the specified gain is strictly below 1/h, so
+       a power-of-two h_min gives gain_mant 4095 and puts no element on a bin
+       edge.
+   * - V1
+     - An APB access that the core has already answered when ``rst_n``
+       falls, while the acknowledge is still crossing to ``pclk``, ends with
+       PREADY and PSLVERR = 0, but the held answer was cleared by the core
+       reset. A read then returns 0 with OKAY, and a write to an unmapped
+       address reports OKAY. (The case first put forward, an access cut
+       before its answer, ends with PSLVERR in the RTL, because the wait
+       compares the acknowledge with the phase that the ``presetn`` domain
+       expects.)
+     - medium
+     - The held answer (read data and error bit) is kept out of the core
+       reset and changes only with a new acknowledge, which an assertion
+       checks. The Interface and Register specifications state which cut
+       accesses can still complete normally.
+     - Unit test ``apb_bridge`` (``rst_n`` during reads and writes with both
+       request phases, swept across the acknowledge crossing); it fails on
+       the previous bridge. Top-level test ``reset_apb_mid_access``.
+   * - V2
+     - The wait for a saturation count was given as 16 cycles in the
+       Register specification and 17 in the Ingress specification. A request
+       for channel 0 that arrives in its own stage-2 slot is answered 17
+       cycles later.
+     - minor
+     - The acknowledge bound is stated once (17 cycles after the request
+       rises), and the register access wait is derived from it.
+     - Unit tests ``ingress`` and ``regs``.
+   * - V3
+     - After ``rst_n`` with memory kept, the first angle of slot 5 overflows
+       the FIFO after 300 of 1,280 beats and its header write gets SLVERR,
+       so the header in memory is still a clean one from before the reset
+       (frame 0, angle 0, 1,280 valid beats). The record says frame 0, angle
+       0 too, so angle 1 continues the line and adds onto 980 beats from
+       before the reset, with a clean final header.
+     - medium
+     - A line whose header write gets an error response is never continued.
+       If no later line of its slot has opened, its record entry is cleared
+       through the record's own read and write-back slots, ahead of the
+       lookups. If the next line of the slot is already open and held, that
+       line is marked as not continuing and takes zero partial sums with
+       ANGLE_SEQUENCE.
+     - Unit test ``compound`` (header-error phase: a header error across a
+       reset over a matching block, and one with the next two angles already
+       held behind it); it fails on the previous engine.
+   * - V4
+     - The frame number in the record and the header is 16 bits. A slot last
+       written exactly a multiple of 65,536 frames earlier, at the same
+       address, still matches when the first angle of the new frame is lost.
+     - minor
+     - No fix yet. A scrub in the record's idle cycles that invalidates
+       entries far behind the current frame would close it. The Output path
+       specification states the limitation, and the README lists it.
+     - None.
+   * - V5
+     - sin_theta (signed Q1.12) had no descriptor check. At sin_theta = 1.5,
+       r = 66.5 and a = 100 samples the squared distance is negative, the
+       initialization's square root wraps, and the line reads wrong samples
+       with no WINDOW_ERROR. Between 0.998 and 1 the distance reaches zero
+       mid-line and the error budget no longer holds.
+     - medium
+     - A descriptor with abs(sin_theta) above 4088 (0.998) is rejected as
+       DESCRIPTOR_ERROR. The Formats section of the Delay generator
+       specification now bounds abs(x_b) by 2^14 and d by 29,696 for
+       descriptors that pass the checks.
+     - Unit test ``sequencer`` (4088 accepted, 4089 rejected, both signs and
+       the field ends); top-level test ``sin_theta_limit``; the model
+       self-check ``model_selftest``.
