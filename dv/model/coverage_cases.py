@@ -244,7 +244,10 @@ class SaturatingCompound(CompoundCase):
     """A compounded frame whose sums must saturate."""
 
     def finish(self, build, outcome, blocks, ring):
-        blocks = compound(build, outcome, blocks, ring, self.faults)
+        # No run before a core reset, so memory starts empty
+        self.before_run = None
+        self.stored = {}
+        blocks = compound(build, outcome, blocks, ring, self.faults, self.stored)
         worst = min(ser_db(np.concatenate([b.in_phase[b.defined], b.quadrature[b.defined]]),
                            np.concatenate([b.exact[0][b.defined], b.exact[1][b.defined]]))
                     for b in blocks)
