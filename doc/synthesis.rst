@@ -96,24 +96,31 @@ the netlist.
 
 The design total in ``synth_stat.txt`` counts every module once per instance,
 so the lane's cells are counted 64 times, and ``scripts/synth_cells.py``
-prints that total without the RAM macros. Both builds were run with
-``make synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``:
+prints that total without the RAM macros. The large build was run with
+``make synth SYNTH_BUILD=large`` and ``make timing SYNTH_BUILD=large``. The
+small build was not run again after the changes below, and its row is from
+the previous RTL:
 
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    1,203,818        415     14                0           31 min, 3.2 GB peak
-Small    435,311          157     -70               -87,711     27 min, 1.4 GB peak
+Large    881,147          424     -15               -15         about 40 min on a loaded machine
+Small    435,311          157     -70               -87,711     27 min, previous RTL
 =======  ===============  ======  ================  ==========  ==============================
 
-In the large build the lane has 15,494 standard cells, so the 64 lanes make
-991,616 of the total and the rest of the block 212,202. The lane register
-groups take 742 cells each (697 flip-flops), 5,936 for all eight. The
-times were taken on a shared machine with other jobs running, and ``make
-timing`` takes another 3 minutes and 4.0 GB on the large netlist.
+In the large build the lane has 10,863 standard cells (15,494 before), so the
+64 lanes make 695,232 of the total and the rest of the block 185,915. The
+largest parts of the rest are the ingress (23,307), the sequencer (20,602),
+the register file (17,738), the IQ demodulator with its filter (27,237), the
+delay initialization (14,032 with its two multipliers at 6,838 more), the
+compounding engine (11,056), the AXI master (11,048), the output writer
+(10,262) and the beam geometry (8,853 with 5,314 in its two multipliers).
+The lane register groups take 1,298 cells each, 10,384 for all eight. They
+grew by 556 cells each, because they now hold the frame samples from one
+frame to the next (the ingress drives them for one cycle only) and carry the
+delayed broadcast copies of the centred delay search.
 
-The large build must stay under 900,000 cells, and the lanes alone are above
-that now.
+The large build is within its 900,000 cells, with 18,853 to spare.
 
 Lane distribution
 ~~~~~~~~~~~~~~~~~
@@ -156,44 +163,37 @@ register data pins inside it (lane 0 stands for all lanes):
 =====================  ==========  ==========================================================================
 Unit                   Slack (ps)  Worst path
 =====================  ==========  ==========================================================================
-``ubf_compound``       14          ``issuer_first_q`` to ``reserved_q``
-``ubf_delay_init``     63          ``count_q`` to ``channel_step_q``
-``ubf_lane``           76          ``u_apodization.index_carry_q`` to ``u_apodization.live_q``
-``ubf_beam_geometry``  93          ``setup_count_q`` to ``term_q``
-``ubf_ingress``        178         ``u_timebase.time_o`` to ``u_pattern/impulse_q``
+``ubf_ingress``        -15         ``u_timebase.time_o`` to ``u_pattern/impulse_q``
+``ubf_compound``       4           ``issuer_first_q`` to ``reserved_q``
+``ubf_lane``           175         ``u_delay_engine.search_term_q`` to ``u_delay_engine.search_term_q``
+``ubf_beam_geometry``  201         ``result_cycle`` to ``term_q``
 ``ubf_iq_demod``       209         ``coef_q`` to ``u_filter/part_q``
-``ubf_output_writer``  320         ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
-``ubf_axi_master``     504         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
-``ubf_regs``           512         ``u_apb_bridge.reg_req_o`` to ``dead_mask_words``
-``ubf_sequencer``      628         ``u_timebase.time_o`` to ``countdown_q``
-``ubf_channel_sum``    643         ``partial_tag_q`` to ``acc_q``
-``ubf_timebase``       1,059       ``u_timebase.time_o`` to ``u_timebase.time_o``
-``ubf_lane_fanout``    1,292       ``u_sequencer/lane_ctx_o`` to ``u_lane_fanout.g_group.u_group/tx_slope_o``
-``ubf_apb_bridge``     1,320       ``u_apb_bridge.ack_phase_q`` to ``u_apb_bridge.reg_req_o``
+``ubf_delay_init``     223         ``state_q`` to ``pair_q``
+``ubf_output_writer``  331         ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
+``ubf_sequencer``      504         ``u_timebase.time_o`` to ``countdown_q``
+``ubf_axi_master``     546         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
+``ubf_regs``           641         ``u_apb_bridge.reg_req_o`` to ``lane_live_q``
+``ubf_channel_sum``    641         ``partial_tag_q`` to ``acc_q``
+``ubf_lane_fanout``    980         ``u_ingress/frame_valid_o`` to ``g_group[0].u_group/frame_sample_o``
+``ubf_timebase``       1,056       ``u_timebase.time_o`` to ``u_timebase.time_o``
+``ubf_apb_bridge``     1,291       ``u_apb_bridge.ack_phase_q`` to ``u_apb_bridge.reg_req_o``
 =====================  ==========  ==========================================================================
 
-The large build has no failing path, and its total negative slack went from
--13.3 million ps in the first run to 0. The tightest path is now inside the
-compounding engine (14 ps). The lanes' worst path lies inside the
-apodization and no longer on a broadcast.
+One path fails, by 15 ps, from the timebase's period count to the impulse
+flag of the test pattern. The test pattern was not changed in the RTL, and
+the path had 178 ps in the previous run. The compounding engine's tightest
+path is unchanged in kind and keeps 4 ps. The lane's worst path now lies
+inside the delay engine's search, and the beam geometry, whose unit run
+alone gave -69 ps on the setup of its delay terms, has 201 ps in the whole
+design, where its inputs come from registers.
 
-In the small build two paths fail, neither of them a broadcast. In the lane
-(-70 ps), ``u_sample_buffer.hold_index_q`` reaches the write mask of a
-``fakeregfile_128x64`` macro, whose setup time is 50 ps. In
-``ubf_delay_init`` (-23 ps) the path runs from ``count_q`` to
-``channel_step_q``. The lane register groups have at least 1,292 ps of slack
-in both builds.
-
-The output writer's path from ``u_line_queue.read_pointer_q`` to
-``pending_beats_q`` failed by 308 ps in the first run and still by 21 ps in
-``make synth-unit UNIT=ubf_output_writer`` on the current writer. An
-issued burst now leaves the pending count one cycle later, from the issue
-registers, which takes the burst decision out of the count's adder. The two
-rest cycles after every burst hide the stale count from the next decision,
-and an assertion checks that no decision falls in them. The unit then has
-261 ps (13,038 cells, 13,068 before). The ingress path
-(``u_timebase.time_o`` to ``s2_delta_q``, -45 ps in the first run) had
-already been changed in the unit and no longer limits it (277 ps alone).
+The small build was not run. Its two failing paths of the previous run were
+changed in the RTL. The sample buffer's write mask now starts at a one-hot
+field register, and a small-configuration synthesis of the sample buffer
+alone gives +239.8 ps and of the lane +158.0 ps (scratch wrappers with
+``Cfg = UBF_SMALL`` around ``make synth-unit``'s recipe, not committed). The
+path of ``ubf_delay_init`` from ``count_q`` now starts at a registered index,
+and the large build's unit run gives it +137.6 ps.
 
 Units
 -----
@@ -218,163 +218,119 @@ Input and output delay      20 % of the period (max), 5 % (min)
 
 Every input port is treated as a path from a register of the neighbouring
 unit, which has 80 % of the period left inside this unit. Hold and the BC
-corner were not checked.
+corner are not checked here (the Layout document covers them for the units
+that have been laid out).
 
-Cells are standard cells without macros. The large-build column multiplies
-them by the number of instances in ``ubf_top``. The worst path is the one with
-the least setup slack, and a point ending in ``_i`` or ``_o`` is a port. The
-rows of ``ubf_iq_demod`` and ``ubf_channel_sum`` were measured with the recipe
-above. The other rows were measured with the previous recipe (Kogge-Stone
-carries, no adder cells), which gave the IQ demodulator about 15 % more
-cells, and are remeasured as their units change.
+The table gives the units that changed in the last round of area work, each
+measured before and after with the recipe above. The share is the unit's line
+of the area budget. Figures of the same unit can differ by a few percent from
+run to run, because ABC's mapping depends on the machine load through its
+time limits, so every before and after pair was taken in one sitting.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 6 9 11 7 8 41
+   :widths: 22 10 10 10 8 40
 
    * - Unit
-     - Inst.
-     - Cells
-     - Large build
-     - Macros
+     - Before
+     - After
+     - Share
      - Slack (ps)
-     - Worst path
-   * - ``ubf_lane``
-     - 64
-     - 29,012
-     - 1,856,768
-     - 2
-     - 337
-     - ``slot_tag_i`` to ``u_apodization/diff_q``
-   * - ``ubf_delay_init``
-     - 1
-     - 31,683
-     - 31,683
-     - 0
-     - 277
-     - ``init_ctx_i`` to ``u_range_sin/partial_q``
-   * - ``ubf_beam_geometry``
-     - 1
-     - 22,305
-     - 22,305
-     - 0
-     - 301
-     - ``lane_ctx_i`` to ``u_sin_depth/partial_q``
+     - Change
+   * - ``ubf_delay_engine``
+     - 9,420
+     - 6,148
+     - 6,000
+     - 199
+     - Search centred on the transmit move with four moves, pair term P in
+       place of R and the fold, only floor(Z) in flight (768 flip-flops)
+   * - ``ubf_apodization``
+     - 2,394
+     - 1,858
+     - 1,800
+     - 373
+     - Sign-and-magnitude index, x_e g once per period per lane, centre g
+       broadcast per slot
+   * - ``ubf_interpolator``
+     - 1,861
+     - 1,821
+     - 1,800
+     - 311
+     - Shared carry-save function, only the carry of the low bits kept
+   * - ``ubf_sample_buffer``
+     - 1,681
+     - 881
+     - 1,300 with the lane logic (214)
+     - 334
+     - Ring written from the held frame input, write mask from a one-hot
+       register, taps selected by a rotator
    * - ``ubf_ingress``
-     - 1
      - 54,251
-     - 54,251
-     - 5
-     - 277
-     - ``time_i`` to ``u_pattern/impulse_q``
-   * - ``ubf_channel_sum``
-     - 1
-     - 7,025
-     - 7,025
-     - 0
-     - 619
-     - ``partial_tag_q`` to ``acc_q``
-   * - ``ubf_iq_demod``
-     - 1
-     - 30,126
-     - 30,126
-     - 6
-     - 209
-     - ``coef_q`` to ``u_filter/part_q``
+     - 24,851
+     - 25,000
+     - 266
+     - Saturation counts in a register file behind a request port, one ring
+       for the means and the corrected frame, correction adders shared by two
+       channel groups
+   * - ``ubf_delay_init``
+     - 20,976
+     - 20,935
+     - 45,000 with the beam geometry
+     - 89
+     - Loads the pair term P, registered index of the channel walk
+   * - ``ubf_beam_geometry``
+     - 11,784
+     - 13,489
+     - see above
+     - -69
+     - Delayed broadcast copies of the transmit fraction and tap base, and the
+       centre times gain product
+   * - ``ubf_compound``
+     - 10,392
+     - 11,482
+     - 37,000 with the writer and AXI master
+     - 133
+     - Record of the last line per slot in four ``fakeregfile_128x64``
    * - ``ubf_output_writer``
-     - 1
      - 13,038
      - 13,038
-     - 12
+     - see above
      - 261
-     - ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
+     - unchanged
    * - ``ubf_axi_master``
-     - 1
-     - 6,147
-     - 6,147
-     - 0
-     - 975
-     - ``u_command_queue.read_pointer_q`` to ``axi_req_o``
-   * - ``ubf_sequencer``
-     - 1
-     - 22,190
-     - 22,190
-     - 4
-     - 760
-     - ``time_i`` to ``countdown_q``
-   * - ``ubf_regs``
-     - 1
-     - 21,375
-     - 21,375
-     - 0
-     - 705
-     - ``reg_req_i`` to ``lane_live_q``
-   * - ``ubf_apb_bridge``
-     - 1
-     - 727
-     - 727
-     - 0
-     - 1,139
-     - ``reg_rsp_i`` to ``rsp_rdata_q``
-   * - ``ubf_timebase``
-     - 1
-     - 136
-     - 136
-     - 0
-     - 1,051
-     - ``strobe_seen_i`` to ``time_o``
-   * - Sum
-     -
-     -
-     - 2,070,960
-     - 150
-     -
-     -
+     - 11,043
+     - 11,043
+     - see above
+     - 642
+     - unchanged (6,147 with the previous recipe)
 
-No unit has a failing setup path at this stage. The tightest is
-``ubf_iq_demod`` (209 ps), in the first stage of the filter's dot product,
-where every coefficient bit drives a row of partial products into the
-carry-save tree. Next come ``ubf_delay_init`` (277 ps), ``ubf_beam_geometry``
-(301 ps) and ``ubf_lane`` (337 ps), all in the first stage of a multiply or an
-adder chain fed from a port. Their worst paths between registers of the unit
-itself have more room (341 ps, 514 ps and 471 ps). These are the ones to
-recheck once wires are in.
-
-The sum of the units is about 2.07 million cells, and the lanes are 90 % of
-it. It leaves out the glue of ``ubf_top`` and any logic that constants from
-the top level would remove, so the whole-design figure above is the one that
-counts against the 900,000-cell limit.
+The apodization misses its share by 58 cells, the interpolator by 21 and the
+delay engine by 148. The delay initialization and the beam geometry together
+take 34,424 cells of their 45,000, and the three output units 35,563 of their
+37,000. The beam geometry's worst path alone (``setup_count_q`` to
+``term_q``, -69 ps) lies in the setup of the delay broadcast and is timed
+again in the whole design (section Timing).
 
 Inside the lane
 ---------------
 
-The lane is measured with ``make synth-unit UNIT=ubf_lane``, which keeps its
-sub-units apart, so its cells split as follows. The budget column is the
-share of the large build that the design is measured against (per lane: delay
-engine 5,500, interpolator 2,500, apodization 1,800, sample buffer and lane
-logic together 700).
+Inside the whole-design run the lane has 10,863 cells. Its sub-units were
+last measured alone, each with ``make synth-unit UNIT=<module>``, and inside
+``make synth-unit UNIT=ubf_lane`` on a lane that still had the previous delay
+engine, which kept the sub-units apart:
 
-=======================  ===========  ==========  ============  ===========
-Sub-unit                 Cells        Flip-flops  Large build   Budget
-=======================  ===========  ==========  ============  ===========
-``ubf_delay_engine``     12,753       1,846       816,192       352,000
-``ubf_apodization``      2,964        262         189,696       115,200
-``ubf_interpolator``     1,742        57          111,488       160,000
-``ubf_sample_buffer``    1,225        109         78,400        44,800 with
-``ubf_lane`` own logic   525          127         33,600        the line above
-Lane                     19,209       2,401       1,229,376     672,000
-=======================  ===========  ==========  ============  ===========
-
-Synthesized alone, ``ubf_interpolator`` takes 1,929 cells, ``ubf_apodization``
-2,989 and ``ubf_sample_buffer`` 1,142 (``make synth-unit UNIT=<module>``).
-The interpolator is within its share, and the apodization, the sample buffer
-and the lane logic are not.
+=======================  ===========  ==========================  ===========
+Sub-unit                 Alone        Inside ``ubf_lane`` alone   Share
+=======================  ===========  ==========================  ===========
+``ubf_delay_engine``     6,148        not measured                6,000
+``ubf_apodization``      1,858        1,912                       1,800
+``ubf_interpolator``     1,821        1,818                       1,800
+``ubf_sample_buffer``    881          892                         1,300 with
+``ubf_lane`` own logic                214                         the line above
+=======================  ===========  ==========================  ===========
 
 A lane holds 6 macros: one ``fakeregfile_128x64`` per sample-buffer bank, one
-``fakeregfile_32x46`` for the window table and three for the delay state, so
-the large build holds 128 of the first kind and 256 of the second. In the
-apodization the index product (about 1,350 cells) and the weight product
-(about 1,050) dominate, and in the sample buffer the tap selection (about
-350). The worst lane path (466 ps of slack) is inside the delay engine, and
-the worst path of the apodization (632 ps) starts at the slot tag port, selects
-the element position and subtracts the aperture centre into ``diff_q``.
+``fakeregfile_32x46`` for the window table and three for the delay state.
+The delay engine's 6,148 cells are about 770 flip-flops, seven wide carry
+chains and the inverters that the adder-cell mapping puts on full-adder and
+half-adder outputs.

@@ -951,49 +951,24 @@ condition true.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-A full ``make coverage`` after a full ``make test`` has not been run yet. The
-flow was checked on a subset: ten unit tests (``apb_bridge``, ``channel_sum``,
-``compound``, ``delay_small``, ``ingress``, ``iq_demod``, ``lane``,
-``output_path``, ``regs``, ``sequencer``), each with ``make unit``, and 26
-top-level tests of the large build with ``scripts/run_tests.sh top``
-(``point_focused``, ``rf_mode``, ``back_to_back``, ``shadow_commit``,
-``descriptor_bounds``, ``register_map``, ``reset_core_mid_burst``,
-``quiesce_idle``, ``reset_apb_mid_access``, ``trigger_overrun``,
-``axi_write_error``, ``fifo_overflow``, ``throughput``, ``compound_points``,
-``compound_sizing``, ``compound_overrun``, ``compound_read_error``,
-``compound_header_read_error``, ``compound_drain``, ``compound_throughput``,
-``compound_reset``, ``pattern_impulse`` and ``random_1`` to ``random_4``).
-Every one of them passed. The report of ``make coverage`` was then run on
-their data files alone (``python3 scripts/coverage_report.py --exclusions
-dv/coverage_exclusions.txt --out build/coverage`` with the files), because
-``make coverage`` itself fails on the missing files of the other tests. It
-gave:
+``make coverage`` was run after a full ``make test`` in a clean clone of main,
+the run that CI makes, over the data of every unit test and every row of
+``dv/top/tests.txt``:
 
 ==========================  ==============  ===============================
-Figure                      Target          Subset
+Figure                      Target          Measured
 ==========================  ==============  ===============================
-Lines of ``rtl/``           90 %            99.9 % (2,677 of 2,680)
-Branches of ``rtl/``        90 %            99.7 % (1,247 of 1,251)
-Cover points hit            all 46          37
+Lines of ``rtl/``           90 %            99.2 % (2,844 of 2,867)
+Branches of ``rtl/``        90 %            99.7 % (1,326 of 1,330)
+Cover points hit            all 46          46
 ==========================  ==============  ===============================
 
-The lines and branches that the subset missed are the peak entry of the sine
-table (address 256), the clamp of the aperture half-width to its minimum of
-16 in ``ubf_beam_geometry``, an OUTPUT_MODE write without byte 0 in
-``ubf_regs`` and the rounding of a window weight to the largest lane weight in
-``ubf_sequencer``.
-
-Nine cover points were not hit. No row of ``dv/top/tests.txt`` is written to
-raise ALIGN_ERROR, WINDOW_ERROR or CONTEXT_FULL at the top level, to feed a
-full-scale input sample, to saturate a compounded sum or to run the constant,
-ramp or pseudo-random test pattern, so ``c_align_error``, ``c_window_error``,
-``c_context_full``, ``c_input_saturation``, ``c_compound_saturated``,
-``c_pattern_constant``, ``c_pattern_ramp`` and ``c_pattern_prbs`` are expected
-to stay without a hit in the full run as well, and ``make coverage`` fails
-until top-level tests for them are added. The ninth,
-``c_descriptor_access_waits`` (an APB access to the descriptor table while
-the sequencer fetches a descriptor), depends on timing that no test sets up on
-purpose.
+The lines and branches that stay unhit are listed by the report in
+``build/coverage/uncovered.txt``. They are the peak entry of the sine table
+(address 256), the bodies of package functions that run only at elaboration,
+one arm of the single-port RAM wrapper, an OUTPUT_MODE write without byte 0
+in ``ubf_regs`` and the rounding of a window weight to the largest lane weight
+in ``ubf_sequencer``.
 
 Model self-check
 ----------------
@@ -1051,19 +1026,17 @@ The table gives the lowest line of each case.
 Results on the RTL
 ------------------
 
-The tests in the table below were run on main, after the merges of the
-rebuilt delay generator, lane, ingress, IQ demodulator and compounding
-engine, each with ``make top TEST=<name> CONFIG=<build> CASE=<case>
-PLUSARGS=<plusargs>`` and the plusargs of its row, on one simulation binary
-per build from ``make top-build``, and every one passed. Every header,
-STATUS, the four counters and, in the compounding tests, the error capture
-registers matched. The
-lowest SER of every plain case equals the bit-exact twin's figure in the
-model self-check (which computes the twin of ``small_build`` alone among the
-small-build cases), and that of every compounding test the twin's figure that
-``make_case.py`` prints. The exception is ``compound_truncated``, whose first
-line is compared only where it was written. The comparison with the twin's
-``exact.txt`` bit for bit was not repeated on main.
+The tests in the table below were run by ``make test`` in a clean clone of
+main, the run that CI makes, on one simulation binary per build, and every one
+passed. ``compound_saturated`` failed in that run on an error of the model
+case, which was fixed, and was then run on its own with ``make top``. Every
+header, STATUS, the four counters and, in the compounding tests, the error
+capture registers matched. The lowest SER of every plain case equals the
+bit-exact twin's figure in the model self-check, and that of every
+compounding test the twin's figure that ``make_case.py`` prints. The
+exception is ``compound_truncated``, whose first line is compared only where
+it was written. The comparison with the twin's ``exact.txt`` bit for bit was
+not repeated on main.
 
 ==============================  ======  =======  ================  ============================================
 Test                            Build   Blocks   Lowest SER (dB)   Other figures
@@ -1125,7 +1098,27 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ``plane_wave_30_long``          large   1        79.6
 ``skin_on_element``             large   1        74.5
 ``skin_off_element``            large   1        76.5
-``descriptor_bounds``           large   8        68.7
+``descriptor_bounds``           large   8        69.1
+``random_1``                    large   7        74.6
+``random_2``                    large   7        75.5
+``random_3``                    large   6        77.4
+``random_4``                    large   6        72.5
+``pattern_constant``            large   1        83.6
+``pattern_ramp``                large   1        95.6
+``pattern_pseudo_random``       large   1        76.1
+``pattern_switch``              large   5        72.2
+``range_step_limit``            large   1        78.5
+``apodization_bin_edges``       large   1        70.0
+``sin_theta_limit``             large   1        67.4
+``compound_stale_header``       large   3        67.8
+``compound_ping_pong``          large   6        64.7
+``compound_sweep_trigger``      large   5        66.7
+``align_error``                 large   1        79.9
+``input_saturation``            large   1        73.1
+``window_error``                large   1        64.8
+``context_full``                large   5        75.0
+``compound_saturated``          large   2        84.3              run on its own after a model fix
+``descriptor_access_waits``     large
 ==============================  ======  =======  ================  ============================================
 
 The backlog of ``compound_sizing`` is measured at the ports. The beats of a
@@ -1134,10 +1127,10 @@ when its W handshake completes, so the figure includes the beats still in the
 pipeline in front of the FIFO. It stays below the bound of 641 beats in the
 Output path specification, section Sizing case.
 
-The random tests were run on their own, and their figures are in section
-Random test.
+The segments, cuts and error counts of the random tests are in section
+Random test, from an earlier run of the same seeds.
 
-The lowest line of the plain cases is 68.7 dB, in ``descriptor_bounds`` on
-its line at dr = 1/256. The ``sparse_rf`` line, which reached only 57.9 dB
-with the earlier delay generator, now reaches 71.3 dB and is no longer a
-known failure.
+The lowest line of the plain cases is 64.8 dB, in ``window_error``, whose taps
+leave the ring near the end of its line, and that of all cases 64.7 dB, in
+``compound_sizing`` and ``compound_ping_pong``. The ``sparse_rf`` line reaches
+71.3 dB.

@@ -60,13 +60,15 @@ with NumPy. The test command is
 make check
 ```
 
-which runs, in order:
+which runs the targets below in three parallel streams (`scripts/run_check.sh`):
+the tests with their coverage, the mutants, and the other checks.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the large and small builds |
 | `make elab` | Yosys reads every build and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | every unit test, the model's self-check and every top-level test of `dv/top/tests.txt`, in parallel |
+| `make test` | every unit test, the model's self-check and every top-level test of `dv/top/tests.txt`, in parallel, each testbench built once with coverage |
+| `make coverage` | line and branch coverage of `rtl/` over the tests of the last `make test`, against 90 % each, and the verification plan's cover points |
 | `make formal` | the SymbiYosys proofs on the proof build, in parallel |
 | `make formal-sim` | the concurrent SVA twins of the proofs, in Verilator |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its unit test |
@@ -75,14 +77,18 @@ A single unit test runs with `make unit UNIT=name`, and a single top-level
 test with `make top TEST=name CONFIG=large CASE=case PLUSARGS=...` as its row
 in `dv/top/tests.txt` gives it. Tests that are known to fail are listed with
 their reason in `dv/known_issues.txt`. They still run and are reported as
-expected failures. The whole of `make check` took about an hour on a shared
-eight-core machine.
+expected failures. `bash .ci/run`, which runs `make check` on a clean clone, took 20 minutes
+on an eight-core machine with 147 CPU-minutes, while a synthesis run shared
+the machine.
 
 Outside CI, `make synth SYNTH_BUILD=large` synthesizes a build with the stock
 OpenROAD flow in `$FLOW_HOME` and prints its standard-cell count without the
 RAM macros, `make timing` times that netlist at the slow corner, and
 `make synth-unit UNIT=<module>` synthesizes and times one unit
-(Unit synthesis results).
+(Synthesis, section Units). `make pnr` places and routes units one at a time
+with the same flow at both corners, and `make gls` runs the synthesized
+netlist of the proof build from unknown values in Icarus with a register-map,
+a disabled-trigger and a one-firing test (Layout).
 
 ## What works on main
 
@@ -90,12 +96,14 @@ RAM macros, `make timing` times that netlist at the slow corner, and
   build: strobe alignment, DC removal, saturation counting and a test-pattern
   source (constant, ramp, pseudo-random, impulse), sample rings in SRAM, the
   focus delay generator (per-pair tap positions tracked with additions only in
-  a register file, one shared square-root unit for the start depth), 4-tap
-  16-phase interpolation, dynamic apodization with a 64-entry window and a
-  dead-element mask, summation, IQ demodulation with decimation by 1, 2, 4 or
-  8 or RF output, line headers, a 768-beat output FIFO, coherent compounding
-  of up to 16 angles by read-add-write with line hazard tracking, and an AXI4
-  master with 16 write and 16 read bursts outstanding.
+  a register file, a search centred on the transmit move, one shared
+  square-root unit for the start depth), 4-tap 16-phase interpolation,
+  dynamic apodization with a 64-entry window indexed by sign and magnitude and
+  a dead-element mask, summation, IQ demodulation with decimation by 1, 2, 4
+  or 8 or RF output, line headers, a 768-beat output FIFO, coherent
+  compounding of up to 16 angles by read-add-write with line hazard tracking
+  and a record of the last line of every slot since reset, and an AXI4 master
+  with 16 write and 16 read bursts outstanding.
 - The firing sequencer with 1,024 descriptors, step pacing, a programmable
   range step, firing contexts, shadow settings with SHADOW_COMMIT, and every
   error of the Interface specification.
@@ -106,61 +114,70 @@ RAM macros, `make timing` times that netlist at the slow corner, and
 
 | Figure | Target | Measured | Run by |
 |---|---|---|---|
-| Delay error before the 1/16 rounding, largest, against the double-precision delay with the physical probe and transmit | the specification's 2^-17 sample (Delay generator specification, section Error budget) | 1.5e-6 sample over 10,146,752 taps | `make unit UNIT=delay_large` |
+| Delay error before the 1/16 rounding, largest, against the double-precision delay with the physical probe and transmit | the specification's 2^-17 sample (Delay generator specification, section Error budget) | 1.5e-6 sample over 13,833,152 taps | `make unit UNIT=delay_large` |
 | Delay error after the 1/16 rounding, largest | 1/16 sample | 0.03125 sample | `make unit UNIT=delay_large` |
-| Delays within 1/32 sample | at least 99 % | 99.9995 % | `make unit UNIT=delay_large` |
+| Delays within 1/32 sample | at least 99 % | 99.9996 % | `make unit UNIT=delay_large` |
 | Tap positions that differ from the exact rounding of the programmed fields | none (specification) | none | `make unit UNIT=delay_large`, `delay_small`, `delay_proof` |
-| Output signal-to-error against the double-precision delay-and-sum, lowest line of all top-level cases | 60 dB | 64.7 dB (`compound_sizing`); 68.7 dB (`descriptor_bounds`) without compounding; `sparse_rf` 71.3 dB | `make test` (each case prints its lowest line) |
+| Output signal-to-error against the double-precision delay-and-sum, lowest line of all top-level cases | 60 dB | 64.7 dB (`compound_sizing`, `compound_ping_pong`); 64.8 dB (`window_error`) without compounding; `sparse_rf` 71.3 dB | `make test` (each case prints its lowest line) |
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ compounding, eight beams, 2 us write and read latency | 300 MB/s written and read, no lost sample | 300.0 MB/s written per stepping period, reads in step, no lost sample | `make top TEST=compound_throughput CONFIG=large CASE=compound_throughput PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 1,203,818, with 415 RAM macros | `make synth SYNTH_BUILD=large` |
-| Worst setup slack of the large build at 1,667 ps, WC corner, data pins, before placement | no negative slack | +14.3 ps, no failing path (small build: -70.4 ps) | `make timing` after `make synth` |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 881,147, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
+| Worst setup slack of the large build at 1,667 ps, WC corner, data pins, before placement | no negative slack | -15.1 ps on one path (timebase to the test pattern's impulse flag), every other unit +4 ps or more | `make timing` after `make synth` |
+| Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines, 99.7 % of branches, 46 of 46 cover points | `make coverage` |
+| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
+| Layout of `ubf_axi_master` (11,043 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +414.7 / +899.3 ps, hold +27.6 / +35.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_axi_master` |
+| Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; register map, disabled trigger and one firing pass | `make gls` |
 
 The proofs of `make formal` run on the proof build (4 channels, 2 beams,
 sixteen slots). Proved without a bound: each channel-beam pair is served
 exactly once per sample period, the accumulators cannot overflow, a buffer
 read never overtakes the write pointer nor reaches an overwritten sample
 (k-induction), the shadow registers change only at firing boundaries
-(k-induction), and the delay engine's state ownership. Bounded: no output word
-is lost or duplicated under backpressure (24 cycles) and a compounding read of
-a line never passes its outstanding write (16 cycles). The document
-Formal proofs lists every proof with its mode, depth and run time.
+(k-induction), the delay engine's state ownership, and a compounding read of
+a line never passes its outstanding write (k-induction with helper
+invariants). Bounded: no output word is lost or duplicated under backpressure
+(24 cycles). The document Formal proofs lists every proof with its mode, depth
+and run time.
 
 ## Known issues
 
-- Area misses the target. Synthesized alone, the lane measures 19,209 cells
-  against its share of 10,500 (15,494 inside the whole-design run). Its delay
-  engine takes 12,753 against 5,500 (nine 55-bit carry chains and about 1,850
-  flip-flops in flight), the apodization 2,964 against 1,800, and the sample
-  buffer with the lane logic 1,750 against 700. The ingress takes 54,251
-  against 25,000. The interpolator (1,929), the IQ demodulator (30,126), the
-  delay initialization with the beam geometry (38,683), the compounding engine
-  (10,493) and the output writer with the AXI master (24,111) are within their
-  shares. Each miss had two attempts and is listed here with its best figure
-  (`make synth-unit`, Unit synthesis results).
-- The large build synthesizes to 1,203,818 standard cells (`make synth
-  SYNTH_BUILD=large`), a third above the 900,000 of the target.
-- The small build misses timing before placement by 70.4 ps (`make timing`
-  with `SYNTH_BUILD=small`), from the sample buffer's held index to the write
-  mask of a `fakeregfile_128x64` macro, and by 23.0 ps inside the delay
-  initialization. The large build meets 1,667 ps with 14.3 ps to spare. No
-  timing with wires exists yet.
-- The mutant table has 29 rows: one of the 30 drawn did not build and left
-  the table. Every row is killed by its unit test or proved equivalent with
-  eqy (three rows), with no waiver.
-- `make check` took about an hour on a shared eight-core machine, more than
-  the half hour aimed at. The two top-level testbench builds take about 12
-  minutes each, and the mutants about 20.
-- The rule that a compounding angle continues only the same frame at the
-  previous angle cannot see a line block that was never written (it reads as
-  frame 0, angle 0) or one left from before a reset of the block, because the
-  frame number restarts at 0. Software must therefore write the first angle of
-  every line slot after `rst_n` before any accumulating angle (Interface
-  specification, section Compounding). A table of the slots written since
-  reset took the compounding engine over its area share in flip-flops, and a
-  register-file version was not built.
-- The proofs of no output loss (24 cycles) and of the compounding read order
-  (16 cycles, while a held read takes about 12) are bounded.
-- Not run yet: coverage measurement, the layout flow (`make pnr` does not
-  exist), hold and fast-corner timing, and the gate-level simulation from X.
+- Area shares of single units, with the best figure of this round of trims
+  by `make synth-unit`: the delay engine takes 6,148 cells against its 6,000,
+  the apodization 1,858 against 1,800 and the interpolator 1,821 against
+  1,800. The whole large build is within the 900,000-cell target (Measured
+  results).
+- The small build was not synthesized or timed as a whole this time. Its two
+  failing paths of the last run (the sample buffer's write mask, -70.4 ps,
+  and a path in the delay initialization, -23.0 ps) were changed in the RTL.
+  A synthesis of the small-build sample buffer alone gives +239.8 ps and of
+  the small-build lane +158.0 ps, and the delay initialization of the large
+  build alone +89 ps.
+- Layout: only `ubf_axi_master` has passed `make pnr`. The other units under
+  40,000 cells (the lane, the ingress, the IQ demodulator, the delay
+  initialization, the beam geometry, the sequencer, the registers with the
+  APB bridge, the output writer, the compounding engine, the channel sum)
+  have not been laid out, and no reduced-size configuration exists for a
+  unit above 40,000 cells. One layout of 11,000 cells took two hours on the
+  shared machine.
+- The gate-level test of `make gls` runs the proof build only (a shipped
+  build takes too long in Icarus), and its one-firing test has zero input
+  samples, so it checks the addresses, bursts, header and status of a line
+  but not its data.
+- The record of the compounding engine and the line header hold a 16-bit
+  frame number. A slot last written at the same address exactly a multiple
+  of 65,536 frames earlier still matches when the first angle of the new
+  frame is lost (Design review, row V4).
+- The proof of no output loss is bounded at 24 cycles, which covers one line
+  end to end but not two lines in the FIFO at once.
+- CI time on two cores was not measured. The run on eight cores used 147
+  CPU-minutes, so a two-core machine needs at least 74 minutes.
+- The large build misses timing before placement by 15.1 ps on one path,
+  from the timebase's period count (`u_timebase.time_o`) to the impulse flag
+  of the test pattern (`u_ingress/u_pattern/impulse_q`), in `make timing`
+  after `make synth SYNTH_BUILD=large`. The path was not changed in the RTL
+  and had 178 ps in the previous whole-design run. Why it fell was not looked
+  into.
+- The testbench's model of the saturation-count request in the register unit
+  test answers 2 to 19 cycles after the request, while the ingress answers
+  within 1 to 17.
