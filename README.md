@@ -44,11 +44,11 @@ for formal proofs) wrap the one top level `ubf_top`.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file, and the file list `rtl/ubf.f` |
-| `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), the Python reference model (`dv/model`), proofs and their simulation twins (`dv/formal`), the mutant table (`dv/mutants`), macro simulation models |
+| `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), the Python reference model (`dv/model`), proofs and their simulation twins (`dv/formal`), the mutant table (`dv/mutants`), the gate-level testbench (`dv/gls`), the coverage exclusions, macro simulation models |
 | `doc/` | interface specification, unit specifications, design review, verification plan, synthesis results (reStructuredText) |
-| `syn/` | OpenROAD flow configuration, synthesis recipe and constraints, Yosys elaboration check |
+| `syn/` | OpenROAD flow configuration, synthesis recipe and constraints, unit layout configuration (`syn/pnr`), Yosys elaboration check |
 | `sw/` | register header for software |
-| `scripts/` | test runner, mutant draw and run, generators of the interpolation and sine tables, synthesis report readers |
+| `scripts/` | check and test runners, coverage report, mutant draw and run, generators of the interpolation and sine tables, synthesis and layout report readers |
 
 ## Build and test
 
