@@ -76,6 +76,14 @@ module ubf_test_pattern
     reduced = (partial >= divisor) ? partial - divisor : partial;
   end
 
+  // The last step falls in the setting slot and reads bit 0. Its partial remainder is below
+  // twice the divisor, so we find a zero remainder by two compares instead of the subtract.
+  logic [RemainderW-1:0] last_partial;
+  logic last_divides;
+
+  assign last_partial = {remainder_q, dividend_q[0]};
+  assign last_divides = (last_partial == '0) || (last_partial == divisor);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_q <= '0;
@@ -90,7 +98,7 @@ module ubf_test_pattern
         ahead_q <= test_pattern_i;
         dividend_q <= time_i.period + SAMPLE_INDEX_W'(2);
         value_q <= ahead_q.value;
-        impulse_q <= (reduced == '0);
+        impulse_q <= last_divides;
         unique case (ahead_q.mode)
           TEST_CONSTANT, TEST_RAMP, TEST_PRBS, TEST_IMPULSE: mode_q <= ubf_test_mode_e'(ahead_q.mode);
           default: mode_q <= TEST_AFE;
@@ -129,6 +137,10 @@ module ubf_test_pattern
       time_i.running |-> RemainderW'(remainder_q) < divisor || $past(
       take
   ));
+
+  last_step_matches_divider :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> last_divides == (reduced == '0));
   // verilator lint_on SYNCASYNCNET
 `endif
 
