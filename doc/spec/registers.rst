@@ -345,13 +345,22 @@ registers, STATE, ENABLE, SHADOW_COMMIT (no copy without a commit, the copy at
 the acceptance, a commit written in the acceptance cycle), STATUS set and
 clear including an event in the cycle of its clear, the interrupt, the
 per-channel alignment bits, the counters and their clear, the error capture,
-SATURATION_COUNT reads and clears against a count model that answers after 1
-to 18 cycles, the TEST_PATTERN and
-TEST_PATTERN_INTERVAL fields on ``test_pattern_o`` after whole and byte
-writes, full and partial descriptor writes,
+SATURATION_COUNT reads and clears against a count model of the ingress, the
+TEST_PATTERN and TEST_PATTERN_INTERVAL fields on ``test_pattern_o`` after whole
+and byte writes, full and partial descriptor writes,
 and PSLVERR on every word address below 0x8000 and on samples of the
 descriptor space at the edge of each build, against a map written
 independently in the testbench.
+
+The count model acknowledges 1 to 17 cycles after ``sat_req_o`` rises, as the
+ingress does, with the delay drawn at random for about 400 accesses (every
+value is drawn in each build) and forced to each end for a read and a clear.
+The testbench checks that the request holds until its acknowledge and that
+the answer comes in the cycle after the acknowledge with the count, or zero
+for a clear. At the two ends it also checks that the access makes one request
+and takes exactly 16 cycles longer at a delay of 17 than at 1, and at most 18
+longer than a CTRL read. A write with no strobes must answer like CTRL and
+make no request.
 
 Not covered: counter saturation at 0xFFFF_FFFF (too many cycles to reach in
 simulation), and the bridge with real metastability, which the RTL simulation

@@ -159,31 +159,89 @@ module tb_regs;
   end
 
   // ---------------------------------------------------------------------------
-  // Saturation counts, answered after 1 to 18 cycles like the ingress, with count
-  // 0x100 + 3 * channel
+  // Saturation counts of the ingress, with count 0x100 + 3 * channel
   // ---------------------------------------------------------------------------
+
+  // The ingress acknowledges 1 to 17 cycles after the request rises
+  localparam int unsigned SatAckFirst = 1;
+  localparam int unsigned SatAckLast = 17;
+  localparam int unsigned SatCountBase = 16'h0100;
+
+  // A nonzero value forces the answer delay instead of a random one
+  int unsigned sat_delay_forced[2] = '{0, 0};
+  int unsigned sat_requests[2] = '{0, 0};
+  int unsigned sat_delays[2][int];
+
+  function automatic logic [SAT_COUNT_W-1:0] sat_model_count(input int channel);
+    return SAT_COUNT_W'(SatCountBase + channel * 3);
+  endfunction
 
   for (genvar d = 0; d < 2; d++) begin : g_count_model
     int unsigned wait_q = 0;
     logic active_q = 1'b0;
     int channel;
+    int channel_q;
+    logic clear_q;
     assign channel = (d == 0) ? int'(sat_req_channel) : int'(proof_sat_req_channel);
+
+    task automatic answer();
+      sat_ack[d] <= 1'b1;
+      sat_count[d] <= sat_model_count(channel);
+      if (sat_req_clear[d]) begin
+        sat_clears[d][channel] = sat_clears[d].exists(channel) ? sat_clears[d][channel] + 1 : 1;
+      end
+    endtask
+
+    // A request that rises in cycle c is seen at the edge that ends c. A delay
+    // of one answers at that edge, so sat_ack_i is high in cycle c + delay.
     always @(posedge clk) begin
       sat_ack[d] <= 1'b0;
-      if (sat_req[d] && !active_q && !sat_ack[d]) begin
-        active_q <= 1'b1;
-        wait_q   <= $urandom_range(0, 17);
-      end else if (active_q) begin
+      if (active_q) begin
+        if (!sat_req[d] || channel != channel_q || sat_req_clear[d] != clear_q)
+          fail($sformatf("build %0d: saturation request changed before its acknowledge", d));
         if (wait_q == 0) begin
           active_q <= 1'b0;
-          sat_ack[d] <= 1'b1;
-          sat_count[d] <= SAT_COUNT_W'(16'h0100 + channel * 3);
-          if (sat_req_clear[d]) begin
-            sat_clears[d][channel] = sat_clears[d].exists(channel) ? sat_clears[d][channel] + 1 : 1;
-          end
+          answer();
         end else begin
           wait_q <= wait_q - 1;
         end
+      end else if (sat_req[d] && !sat_ack[d]) begin
+        int unsigned delay;
+        delay = (sat_delay_forced[d] != 0) ? sat_delay_forced[d] :
+            $urandom_range(SatAckFirst, SatAckLast);
+        sat_requests[d]++;
+        sat_delays[d][delay] = sat_delays[d].exists(delay) ? sat_delays[d][delay] + 1 : 1;
+        channel_q <= channel;
+        clear_q   <= sat_req_clear[d];
+        if (delay == 1) begin
+          answer();
+        end else begin
+          active_q <= 1'b1;
+          wait_q   <= delay - 2;
+        end
+      end
+    end
+
+    // The register file answers in the cycle after the acknowledge, with the
+    // count for a read and zero for a clear
+    logic ack_q = 1'b0;
+    logic sat_access;
+    int access_channel;
+    assign access_channel = int'((req[d].addr - 16'h200) >> 2);
+    assign sat_access = req[d].valid && req[d].addr >= 16'h200 && req[d].addr <= 16'h3FC &&
+        access_channel < ((d == 0) ? Large.channels : Proof.channels) &&
+        !(req[d].write && req[d].strb == '0);
+    always @(posedge clk) begin
+      ack_q <= sat_ack[d];
+      if (ack_q && !rsp[d].ready)
+        fail($sformatf("build %0d: no answer in the cycle after sat_ack_i", d));
+      if (rsp[d].ready && sat_access) begin
+        if (!ack_q) fail($sformatf("build %0d: saturation count answered without sat_ack_i", d));
+        if (rsp[d].error) fail($sformatf("build %0d: SATURATION_COUNT%0d PSLVERR", d,
+                                         access_channel));
+        if (rsp[d].rdata !== (req[d].write ? 32'h0 : 32'(sat_model_count(access_channel))))
+          fail($sformatf("build %0d: SATURATION_COUNT%0d answered %h", d, access_channel,
+                         rsp[d].rdata));
       end
     end
   end
@@ -192,17 +250,22 @@ module tb_regs;
   // Access driver, shaped like the bridge: valid held until the ready cycle
   // ---------------------------------------------------------------------------
 
+  int unsigned access_cycles;
+
   task automatic access (input int which, input bit write, input logic [15:0] addr,
                          input logic [31:0] wdata, input logic [3:0] strb,
                          output logic [31:0] rdata, output bit error);
+    int unsigned first;
     @(negedge clk);
     req[which].valid = 1'b1;
     req[which].write = write;
     req[which].addr  = addr;
     req[which].wdata = wdata;
     req[which].strb  = write ? strb : 4'b0000;
+    first = cycle;
     @(negedge clk);
     while (!rsp[which].ready) @(negedge clk);
+    access_cycles = cycle - first;
     rdata = rsp[which].rdata;
     error = rsp[which].error;
     @(posedge clk);
@@ -513,6 +576,66 @@ module tb_regs;
     write_reg(16'h200 + 4 * 45, 32'h0);
     if (sat_clears[0].size() != 1 || !sat_clears[0].exists(45) || sat_clears[0][45] != 1)
       fail("SATURATION_COUNT45 write did not clear channel 45 once");
+    sat_clears[0].delete();
+
+    // Wait states at both ends of the ingress delay, against a local register
+    for (int which = 0; which < 2; which++) begin
+      int unsigned local_cycles;
+      int unsigned end_cycles[2];
+      int unsigned channel;
+      int unsigned requests;
+      channel = (which == 0) ? 77 : 3;
+      access (which, 1'b0, 16'h008, '0, '0, rdata, error);
+      local_cycles = access_cycles;
+      for (int write = 0; write < 2; write++) begin
+        foreach (end_cycles[e]) begin
+          sat_delay_forced[which] = (e == 0) ? SatAckFirst : SatAckLast;
+          requests = sat_requests[which];
+          access (which, write[0], 16'(16'h200 + 4 * channel), '0, 4'h1, rdata, error);
+          end_cycles[e] = access_cycles;
+          if (sat_requests[which] != requests + 1)
+            fail($sformatf("build %0d: %0d saturation requests for one access", which,
+                           sat_requests[which] - requests));
+        end
+        sat_delay_forced[which] = 0;
+        if (end_cycles[1] - end_cycles[0] != SatAckLast - SatAckFirst)
+          fail($sformatf("build %0d: %0d and %0d cycles at ingress delays %0d and %0d", which,
+                         end_cycles[0], end_cycles[1], SatAckFirst, SatAckLast));
+        if (end_cycles[0] <= local_cycles || end_cycles[1] > local_cycles + SatAckLast + 1)
+          fail($sformatf("build %0d: %0d to %0d cycles against %0d for CTRL", which,
+                         end_cycles[0], end_cycles[1], local_cycles));
+        $display("build %0d: SATURATION_COUNT %0s takes %0d and %0d cycles, CTRL %0d", which,
+                 write ? "clear" : "read", end_cycles[0], end_cycles[1], local_cycles);
+      end
+      if (sat_clears[which].size() != 1 || sat_clears[which][channel] != 2)
+        fail($sformatf("build %0d: clears of channel %0d not seen once each", which, channel));
+      sat_clears[which].delete();
+
+      // A write with no strobes answers at once and reaches no counter
+      requests = sat_requests[which];
+      access (which, 1'b1, 16'(16'h200 + 4 * channel), '0, 4'h0, rdata, error);
+      if (error || sat_requests[which] != requests || access_cycles != local_cycles)
+        fail($sformatf("build %0d: SATURATION_COUNT write with no strobes", which));
+    end
+
+    // Random reads and clears over the whole delay range
+    for (int k = 0; k < 400; k++) begin
+      int which;
+      int unsigned channel;
+      bit write;
+      which = k % 2;
+      channel = $urandom_range(0, ((which == 0) ? Large.channels : Proof.channels) - 1);
+      write = $urandom_range(0, 3) == 0;
+      access (which, write, 16'(16'h200 + 4 * channel), '0, 4'($urandom_range(1, 15)), rdata,
+              error);
+    end
+    for (int which = 0; which < 2; which++) begin
+      for (int delay = SatAckFirst; delay <= SatAckLast; delay++)
+        if (!sat_delays[which].exists(delay))
+          fail($sformatf("build %0d: ingress delay %0d never drawn", which, delay));
+      $display("build %0d: %0d saturation requests over delays %0d to %0d", which,
+               sat_requests[which], SatAckFirst, SatAckLast);
+    end
 
     // Descriptor words: full write, partial write merged, read, and the build limit
     write_reg(16'h8000 + 32 * 1023 + 4 * 7, 32'h1122_3344);
