@@ -462,9 +462,11 @@ are set per test in its row. Every test runs on the large build except
      - Compounding, SATURATED
    * - ``descriptor_access_waits``
      - A descriptor read, a whole write and a byte write, each started inside
-       400 consecutive triggers with ENABLE clear. Each access must complete
-       only after the last trigger, the writes must land whole, and every
-       trigger must be counted and advance the frame number.
+       a train of 200 one-cycle trigger pulses, one in every other cycle,
+       with ENABLE clear. The read must complete inside the train, in a gap
+       between fetches, and each write only after the last fetch. The writes
+       must land whole, and every trigger must be counted and advance the
+       frame number.
      - Descriptor table against the sequencer
 
 In every pattern case the AFE still carries speckle echoes, which must not

@@ -89,27 +89,33 @@ endtask
 // descriptor_access_waits
 // -----------------------------------------------------------------------------
 
-localparam int unsigned TriggerBurstCycles = 400;
+localparam int unsigned TriggerPulses = 200;
 localparam int unsigned AccessStartCycles = 40;
 
-// Hold trigger_i high for a burst of consecutive triggers, each of which
-// fetches a descriptor, and start one descriptor access inside the burst.
-// The access must complete only after the last fetch.
+// Drive a train of one-cycle trigger pulses, one in every other cycle, so the
+// sequencer fetches a descriptor in every other cycle, and start one descriptor
+// access inside the train. A read takes the table in a gap between fetches,
+// so it must complete inside the train. A word write needs two free cycles in
+// a row, so it must wait for the last fetch.
 task automatic access_during_triggers(input int unsigned index, input bit write_access,
                                       input logic [15:0] addr, input logic [31:0] wdata,
                                       input logic [3:0] strobe, output logic [31:0] rdata);
-  longint unsigned burst_end;
+  longint unsigned train_end;
   longint unsigned done;
   bit slverr;
   bit aborted;
   wait_until_cycle(period_cycle(current_period() + 2) - 1);
-  trigger <= 1'b1;
-  trigger_index <= FIRING_INDEX_W'(index);
-  burst_end = cycle + TriggerBurstCycles;
   fork
     begin
-      wait_cycles(TriggerBurstCycles);
-      trigger <= 1'b0;
+      repeat (TriggerPulses) begin
+        trigger <= 1'b1;
+        trigger_index <= FIRING_INDEX_W'(index);
+        @(posedge clk);
+        trigger <= 1'b0;
+        trigger_index <= FIRING_INDEX_W'($urandom);
+        @(posedge clk);
+      end
+      train_end = cycle;
     end
     begin
       wait_cycles(AccessStartCycles);
@@ -118,11 +124,18 @@ task automatic access_during_triggers(input int unsigned index, input bit write_
     end
   join
   if (slverr || aborted) fail($sformatf("descriptor access to %h failed", addr));
-  if (done <= burst_end)
-    fail($sformatf("descriptor access to %h completed at cycle %0d inside the trigger burst ending at %0d",
-                   addr, done, burst_end));
-  $display("descriptor %0s of %h completed %0d cycles after the last of %0d triggers",
-           write_access ? "write" : "read", addr, done - burst_end, TriggerBurstCycles);
+  if (write_access && done <= train_end)
+    fail($sformatf("descriptor write to %h completed at cycle %0d, in the train ending at %0d",
+                   addr, done, train_end));
+  if (!write_access && done >= train_end)
+    fail($sformatf("descriptor read of %h completed at cycle %0d, after the train ending at %0d",
+                   addr, done, train_end));
+  if (write_access)
+    $display("descriptor write of %h completed %0d cycles after the last of %0d pulses", addr,
+             done - train_end, TriggerPulses);
+  else
+    $display("descriptor read of %h completed %0d cycles before the last of %0d pulses", addr,
+             train_end - done, TriggerPulses);
 endtask
 
 task automatic test_descriptor_access_waits();
@@ -130,7 +143,7 @@ task automatic test_descriptor_access_waits();
   ubf_desc_t target;
   logic [31:0] data;
   logic [31:0] state;
-  int unsigned bursts;
+  int unsigned trains;
 
   // Every trigger is ignored while ENABLE is clear, but its descriptor is
   // still read and its frame end still moves the frame number.
@@ -144,13 +157,13 @@ task automatic test_descriptor_access_waits();
   write_descriptor(9, target);
   u_apb.expect_read(REG_STATE, 32'h0, 32'hFFFF_0000);
 
-  // Read, whole write and byte write, each started inside a burst
+  // Read, whole write and byte write, each started inside a train
   access_during_triggers(7, 1'b0, descriptor_address(9, 0), 32'h0, 4'h0, data);
   if (data != descriptor_word(target, 0))
     fail($sformatf("descriptor 9 word 0 read %h, expected %h", data, descriptor_word(target, 0)));
   access_during_triggers(7, 1'b1, descriptor_address(9, 3), 32'hCAFE_F00D, 4'hF, data);
   access_during_triggers(7, 1'b1, descriptor_address(9, 0), 32'h2468_ACE0, 4'b0101, data);
-  bursts = 3;
+  trains = 3;
 
   // Both writes landed whole, and the other words are untouched
   u_apb.expect_read(descriptor_address(9, 3), 32'hCAFE_F00D);
@@ -160,16 +173,16 @@ task automatic test_descriptor_access_waits();
   for (int w = 0; w < DESC_WORDS; w++)
     u_apb.expect_read(descriptor_address(7, w), descriptor_word(fetched, w));
 
-  // One disabled trigger and one frame per cycle of every burst
-  u_apb.expect_read(REG_TRIGGER_DISABLED_COUNT, bursts * TriggerBurstCycles);
+  // One disabled trigger and one frame per pulse
+  u_apb.expect_read(REG_TRIGGER_DISABLED_COUNT, trains * TriggerPulses);
   u_apb.expect_read(REG_TRIGGER_OVERRUN_COUNT, 32'h0);
   u_apb.expect_read(REG_DESCRIPTOR_ERROR_COUNT, 32'h0);
   expect_status(ST_TRIGGER_DISABLED, 1'b1);
   u_apb.read(REG_STATE, state);
-  if (state[31:16] != 16'(bursts * TriggerBurstCycles))
+  if (state[31:16] != 16'(trains * TriggerPulses))
     fail($sformatf("STATE.FRAME is %0d after %0d triggers with frame end", state[31:16],
-                   bursts * TriggerBurstCycles));
+                   trains * TriggerPulses));
   if (u_memory.write_bursts_accepted != 0) fail("a disabled trigger wrote a line");
   $display("descriptor_access_waits: %0d triggers counted, frame number %0d",
-           bursts * TriggerBurstCycles, state[31:16]);
+           trains * TriggerPulses, state[31:16]);
 endtask
