@@ -553,7 +553,7 @@ The random test ``random`` runs whole sequences drawn from a fixed seed. The
 generator ``dv/model/random_cases.py`` draws them, and ``make_case.py`` writes
 them when it is given one of the names ``random_1`` to ``random_4``. A run is
 made of segments. Each segment starts after a reset, programs its own settings
-and descriptors, and fires four to six lines. Every segment but the last ends
+and descriptors, and draws four to six firings. Every segment but the last ends
 with ``rst_n`` in the middle of traffic, and the next one starts on the fresh
 timebase that follows. The segments write to separate 256 MB regions, so
 nothing of an earlier segment can be mistaken for a line of a later one. The
@@ -579,8 +579,15 @@ Settings            Mode, decimation, base, stride, dead elements, window and
                     aperture changed through SHADOW_COMMIT before 40 % of the
                     lines, half of them written while the previous line runs
 Triggers            Slot 0 to 15, 1 to 60 periods after the previous line's
-                    last step; now and then a trigger while steps remain, one
-                    while ENABLE is clear, and a descriptor that fails a check
+                    last step; now and then a trigger while steps remain and
+                    one while ENABLE is clear
+Illegal firings     One drawn firing in eight gets a descriptor that fails
+                    one acceptance check: N = 0, n0 + N past 16,384, W + L
+                    below the initialization time, S of zero or above 1.0,
+                    dr of zero or above 3/4, or abs(sin_theta) above 4088.
+                    Half of the out-of-range codes are the first one past the
+                    limit. The next firing follows 1 to 20 periods later, and
+                    an angle lost this way breaks its compounding frame
 AXI                 Write latency 16 to 1,000 cycles, read latency 16 to 800,
                     AW and W ready 50 to 100 %, B and R valid 70 to 100 %, and
                     stalls of the whole port of 200, 800 or 2,048 cycles
@@ -607,7 +614,11 @@ reading of the specification, written for this test.
 A drained segment is checked like a model case: every header under the full
 mask, every line's SER, no write outside an expected block, STATUS under
 ``0x7FF``, the four counters, both error capture pairs, LAST_FIRING, and
-``irq_o`` against ``STATUS & IRQ_ENABLE``.
+``irq_o`` against ``STATUS & IRQ_ENABLE``. The model skips an illegal firing
+with DESCRIPTOR_ERROR, so it has no block, and a later angle of its line is
+flagged ANGLE_SEQUENCE. A segment cut by ``rst_n`` reads the overrun, disabled
+and descriptor error counters against the model at the latest stretch of 16
+periods before the reset that holds no trigger, timed write or ``presetn``.
 
 Where the outcome depends on timing that the model cannot know, the test
 checks the rest:
@@ -642,27 +653,27 @@ The six reset cases of the requirements are covered as follows.
 ======================================  ==================================================
 Case                                    Tests
 ======================================  ==================================================
-``rst_n``, plain line in flight         ``reset_core_mid_burst``, ``random_2``, ``random_3``
-``rst_n``, read-add-write in flight     ``random_1``, ``random_3``, ``random_4``
+``rst_n``, plain line in flight         ``reset_core_mid_burst``, ``random_1``, ``random_3``
+``rst_n``, read-add-write in flight     ``random_2``, ``random_4``
 ``rst_n``, APB access in flight         every ``random`` seed
-``presetn``, plain line in flight       ``random_1``, ``random_3``
-``presetn``, read-add-write in flight   ``random_2``, ``random_3``, ``random_4``
+``presetn``, plain line in flight       ``random_3``
+``presetn``, read-add-write in flight   every ``random`` seed
 ``presetn``, APB access in flight       ``reset_apb_mid_access``, every ``random`` seed
 ======================================  ==================================================
 
-Each seed takes under a minute of simulation on the large build, after about
-a minute of generation. The four seeds of the test list, run with ``make top
-TEST=random_N CONFIG=large CASE=random_N`` and the plusargs of their rows
-(the simulation binary was called directly with the same arguments), gave:
+Each seed takes one to one and a half minutes of simulation on the large
+build, after up to two minutes of generation. The four seeds of the test list,
+run with ``scripts/run_tests.sh top random`` (``make top-run`` with the case
+and plusargs of their rows), gave:
 
-==========  ========  =====  ==================  ==========  ============  =============  =======
-Seed        Segments  Lines  Cut by ``rst_n``    Lowest SER  Write errors  Read errors    Result
-==========  ========  =====  ==================  ==========  ============  =============  =======
-random_1    2         8      1 dropped           72.6 dB     3             1 capture      pass
-random_2    2         9      none                65.9 dB     4             none           pass
-random_3    3         15     2 dropped           67.8 dB     4             none           pass
-random_4    2         7      1 dropped           73.0 dB     2             1 capture      pass
-==========  ========  =====  ==================  ==========  ============  =============  =======
+==========  ========  =====  ==================  ==========  ============  =============  ================================  =======
+Seed        Segments  Lines  Cut by ``rst_n``    Lowest SER  Write errors  Read errors    Illegal firings                   Result
+==========  ========  =====  ==================  ==========  ============  =============  ================================  =======
+random_1    2         8      1 dropped           74.6 dB     2             1 capture      N = 0                             pass
+random_2    2         7      1 dropped           68.9 dB     3             1 capture      N = 0, range_step = 299           pass
+random_3    3         13     2 dropped           63.2 dB     3             none           n0 = 16,200                       pass
+random_4    2         7      1 dropped           70.9 dB     3             1 capture      sin_theta = -4089                 pass
+==========  ========  =====  ==================  ==========  ============  =============  ================================  =======
 
 The lines column counts the blocks that were compared, and write errors count
 the injected ranges. To show that the test can fail, it was run once on a copy

@@ -8,11 +8,12 @@ from beamformer import Firing, dc_removal, load_interp_table
 from cases import (APB_SPACING, FIRST_TRIGGER, PROBE, Case, base_settings, begin, fit_lag, grid,
                    window_codes)
 from echo import CENTRE_FREQUENCY, SAMPLE_RATE, FocusedTransmit, PlaneWaveTransmit, Scatterers
-from formats import (BEAT_BYTES, CTRL_ENABLE, CTRL_SHADOW_COMMIT, POS_FRAC, POS_W,
-                     RANGE_STEP_FRAC, RANGE_STEP_W, REG_CTRL, REG_IRQ_ENABLE, SIN_FRAC, SIN_W,
-                     STATUS_BITS, Descriptor, descriptor_address, element_positions)
+from formats import (BEAT_BYTES, CTRL_ENABLE, CTRL_SHADOW_COMMIT, DEPTH_MAX, POS_FRAC, POS_W,
+                     RANGE_STEP_FRAC, RANGE_STEP_W, RATE_ONE, REG_CTRL, REG_IRQ_ENABLE,
+                     SIN_FRAC, SIN_W, STATUS_BITS, Descriptor, descriptor_address,
+                     element_positions)
 from line_block import line_block
-from sequencer import INIT_PERIODS, RANGE_STEP_MAX, run_sequencer
+from sequencer import INIT_PERIODS, RANGE_STEP_MAX, SIN_THETA_MAX, run_sequencer
 
 # Seed of each named case, and how many segments (runs between core resets) it has
 RANDOM_CASES = {
@@ -42,6 +43,17 @@ SETTLE_PERIODS = 200
 # No timed APB write within this many periods of a reset
 RESET_GUARD = 24
 
+# Share of drawn firings whose descriptor fails one acceptance check
+ILLEGAL_SHARE = 1 / 8
+
+# Fields of the acceptance checks (Sequencer specification, Descriptor checks)
+ILLEGAL_FIELDS = ("sample_count", "start_depth", "capture_delay + output_lag", "step_rate",
+                  "range_step", "sin_theta")
+
+# The counter reads of a segment cut by rst_n take about ten periods, and no
+# trigger, timed write or presetn may fall among them
+COUNTS_PERIODS = 16
+
 AXI_RESP_SLVERR = 2
 AXI_RESP_DECERR = 3
 
@@ -64,6 +76,8 @@ class Segment:
     end_with_reset: bool = False
     captures: list = field(default_factory=list)
     peak: float = 0.0
+    illegal: list = field(default_factory=list)
+    counts_period: int = None
 
 
 # Draws
@@ -179,17 +193,37 @@ def draw_descriptor(rng, build, settings, transmit, trigger, fixed=None, **flags
     raise ValueError("no legal line found in 50 draws")
 
 
+def beyond(rng, limit, top):
+    """Half of the time the first code past `limit`, otherwise any code up to `top`."""
+    if rng.random() < 0.5:
+        return limit + 1
+    return int(rng.integers(limit + 1, top + 1))
+
+
 def bad_descriptor(rng, build, good):
-    """A copy of a legal descriptor that fails one acceptance check."""
-    kind = int(rng.integers(0, 4))
-    if kind == 0:
-        return replace(good, sample_count=0)
-    if kind == 1:
-        wait = min(good.capture_delay, INIT_PERIODS[build.name] - 1)
-        return replace(good, capture_delay=wait, output_lag=INIT_PERIODS[build.name] - 1 - wait)
-    if kind == 2:
-        return replace(good, step_rate=0)
-    return replace(good, range_step=257 + int(rng.integers(0, 100)))
+    """A copy of a legal descriptor that fails one acceptance check, at its limit or far past it.
+
+    Returns the field and the descriptor.
+    """
+    name = str(rng.choice(ILLEGAL_FIELDS))
+    if name == "sample_count":
+        return name, replace(good, sample_count=0)
+    if name == "start_depth":
+        depth = beyond(rng, DEPTH_MAX - good.sample_count, DEPTH_MAX - 1)
+        return name, replace(good, start_depth=depth)
+    if name == "capture_delay + output_lag":
+        total = INIT_PERIODS[build.name] - beyond(rng, 0, INIT_PERIODS[build.name])
+        wait = min(good.capture_delay, total)
+        return name, replace(good, capture_delay=wait, output_lag=total - wait)
+    if name == "step_rate":
+        rate = 0 if rng.random() < 0.3 else beyond(rng, RATE_ONE, (1 << 16) - 1)
+        return name, replace(good, step_rate=rate)
+    if name == "range_step":
+        step = 0 if rng.random() < 0.3 else beyond(rng, RANGE_STEP_MAX, (1 << RANGE_STEP_W) - 1)
+        return name, replace(good, range_step=step)
+    magnitude = beyond(rng, SIN_THETA_MAX, 1 << (SIN_W - 1))
+    negative = magnitude == 1 << (SIN_W - 1) or rng.random() < 0.5
+    return name, replace(good, sin_theta=-magnitude if negative else magnitude)
 
 
 # Segment construction
@@ -209,9 +243,8 @@ def build_segment(rng, build, number, firings, first_trigger, end_with_reset):
     probe_old = int(rng.integers(0, 1 << 32))
     case.write(descriptor_address(PROBE_INDEX, PROBE_WORD), probe_old)
 
-    indices = [int(i) for i in rng.choice(PROBE_INDEX, 2 * firings + 2, replace=False)]
+    indices = [int(i) for i in rng.choice(PROBE_INDEX, 2 * firings + 1, replace=False)]
     slots = [int(s) for s in rng.choice(1024, firings, replace=False)]
-    bad_index = indices.pop()
     spare_index = indices.pop()
 
     # Descriptors are written in the setup, so the trigger period of each line is fixed
@@ -221,7 +254,6 @@ def build_segment(rng, build, number, firings, first_trigger, end_with_reset):
     previous_overrun = False
     quiet = []  # (start, end) periods of each line, for stalls and reset events
     live = settings
-    wrote_bad = False
     wrote_spare = False
     frame = []  # angles still to fire in the current compounding frame
     for i in range(firings):
@@ -241,14 +273,6 @@ def build_segment(rng, build, number, firings, first_trigger, end_with_reset):
             case.timeline.append((cursor + 10, "TRIGGER", spare_index))
             case.write(REG_CTRL, CTRL_ENABLE, cursor + 16)
             cursor += 22
-            extra_triggers = True
-        if previous is not None and not in_frame and rng.random() < 0.15:
-            # A descriptor that fails its checks, four periods before a legal one
-            if not wrote_bad:
-                case.write_descriptor(bad_index, bad_descriptor(rng, build, previous[1]))
-                wrote_bad = True
-            case.timeline.append((cursor + 1, "TRIGGER", bad_index))
-            cursor += 5
             extra_triggers = True
 
         if previous is not None and not in_frame and rng.random() < 0.4:
@@ -292,9 +316,22 @@ def build_segment(rng, build, number, firings, first_trigger, end_with_reset):
             flags = dict(line_slot=slots[i], angle=int(rng.integers(0, 16)),
                          accumulate=int(rng.random() < 0.1), frame_end=int(rng.random() < 0.3))
         descriptor = draw_descriptor(rng, build, live, transmit, trigger, fixed, **flags)
+        segment.slots[(trigger, "TRIGGER", indices[i])] = int(rng.integers(0, 16))
+        if rng.random() < ILLEGAL_SHARE:
+            # Skipped at acceptance. An angle of a frame lost this way leaves the
+            # later angles of its line flagged.
+            name, descriptor = bad_descriptor(rng, build, descriptor)
+            case.write_descriptor(indices[i], descriptor)
+            case.timeline.append((trigger, "TRIGGER", indices[i]))
+            value = (descriptor.capture_delay + descriptor.output_lag
+                     if name.startswith("capture") else getattr(descriptor, name))
+            segment.illegal.append((trigger, name, value))
+            previous = (trigger, descriptor, trigger)
+            previous_overrun = False
+            period = trigger + int(rng.choice([1, 2, 5, 20]))
+            continue
         case.write_descriptor(indices[i], descriptor)
         case.trigger(trigger, indices[i], transmit)
-        segment.slots[(trigger, "TRIGGER", indices[i])] = int(rng.integers(0, 16))
         last = Firing(indices[i], descriptor, live, trigger).last_step_period
 
         previous_overrun = False
@@ -401,7 +438,36 @@ def place_events(rng, segment, build):
             f"{segment.probe[1]:08x} {segment.probe[0]:08x} {int(rng.integers(1, 5))} "
             f"{int(rng.integers(1, 6))}")
         break
+
+    if reset_period is not None:
+        place_counts(segment, build, reset_period)
     return axi
+
+
+def place_counts(segment, build, reset_period):
+    """Trigger counters read at the latest quiet stretch before the core reset.
+
+    The end of a segment that drains checks them from status.txt, but a segment cut by
+    rst_n loses them, so its skipped and ignored triggers are checked here.
+    """
+    case = segment.case
+    triggers = [e[0] for e in case.timeline if e[1] == "TRIGGER"]
+    writes = [e[0] for e in case.timeline if e[1] == "W"]
+    presets = [int(e.split()[1]) for e in segment.events if e.startswith("APB_RESET")]
+    for start in range(reset_period - COUNTS_PERIODS - 4, min(triggers), -1):
+        end = start + COUNTS_PERIODS
+        if any(start - 2 <= t <= end for t in triggers + writes):
+            continue
+        if any(p <= end + 2 and p + 40 >= start for p in presets):
+            continue
+        counts = run_sequencer(build, case.setup,
+                               [e for e in case.timeline if e[0] < start]).counts
+        segment.events.append(" ".join(
+            ["COUNTS", str(start)] + [str(counts.get(name, 0)) for name in
+                                      ("TRIGGER_OVERRUN", "TRIGGER_DISABLED",
+                                       "DESCRIPTOR_ERROR")]))
+        segment.counts_period = start
+        return
 
 
 def bursts(start, first, beats):
@@ -475,24 +541,24 @@ def combine(segment, build, ranges):
         if desc.accumulate:
             last_read = block.address + BEAT_BYTES * (block.beats + 1) - 1
             failed = sorted(low for low, _ in ranges if block.address <= low <= last_read)
-            previous = stored.get(block.address, dict(frame=0, angle=0, valid=0, flags=0,
-                                                      in_phase=None, quadrature=None))
+            # A block that no line of the segment wrote has an empty record, since the
+            # segment starts from rst_n, and an accumulating angle 0 never continues.
+            previous = stored.get(block.address)
             if failed:
                 flags |= FLAG_READ_ERROR
                 if read_capture is None:
                     read_capture = (failed[0], block.firing.index)
-            continues = (previous["frame"] == block.firing.frame
+            continues = (previous is not None and desc.angle != 0
+                         and previous["frame"] == block.firing.frame
                          and (previous["angle"] + 1) & 0xF == desc.angle)
             if continues:
                 beats = beat_of_samples(build, block)
                 use = beats <= previous["valid"]
                 for address in failed:
                     use &= beats != (address - block.address) // BEAT_BYTES
-                if previous["in_phase"] is not None:
-                    depths = min(len(in_phase), len(previous["in_phase"]))
-                    in_phase[:depths] += np.where(use[:depths], previous["in_phase"][:depths], 0)
-                    quadrature[:depths] += np.where(use[:depths],
-                                                    previous["quadrature"][:depths], 0)
+                depths = min(len(in_phase), len(previous["in_phase"]))
+                in_phase[:depths] += np.where(use[:depths], previous["in_phase"][:depths], 0)
+                quadrature[:depths] += np.where(use[:depths], previous["quadrature"][:depths], 0)
                 valid = min(valid, previous["valid"])
                 flags |= previous["flags"]
             else:
@@ -646,6 +712,12 @@ def write_random_case(name, build, out):
                        if b.firing.trigger_period <= period <= b.firing.last_step_period + 60]
                 print(f"{name} segment {number}: presetn at period {period} during "
                       f"{'an accumulating' if any(hit) else 'a plain' if hit else 'no'} line")
+        fired = [f"{check} {value} at period {period}" for period, check, value
+                 in segment.illegal if segment.reset is None or period < segment.reset[0]]
+        print(f"{name} segment {number}: {len(fired)} illegal firings"
+              f"{': ' + ', '.join(fired) if fired else ''}"
+              + (f", trigger counters read at period {segment.counts_period}"
+                 if segment.counts_period is not None else ""))
         lines += len(segment.blocks)
         print(f"{name} segment {number}: {len(segment.blocks)} lines, "
               f"{len(segment.optional)} cut by the reset, "

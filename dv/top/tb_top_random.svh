@@ -65,6 +65,11 @@ function automatic void load_random_events(input string path);
         event_item.arg[1] = words[3].atoi();
         random_events.push_back(event_item);
       end
+      "COUNTS": begin
+        event_item.period = longint'(words[1].atoi());
+        for (int i = 0; i < 3; i++) event_item.arg[i] = words[i+2].atoi();
+        random_events.push_back(event_item);
+      end
       "APB_RESET": begin
         event_item.period = longint'(words[1].atoi());
         event_item.arg[0] = words[2].atoi();
@@ -136,6 +141,26 @@ task automatic random_stall(input random_event_t event_item);
   if (random_abort) return;
   u_memory.stall(event_item.arg[1]);
   $display("stall of %0d cycles at period %0d", event_item.arg[1], event_item.period);
+endtask
+
+// Trigger counters at a quiet period of a segment that ends with rst_n, where
+// the end-of-segment check of the counters cannot run
+task automatic random_counts(input random_event_t event_item);
+  logic [31:0] overruns;
+  logic [31:0] disabled;
+  logic [31:0] descriptor_errors;
+  random_wait_cycle(period_cycle(event_item.period));
+  if (random_abort) return;
+  u_apb.read(REG_TRIGGER_OVERRUN_COUNT, overruns);
+  u_apb.read(REG_TRIGGER_DISABLED_COUNT, disabled);
+  u_apb.read(REG_DESCRIPTOR_ERROR_COUNT, descriptor_errors);
+  if (overruns != event_item.arg[0] || disabled != event_item.arg[1] ||
+      descriptor_errors != event_item.arg[2])
+    fail($sformatf({"at period %0d the overrun, disabled and descriptor error counts are ",
+                    "%0d %0d %0d, expected %0d %0d %0d"}, event_item.period, overruns, disabled,
+                   descriptor_errors, event_item.arg[0], event_item.arg[1], event_item.arg[2]));
+  $display("at period %0d: %0d overruns, %0d disabled triggers, %0d descriptor errors",
+           event_item.period, overruns, disabled, descriptor_errors);
 endtask
 
 // presetn alone with a descriptor-word access in flight. The access is dropped
@@ -459,6 +484,7 @@ task automatic test_random();
       automatic random_event_t event_item = random_events[i];
       if (event_item.kind == "STALL") fork random_stall(event_item); join_none
       if (event_item.kind == "APB_RESET") fork random_apb_reset(event_item); join_none
+      if (event_item.kind == "COUNTS") fork random_counts(event_item); join_none
     end
 
     if (has_reset) begin
