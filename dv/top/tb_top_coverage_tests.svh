@@ -125,17 +125,33 @@ task automatic access_during_triggers(input int unsigned index, input bit write_
   join
   if (slverr || aborted) fail($sformatf("descriptor access to %h failed", addr));
   if (write_access && done <= train_end)
-    fail($sformatf("descriptor write to %h completed at cycle %0d, in the train ending at %0d",
-                   addr, done, train_end));
+    fail($sformatf(
+         "descriptor write to %h completed at cycle %0d, in the train ending at %0d",
+         addr,
+         done,
+         train_end
+         ));
   if (!write_access && done >= train_end)
-    fail($sformatf("descriptor read of %h completed at cycle %0d, after the train ending at %0d",
-                   addr, done, train_end));
+    fail($sformatf(
+         "descriptor read of %h completed at cycle %0d, after the train ending at %0d",
+         addr,
+         done,
+         train_end
+         ));
   if (write_access)
-    $display("descriptor write of %h completed %0d cycles after the last of %0d pulses", addr,
-             done - train_end, TriggerPulses);
+    $display(
+        "descriptor write of %h completed %0d cycles after the last of %0d pulses",
+        addr,
+        done - train_end,
+        TriggerPulses
+    );
   else
-    $display("descriptor read of %h completed %0d cycles before the last of %0d pulses", addr,
-             train_end - done, TriggerPulses);
+    $display(
+        "descriptor read of %h completed %0d cycles before the last of %0d pulses",
+        addr,
+        train_end - done,
+        TriggerPulses
+    );
 endtask
 
 task automatic test_descriptor_access_waits();
@@ -180,8 +196,10 @@ task automatic test_descriptor_access_waits();
   expect_status(ST_TRIGGER_DISABLED, 1'b1);
   u_apb.read(REG_STATE, state);
   if (state[31:16] != 16'(trains * TriggerPulses))
-    fail($sformatf("STATE.FRAME is %0d after %0d triggers with frame end", state[31:16],
-                   trains * TriggerPulses));
+    fail(
+        $sformatf(
+        "STATE.FRAME is %0d after %0d triggers with frame end", state[31:16], trains * TriggerPulses
+        ));
   if (u_memory.write_bursts_accepted != 0) fail("a disabled trigger wrote a line");
   $display("descriptor_access_waits: %0d triggers counted, frame number %0d",
            trains * TriggerPulses, state[31:16]);

@@ -185,7 +185,7 @@ module tb_regs;
     assign channel = (d == 0) ? int'(sat_req_channel) : int'(proof_sat_req_channel);
 
     task automatic answer();
-      sat_ack[d] <= 1'b1;
+      sat_ack[d]   <= 1'b1;
       sat_count[d] <= sat_model_count(channel);
       if (sat_req_clear[d]) begin
         sat_clears[d][channel] = sat_clears[d].exists(channel) ? sat_clears[d][channel] + 1 : 1;
@@ -226,7 +226,7 @@ module tb_regs;
     // count for a read and zero for a clear
     logic ack_q = 1'b0;
     logic sat_access;
-    int access_channel;
+    int   access_channel;
     assign access_channel = int'((req[d].addr - 16'h200) >> 2);
     assign sat_access = req[d].valid && req[d].addr >= 16'h200 && req[d].addr <= 16'h3FC &&
         access_channel < ((d == 0) ? Large.channels : Proof.channels) &&
@@ -237,11 +237,11 @@ module tb_regs;
         fail($sformatf("build %0d: no answer in the cycle after sat_ack_i", d));
       if (rsp[d].ready && sat_access) begin
         if (!ack_q) fail($sformatf("build %0d: saturation count answered without sat_ack_i", d));
-        if (rsp[d].error) fail($sformatf("build %0d: SATURATION_COUNT%0d PSLVERR", d,
-                                         access_channel));
+        if (rsp[d].error)
+          fail($sformatf("build %0d: SATURATION_COUNT%0d PSLVERR", d, access_channel));
         if (rsp[d].rdata !== (req[d].write ? 32'h0 : 32'(sat_model_count(access_channel))))
-          fail($sformatf("build %0d: SATURATION_COUNT%0d answered %h", d, access_channel,
-                         rsp[d].rdata));
+          fail($sformatf(
+               "build %0d: SATURATION_COUNT%0d answered %h", d, access_channel, rsp[d].rdata));
       end
     end
   end
@@ -259,9 +259,9 @@ module tb_regs;
     @(negedge clk);
     req[which].valid = 1'b1;
     req[which].write = write;
-    req[which].addr  = addr;
+    req[which].addr = addr;
     req[which].wdata = wdata;
-    req[which].strb  = write ? strb : 4'b0000;
+    req[which].strb = write ? strb : 4'b0000;
     first = cycle;
     @(negedge clk);
     while (!rsp[which].ready) @(negedge clk);
@@ -594,16 +594,30 @@ module tb_regs;
           access (which, write[0], 16'(16'h200 + 4 * channel), '0, 4'h1, rdata, error);
           end_cycles[e] = access_cycles;
           if (sat_requests[which] != requests + 1)
-            fail($sformatf("build %0d: %0d saturation requests for one access", which,
-                           sat_requests[which] - requests));
+            fail($sformatf(
+                 "build %0d: %0d saturation requests for one access",
+                 which,
+                 sat_requests[which] - requests
+                 ));
         end
         sat_delay_forced[which] = 0;
         if (end_cycles[1] - end_cycles[0] != SatAckLast - SatAckFirst)
-          fail($sformatf("build %0d: %0d and %0d cycles at ingress delays %0d and %0d", which,
-                         end_cycles[0], end_cycles[1], SatAckFirst, SatAckLast));
+          fail($sformatf(
+               "build %0d: %0d and %0d cycles at ingress delays %0d and %0d",
+               which,
+               end_cycles[0],
+               end_cycles[1],
+               SatAckFirst,
+               SatAckLast
+               ));
         if (end_cycles[0] <= local_cycles || end_cycles[1] > local_cycles + SatAckLast + 1)
-          fail($sformatf("build %0d: %0d to %0d cycles against %0d for CTRL", which,
-                         end_cycles[0], end_cycles[1], local_cycles));
+          fail($sformatf(
+               "build %0d: %0d to %0d cycles against %0d for CTRL",
+               which,
+               end_cycles[0],
+               end_cycles[1],
+               local_cycles
+               ));
         $display("build %0d: SATURATION_COUNT %0s takes %0d and %0d cycles, CTRL %0d", which,
                  write ? "clear" : "read", end_cycles[0], end_cycles[1], local_cycles);
       end
@@ -623,16 +637,16 @@ module tb_regs;
       int which;
       int unsigned channel;
       bit write;
-      which = k % 2;
+      which   = k % 2;
       channel = $urandom_range(0, ((which == 0) ? Large.channels : Proof.channels) - 1);
-      write = $urandom_range(0, 3) == 0;
+      write   = $urandom_range(0, 3) == 0;
       access (which, write, 16'(16'h200 + 4 * channel), '0, 4'($urandom_range(1, 15)), rdata,
               error);
     end
     for (int which = 0; which < 2; which++) begin
       for (int delay = SatAckFirst; delay <= SatAckLast; delay++)
-        if (!sat_delays[which].exists(delay))
-          fail($sformatf("build %0d: ingress delay %0d never drawn", which, delay));
+      if (!sat_delays[which].exists(delay))
+        fail($sformatf("build %0d: ingress delay %0d never drawn", which, delay));
       $display("build %0d: %0d saturation requests over delays %0d to %0d", which,
                sat_requests[which], SatAckFirst, SatAckLast);
     end
