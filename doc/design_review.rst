@@ -348,7 +348,8 @@ in the rows, and row V4 is open and listed in the README's known issues.
      - minor
      - The acknowledge bound is stated once (17 cycles after the request
        rises), and the register access wait is derived from it.
-     - Unit tests ``ingress`` and ``regs``.
+     - Unit tests ``ingress`` and ``regs`` (the count model answers 1 to 17
+       cycles after the request, forced to both ends).
    * - V3
      - After ``rst_n`` with memory kept, the first angle of slot 5 overflows
        the FIFO after 300 of 1,280 beats and its header write gets SLVERR,
@@ -388,4 +389,6 @@ in the rows, and row V4 is open and listed in the README's known issues.
        descriptors that pass the checks.
      - Unit test ``sequencer`` (4088 accepted, 4089 rejected, both signs and
        the field ends); top-level test ``sin_theta_limit``; the model
-       self-check ``model_selftest``.
+       self-check ``model_selftest``; the random tests, in which about one
+       drawn firing in eight fails an acceptance check (``random_4`` draws
+       sin_theta = -4089).

@@ -178,6 +178,3 @@ and run time.
   after `make synth SYNTH_BUILD=large`. The path was not changed in the RTL
   and had 178 ps in the previous whole-design run. Why it fell was not looked
   into.
-- The testbench's model of the saturation-count request in the register unit
-  test answers 2 to 19 cycles after the request, while the ingress answers
-  within 1 to 17.
