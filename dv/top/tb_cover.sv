@@ -176,7 +176,7 @@ module tb_cover
 
   c_shadow_commit :
   cover property (@(posedge clk) disable iff (!rst_n)
-      tb_top.u_dut.accept && tb_top.u_dut.u_regs.commit_pending_q);
+      tb_top.u_dut.accept && tb_top.u_dut.u_register_block.u_regs.commit_pending_q);
 
   c_accept_while_draining :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -42,8 +42,6 @@ module ubf_top
   localparam int unsigned LaneGroups = Lanes / GroupLanes;
 
   // Register access
-  ubf_reg_req_t reg_req;
-  ubf_reg_rsp_t reg_rsp;
   ubf_desc_req_t desc_req;
   ubf_desc_rsp_t desc_rsp;
 
@@ -155,27 +153,17 @@ module ubf_top
   // Registers
   // ---------------------------------------------------------------------------
 
-  ubf_apb_bridge #(
+  ubf_register_block #(
+      .Cfg       (Cfg),
       .apb_req_t (apb_req_t),
       .apb_resp_t(apb_resp_t)
-  ) u_apb_bridge (
-      .pclk      (pclk),
-      .presetn   (presetn),
-      .apb_req_i (apb_req_i),
-      .apb_resp_o(apb_resp_o),
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .reg_req_o (reg_req),
-      .reg_rsp_i (reg_rsp)
-  );
-
-  ubf_regs #(
-      .Cfg(Cfg)
-  ) u_regs (
+  ) u_register_block (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .reg_req_i            (reg_req),
-      .reg_rsp_o            (reg_rsp),
+      .pclk                 (pclk),
+      .presetn              (presetn),
+      .apb_req_i            (apb_req_i),
+      .apb_resp_o           (apb_resp_o),
       .desc_req_o           (desc_req),
       .desc_rsp_i           (desc_rsp),
       .enable_o             (enable),
