@@ -241,14 +241,13 @@ module tb_apb_bridge;
     #1;
   endtask
 
-  // presetn alone, asserted at a random point of an access
-  task automatic presetn_alone();
-    access_t access;
+  // A random write with one reset asserted at a random point of it. A write that
+  // finishes before the reset stands as a normal write and leaves cut clear.
+  task automatic write_with_reset(input bit core_reset, output access_t access, output bit slverr,
+                                  output outcome_e outcome, output bit cut);
     logic [31:0] rdata;
-    bit slverr;
-    outcome_e outcome;
-    bit reset_hit = 1'b0;
     int unsigned delay = 2 * $urandom_range(0, 15 * (clk_half + pclk_half)) + 1;
+    cut = 1'b0;
     access = '{1'b1, 16'(4 * $urandom_range(0, Words - 1)), $urandom(), 4'($urandom_range(1, 15))};
     sent.push_back('{access, 1'b1});
     fork
@@ -257,18 +256,27 @@ module tb_apb_bridge;
         #(delay);
         if ($time % 2 == 0) #1;
         if (in_transfer) begin
-          presetn   = 1'b0;
-          reset_hit = 1'b1;
+          if (core_reset) rst_n = 1'b0;
+          else presetn = 1'b0;
+          cut = 1'b1;
         end
       end
     join
-    if (!reset_hit) begin
-      // The access finished first; it stands as a normal write.
+    if (!cut) begin
       if (slverr) fail("write ended in error");
       expected[access.addr[7:2]] = merge(expected[access.addr[7:2]], access.wdata, access.strb);
       sent[$].may_drop = 1'b0;
-      return;
     end
+  endtask
+
+  // presetn alone
+  task automatic presetn_alone();
+    access_t access;
+    bit slverr;
+    outcome_e outcome;
+    bit cut;
+    write_with_reset(1'b0, access, slverr, outcome, cut);
+    if (!cut) return;
     if (outcome != Aborted) fail("access not aborted by presetn");
     repeat ($urandom_range(0, 3)) @(posedge pclk);
     #1;
@@ -281,33 +289,14 @@ module tb_apb_bridge;
     resolve(access);
   endtask
 
-  // rst_n alone, asserted at a random point of an access
+  // rst_n alone
   task automatic rst_n_alone();
     access_t access;
-    logic [31:0] rdata;
     bit slverr;
     outcome_e outcome;
-    bit reset_hit = 1'b0;
-    int unsigned delay = 2 * $urandom_range(0, 15 * (clk_half + pclk_half)) + 1;
-    access = '{1'b1, 16'(4 * $urandom_range(0, Words - 1)), $urandom(), 4'($urandom_range(1, 15))};
-    sent.push_back('{access, 1'b1});
-    fork
-      apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
-      begin
-        #(delay);
-        if ($time % 2 == 0) #1;
-        if (in_transfer) begin
-          rst_n = 1'b0;
-          reset_hit = 1'b1;
-        end
-      end
-    join
-    if (!reset_hit) begin
-      if (slverr) fail("write ended in error");
-      expected[access.addr[7:2]] = merge(expected[access.addr[7:2]], access.wdata, access.strb);
-      sent[$].may_drop = 1'b0;
-      return;
-    end
+    bit cut;
+    write_with_reset(1'b1, access, slverr, outcome, cut);
+    if (!cut) return;
     if (!slverr) begin
       // Only possible if the answer was already on its way before the reset.
       expected[access.addr[7:2]] = merge(expected[access.addr[7:2]], access.wdata, access.strb);
