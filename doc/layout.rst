@@ -55,9 +55,9 @@ Setting                                     Value
 ==========================================  ===============================================================
 
 A unit can carry its own settings in ``syn/pnr/<unit>.mk`` and its own
-harness in ``syn/pnr/<unit>.sv``. ``ubf_register_block`` is such a harness. It
-holds ``ubf_apb_bridge`` and ``ubf_regs`` connected as in ``ubf_top``, so the
-APB side and the register file are laid out together.
+harness in ``syn/pnr/<unit>.sv``. No unit has one at present. The APB side
+and the register file are laid out together as ``ubf_register_block``, the
+RTL module that ``ubf_top`` instantiates for them.
 
 Constraints
 -----------
@@ -141,7 +141,9 @@ the beam geometry are being redesigned, so their present RTL was not laid
 out. The ingress is the one unit above 40,000 cells (54,251 in the unit
 synthesis table) and will need a harness at a reduced channel count.
 
-The cell counts are those of the unit table of the Synthesis document.
+The cell counts are those of the unit table of the Synthesis document,
+except ``ubf_register_block``, whose count is from ``make synth-unit
+UNIT=ubf_register_block`` (worst slack 650 ps before placement).
 
 ========================  ==============  =================================================
 Unit                      Cells (large)   Status
@@ -153,7 +155,7 @@ Unit                      Cells (large)   Status
 ``ubf_beam_geometry``     22,305          Not run, being redesigned
 ``ubf_channel_sum``       7,025           Running when this was written
 ``ubf_output_writer``     13,038          Queued
-``ubf_register_block``    22,102          Queued, ``ubf_regs`` with ``ubf_apb_bridge``
+``ubf_register_block``    18,468          Queued, ``ubf_regs`` with ``ubf_apb_bridge``
 ``ubf_sequencer``         22,190          Queued
 ``ubf_iq_demod``          30,126          Queued
 ========================  ==============  =================================================

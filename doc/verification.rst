@@ -900,7 +900,7 @@ condition true.
      - ``step``, ``lane_ctx``
    * - ``c_shadow_commit``
      - Acceptance with SHADOW_COMMIT pending
-     - ``accept``, ``u_regs.commit_pending_q``
+     - ``accept``, ``u_register_block.u_regs.commit_pending_q``
    * - ``c_accept_while_draining``
      - Acceptance while the previous line is still in the output path
      - ``accept``, ``writer_busy``, ``axi_busy``
