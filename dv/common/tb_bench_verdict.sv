@@ -20,6 +20,10 @@ module tb_bench_verdict #(
       end
     join_any
 
+    // A bench may bump its counts in the step that sets done, and the ports can
+    // settle after this process wakes, so the counts are read one cycle later.
+    @(posedge clk);
+
     // A bench that checked nothing counts as a failure
     total_errors = 0;
     for (int bench = 0; bench < Benches; bench++) begin
