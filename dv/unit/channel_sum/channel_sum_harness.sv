@@ -9,7 +9,8 @@ module channel_sum_harness
 ) (
     input  logic clk,
     output logic done_o,
-    output int   failures_o
+    output int   errors_o,
+    output int   checks_o
 );
 
   localparam int Lanes = Cfg.lanes;
@@ -203,8 +204,9 @@ module channel_sum_harness
     if (!extremes_seen[0] || !extremes_seen[1]) fail("extreme sums not reached");
     if (resets == 0) fail("no reset in mid-step");
     $display("%s: %0d beam sums checked across %0d resets", Name, checked, resets);
-    failures_o = failures;
-    done_o = 1'b1;
+    errors_o = failures;
+    checks_o = checked;
+    done_o   = 1'b1;
   end
 
 endmodule

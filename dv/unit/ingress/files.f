@@ -4,4 +4,5 @@ rtl/front/ubf_timebase.sv
 rtl/front/ubf_test_pattern.sv
 rtl/front/ubf_ingress.sv
 dv/unit/ingress/ingress_harness.sv
+dv/common/tb_bench_verdict.sv
 dv/unit/ingress/tb_ingress.sv

@@ -9,7 +9,8 @@ module ingress_harness
 ) (
     input  logic clk,
     output logic done_o,
-    output int   failures_o
+    output int   errors_o,
+    output int   checks_o
 );
 
   localparam int Channels = Cfg.channels;
@@ -521,8 +522,9 @@ module ingress_harness
       fail($sformatf("%0d align errors is far from the injected rate", checked_errors));
     $display("%s: %0d frames (%0d with a pattern), %0d align errors and %0d count requests (%0d clears) checked",
              Name, checked_frames, pattern_frames, checked_errors, checked_requests, checked_clears);
-    failures_o = failures;
-    done_o = 1'b1;
+    errors_o = failures;
+    checks_o = checked_frames;
+    done_o   = 1'b1;
   end
 
 endmodule

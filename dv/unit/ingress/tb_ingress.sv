@@ -2,22 +2,25 @@
 module tb_ingress;
   import ubf_pkg::*;
 
+  localparam int unsigned Builds = 3;
   localparam int unsigned WatchdogCycles = 1_400_000;
 
   logic clk = 1'b0;
-  logic [2:0] done;
-  int failures[3];
-
   always #1 clk = !clk;
+
+  logic [Builds-1:0] done;
+  int errors[Builds];
+  int checks[Builds];
 
   ingress_harness #(
       .Cfg (UBF_LARGE),
       .Seed(20261),
       .Name("large")
   ) u_large (
-      .clk       (clk),
-      .done_o    (done[0]),
-      .failures_o(failures[0])
+      .clk     (clk),
+      .done_o  (done[0]),
+      .errors_o(errors[0]),
+      .checks_o(checks[0])
   );
 
   ingress_harness #(
@@ -25,9 +28,10 @@ module tb_ingress;
       .Seed(4093),
       .Name("proof")
   ) u_proof (
-      .clk       (clk),
-      .done_o    (done[1]),
-      .failures_o(failures[1])
+      .clk     (clk),
+      .done_o  (done[1]),
+      .errors_o(errors[1]),
+      .checks_o(checks[1])
   );
 
   ingress_harness #(
@@ -35,26 +39,20 @@ module tb_ingress;
       .Seed(7717),
       .Name("small")
   ) u_small (
-      .clk       (clk),
-      .done_o    (done[2]),
-      .failures_o(failures[2])
+      .clk     (clk),
+      .done_o  (done[2]),
+      .errors_o(errors[2]),
+      .checks_o(checks[2])
   );
 
-  initial begin
-    wait (&done);
-    if (failures.sum() == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d mismatches", failures.sum());
-      $fatal(1);
-    end
-  end
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("TEST FAILED: watchdog");
-    $fatal(1);
-  end
+  tb_bench_verdict #(
+      .Benches       (Builds),
+      .WatchdogCycles(WatchdogCycles)
+  ) u_verdict (
+      .clk     (clk),
+      .done_i  (done),
+      .errors_i(errors),
+      .checks_i(checks)
+  );
 
 endmodule

@@ -8,7 +8,8 @@ module iq_demod_harness
 ) (
     input  logic clk,
     output logic done_o,
-    output int   failures_o
+    output int   errors_o,
+    output int   checks_o
 );
 
   localparam int Beams = Cfg.beams;
@@ -204,8 +205,9 @@ module iq_demod_harness
     if (expected.size() != 0) fail($sformatf("%0d outputs never came out", expected.size()));
     $display("%s: %0d outputs checked, %0d lost to %0d resets", Name, checked, dropped, resets);
     if (resets == 0) fail("no reset in mid-line");
-    failures_o = failures;
-    done_o = 1'b1;
+    errors_o = failures;
+    checks_o = checked;
+    done_o   = 1'b1;
   end
 
 endmodule
