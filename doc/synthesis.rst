@@ -139,7 +139,9 @@ Every lane input goes through the same single register, so the relationships
 inside the lane stay as they were and the lane outputs and their slot tags
 simply arrive one cycle later. The channel sum follows the tag of lane 0, so
 nothing downstream changes. The samples of a lane's own channels are
-registered once, in the lane's group.
+registered once, in the lane's group. That register is loaded only with
+``frame_valid`` and holds the frame for the whole period, because the sample
+buffer writes its channels from it over the following cycles.
 
 Each group is a module of its own (``ubf_lane_fanout_group``) that carries
 the ``keep_hierarchy`` attribute. Without it the eight copies are identical

@@ -157,6 +157,14 @@ This proof takes the assertions of ``sample_buffer.sby`` as assumptions. That
 is sound because ``sample_buffer.sby`` proves them without assuming anything
 from this one.
 
+The harness of both proofs holds the frame at the unit's input from one
+``frame_valid_i`` to the next, because the unit writes its channels from that
+input over the following cycles. In the design the lane groups hold it. That
+hold is not proved. It is checked in every top-level simulation by the
+assertions ``held_frame_is_presented`` and ``held_frame_stable`` of
+``ubf_lane_fanout_group`` and ``buffer_input_is_presented_frame`` of
+``ubf_lane``.
+
 Two faults were run as a check that these proofs can fail. With the lower
 window edge of the unit moved from ``N - q >= 2`` to ``N - q >= 1``,
 ``sample_buffer.sby`` no longer closes (``ring_state_linked`` fails in the

@@ -219,6 +219,24 @@ module ubf_lane
   );
 
 `ifndef SYNTHESIS
+  // The sample buffer writes each channel a few cycles after frame_valid_i and
+  // reads frame_sample_i then, so the input must still carry that frame.
+  logic frame_seen_q;
+  logic [ChannelsPerLane-1:0][SAMPLE_W-1:0] presented_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) frame_seen_q <= 1'b0;
+    else if (frame_valid_i) frame_seen_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_valid_i) presented_frame_q <= frame_sample_i;
+  end
+
+  buffer_input_is_presented_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !frame_seen_q || frame_valid_i || frame_sample_i == presented_frame_q);
+
   frames_need_timebase :
   assert property (@(posedge clk) disable iff (!rst_n) frame_valid_i |-> time_i.running);
 

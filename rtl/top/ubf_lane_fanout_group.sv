@@ -12,37 +12,37 @@ module ubf_lane_fanout_group
     parameter int unsigned Lanes = 8,
     localparam int unsigned Channels = Lanes * channels_per_lane(Cfg)
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
     // The lanes look at the running flag alone
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ubf_time_t                                            time_i,
+    input  ubf_time_t                                                      time_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                 frame_valid_i,
-    input  logic                        [SAMPLE_INDEX_W-1:0]     frame_index_i,
+    input  logic                                                           frame_valid_i,
+    input  logic                        [SAMPLE_INDEX_W-1:0]               frame_index_i,
     input  logic                        [      Channels-1:0][SAMPLE_W-1:0] frame_sample_i,
     // The lanes read the capture index, the slope and the window fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ubf_lane_ctx_t                                        lane_ctx_i,
+    input  ubf_lane_ctx_t                                                  lane_ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ubf_delay_pkg::delay_bcast_t                          delay_bcast_i,
-    input  ubf_delay_pkg::delay_load_t                           delay_load_i,
-    input  ubf_apod_bcast_t                                      apod_bcast_i,
-    input  ubf_slot_tag_t                                        slot_tag_i,
+    input  ubf_delay_pkg::delay_bcast_t                                    delay_bcast_i,
+    input  ubf_delay_pkg::delay_load_t                                     delay_load_i,
+    input  ubf_apod_bcast_t                                                apod_bcast_i,
+    input  ubf_slot_tag_t                                                  slot_tag_i,
     // Only the fields the lanes read leave the module, because a constant on
     // a port of a kept module costs a buffer per bit
-    output logic                                                 running_o,
-    output logic                                                 frame_valid_o,
-    output logic                        [SAMPLE_INDEX_W-1:0]     frame_index_o,
+    output logic                                                           running_o,
+    output logic                                                           frame_valid_o,
+    output logic                        [SAMPLE_INDEX_W-1:0]               frame_index_o,
     output logic                        [      Channels-1:0][SAMPLE_W-1:0] frame_sample_o,
-    output logic                        [SAMPLE_INDEX_W-1:0]     capture_index_o,
-    output logic                        [       TX_T1_W-1:0]     tx_slope_o,
-    output logic                                                 window_bank_o,
-    output ubf_window_load_t                                     window_load_o,
-    output ubf_delay_pkg::delay_bcast_t                          delay_bcast_o,
-    output ubf_delay_pkg::delay_load_t                           delay_load_o,
-    output ubf_apod_bcast_t                                      apod_bcast_o,
-    output ubf_slot_tag_t                                        slot_tag_o
+    output logic                        [SAMPLE_INDEX_W-1:0]               capture_index_o,
+    output logic                        [       TX_T1_W-1:0]               tx_slope_o,
+    output logic                                                           window_bank_o,
+    output ubf_window_load_t                                               window_load_o,
+    output ubf_delay_pkg::delay_bcast_t                                    delay_bcast_o,
+    output ubf_delay_pkg::delay_load_t                                     delay_load_o,
+    output ubf_apod_bcast_t                                                apod_bcast_o,
+    output ubf_slot_tag_t                                                  slot_tag_o
 );
 
   // Control fields
@@ -169,5 +169,25 @@ module ubf_lane_fanout_group
   assign frame_sample_o = frame_sample_q;
   assign apod_bcast_o = apod_bcast_q;
   assign slot_tag_o = slot_tag_q;
+
+`ifndef SYNTHESIS
+  // Frame hold
+  held_frame_is_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      frame_valid_i
+  ) || frame_sample_o == $past(
+      frame_sample_i
+  ));
+
+  held_frame_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      frame_valid_i
+  ) || $stable(
+      frame_sample_o
+  ));
+
+  frame_valid_follows_input :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_valid_o == $past(frame_valid_i));
+`endif
 
 endmodule
