@@ -21,7 +21,7 @@ is a row of ``dv/top/tests.txt`` and runs with ``make top``, a unit test is a
 folder of ``dv/unit`` and runs with ``make unit``, and a proof is a
 ``dv/formal/*.sby`` file and runs with ``make formal``. Every test named here
 passes on main. Rows R13 and R15 name synthesis runs, whose results are stated
-in the rows, and row V4 is open and listed in the README's known issues.
+in the rows.
 
 .. list-table::
    :header-rows: 1
@@ -371,10 +371,18 @@ in the rows, and row V4 is open and listed in the README's known issues.
        written exactly a multiple of 65,536 frames earlier, at the same
        address, still matches when the first angle of the new frame is lost.
      - minor
-     - No fix yet. A scrub in the record's idle cycles that invalidates
-       entries far behind the current frame would close it. The Output path
-       specification states the limitation, and the README lists it.
-     - None.
+     - The record keeps a 16-bit run number in place of the frame number. A
+       line whose frame number differs from that of the line before it
+       starts a new run, and an entry counts only within its own run. A
+       scrub in the record's idle cycles clears every entry of an older run
+       at most 512 runs after it ended (one pass of at most 2,560 cycles),
+       far short of the 65,536 runs that would make it match again. Two
+       lines in a row whose frame numbers differ by a non-zero multiple of
+       65,536 still share a run, which the Output path specification lists
+       under Known limitations.
+     - Unit test ``compound`` (phase ``frame_wrap``); the scrub's assertions
+       ``record_run_recent`` and ``record_current_when_settled`` in every
+       simulation of the engine.
    * - V5
      - sin_theta (signed Q1.12) had no descriptor check. At sin_theta = 1.5,
        r = 66.5 and a = 100 samples the squared distance is negative, the

@@ -403,19 +403,24 @@ header.
 
 Whether the partial sums count is decided by two things. The header read from
 memory says which line the block holds. The engine also keeps a record of
-every line slot (1,024 of them) that holds the frame number and angle index
-of the last line written to that slot since ``rst_n``, or nothing if no line
-has been or the header write of that line had an error response. The record
-is written when a line reaches the engine, plain or accumulating, and is not
-visible to software.
+every line slot (1,024 of them) that holds the angle index of the last line
+written to that slot since ``rst_n`` and the run that line belongs to, or
+nothing if no line has been or the header write of that line had an error
+response. The record is written when a line reaches the engine, plain or
+accumulating, and is not visible to software. Lines reach the engine in
+firing order, and a run is a stretch of consecutive lines with one frame
+number. A line whose frame number differs from that of the line before it
+starts a new run, so every angle of a frame is in one run.
 
-==============================================================  ==============================================
-Record and stored header                                        Partial sums
-==============================================================  ==============================================
-Both give the line's frame number and the angle one below       Used, up to the stored valid length
-Either gives another frame or angle, or the record is empty     Zero, ANGLE_SEQUENCE in the header and STATUS
-Header read with an error response                              Zero, READ_ERROR
-==============================================================  ==============================================
+==================================================================  ==============================================
+Record and stored header                                            Partial sums
+==================================================================  ==============================================
+The header gives the line's frame number and the angle one below,   Used, up to the stored valid length
+and the record gives the angle one below in the line's own run
+The header gives another frame or angle, the record another run     Zero, ANGLE_SEQUENCE in the header and STATUS
+or angle, or the record is empty
+Header read with an error response                                  Zero, READ_ERROR
+==================================================================  ==============================================
 
 An accumulating angle 0 never continues.
 
@@ -444,6 +449,18 @@ the old header (frame 1, angle 0) in the second buffer, but the record gives
 frame 0, so the line is flagged. Because the frame number advances on the
 frame-end flag of every trigger, accepted or not, a frame that lost any
 firing to an ignored trigger is never joined by the next frame's angles.
+
+The run also covers the wrap of the 16-bit frame number. If slot 5 was last
+written by angle 0 of frame 3, and frame 65,539 (frame number 3 again) loses
+its angle 0, angle 1 finds a header of frame 3, angle 0 in memory, but the
+lines of the frames in between started new runs, so the line is flagged. The
+engine clears the record entries of old runs in its idle cycles, and no
+entry is left more than 512 runs behind the current one, which keeps the
+16-bit run number of an old entry from matching again. Frames that pass with
+no line reaching the engine start no run. Two lines in a row whose frame
+numbers differ by a non-zero multiple of 65,536 (at least 65,536 frame
+advances with no line in between, for example while ENABLE is clear and the
+transmit controller goes on firing) are therefore taken as one run.
 
 After ``rst_n`` the engine clears the record with a sweep that writes two
 slots per cycle and takes 512 cycles from the first rising edge of ``clk``

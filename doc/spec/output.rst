@@ -295,23 +295,23 @@ accumulating line goes through four steps.
    and the engine merges the stored header into it on its way out, as the
    Interface specification, section Compounding, gives.
 
-The slot record holds one entry of 21 bits per line slot: a valid bit, the
-16-bit frame number and the 4-bit angle index of the last line that reached
+The slot record holds one entry of 21 bits per line slot: a valid bit, a
+16-bit run number and the 4-bit angle index of the last line that reached
 the engine on that slot since ``rst_n``. Two entries share a word of a
 ``ubf_ram_1r1w`` of 512 words of 42 bits, which maps onto four
 ``fakeregfile_128x64`` macros. Every line, plain or accumulating, joins a
 four-entry queue of contexts when it opens. The queue is served in line
-order, one line every two cycles: the engine reads the word of the line's
-slot, notes whether the entry holds the line's frame at the previous angle,
-and in the next cycle writes the word back with the line's own entry in its
-half, so a read and a write of the RAM never fall in one cycle. The write
-mask is held at all ones, because a mask net that reaches all four macros is
-far too slow before placement. Until a
-line has been served, its read is not issued and its header command is not
-taken from the writer. The header hold keeps a context from being released,
-and so reused, with its entry still queued, which is why four entries are
-enough. An accumulating line continues only if both the record and the
-stored header give its frame at the previous angle.
+order: the engine reads the word of the line's slot, notes whether the entry
+holds the current run at the previous angle, and in the next cycle writes the
+word back with the line's own entry in its half, so a read and a write of
+the RAM never fall in one cycle. The write mask is held at all ones, because
+a mask net that reaches all four macros is far too slow before placement.
+Until a line has been served, its read is not issued and its header command
+is not taken from the writer. The header hold keeps a context from being
+released, and so reused, with its entry still queued, which is why four
+entries are enough. An accumulating line continues only if the record gives
+the current run at the previous angle and the stored header gives the line's
+frame at the previous angle.
 
 A header write with an error response must stop the next angle of the slot
 from continuing, and when the response arrives that angle may not have
@@ -349,6 +349,60 @@ Deadlock cannot arise. A held read waits only for header responses of
 earlier lines. Those headers wait for their own data responses and reads,
 which come earlier in line order, and the writer issues headers ahead of data
 bursts, so no burst of a waiting line stands in their way.
+
+Runs and the scrub
+~~~~~~~~~~~~~~~~~~
+
+A run is a stretch of consecutive lookups with one frame number. The engine
+keeps the frame number of the last lookup and a 16-bit run counter, and a
+lookup whose frame number differs from the one before moves the counter on
+by one before its entry is compared and written. Lines are looked up in
+firing order and the frame number only moves forward, so every angle of a
+frame falls into one run, and a run never comes back once the frame number
+has changed. We keep the run rather than the frame because the 16-bit frame
+number wraps. With the frame in the record, slot 5 written by angle 0 of
+frame 3 would still match angle 1 of frame 65,539 if that frame lost its
+angle 0, because both carry frame number 3 and the header in memory says
+frame 3, angle 0 as well. With the run, the lines of frames 4 to 65,538 have
+moved the counter on, so the entry belongs to an old run and does not count.
+
+The run counter wraps too, so old entries have to go before it comes round.
+That is the scrub's job. In every cycle in which the record port would
+otherwise idle, the scrub reads the next word, compares both entries with the
+current run in the following cycle, and in the third cycle writes the word
+back with every valid entry of another run cleared. When both entries are
+current or empty it writes nothing. The compare is registered before the
+write-back, so the scrub adds no logic between the RAM output and its write
+data. The port serves one access at a time (a lookup, a clear or a scrub
+step), and after each lookup or clear the scrub has the next turn. This gives
+the bound:
+
+* a pass over the 512 words takes 1,536 cycles on an idle port and at most
+  512 x (3 + 2) = 2,560 cycles under any load,
+* at most 512 lookups are served while the scrub goes once round, so the run
+  counter moves on by at most 512 during a pass,
+* an entry is therefore cleared before the counter is more than 512 runs past
+  it, against the 65,536 runs it would take to match again.
+
+The bound counts lookups, not cycles or frames, so it holds for the shortest
+legal frame, which is one cycle (the sequencer decides a trigger in every
+cycle, and every frame-end flag advances the frame number, accepted or not).
+Two assertions check it in every simulation: a valid entry read by a lookup
+is never more than 512 runs behind, and once a whole pass has run since the
+last new run, every valid entry belongs to the current run.
+
+The scrub starts when the sweep after ``rst_n`` ends and then never stops,
+so it is left out of ``busy_o``. A line waits at most three cycles for a
+scrub step to leave the port, and with the queue backed up it is served once
+every five cycles (its lookup and one scrub step).
+
+Two lines in a row whose frame numbers differ by a non-zero multiple of
+65,536 fall into one run, and nothing in the engine can tell them apart.
+That takes at least 65,536 frame advances with no line reaching the engine,
+for example while ENABLE is clear and the transmit controller goes on firing.
+The entries written before the gap then stay current, and an angle whose
+previous angle was lost after the gap continues the block that the same
+slot's previous angle left before it, if the header in memory matches too.
 
 Sizing case
 -----------
@@ -525,9 +579,9 @@ Lines opened during a record sweep                         10        13
 Lines with a saturated sum                                 37        26
 Angles that kept a shorter stored valid length             2         2
 Reads checked against earlier writes                       930       775
-Lines whose read was held by the hazard                    63        79
+Lines whose read was held by the hazard                    63        80
 R error beats (on headers)                                 4 (2)     10 (5)
-Cycles with a read waiting for read-buffer room            57,791    80,733
+Cycles with a read waiting for read-buffer room            57,790    81,047
 Most reads outstanding                                     16        16
 Sizing phase peak FIFO occupancy (beats), no overflow      483       not run
 =========================================================  ========  ========
@@ -637,7 +691,9 @@ Known limitations
 
 * The header's valid and expected counts are 16 bits wide, which holds the
   longest legal line (32,768 beats in a large-build IQ line at decimation 1).
-* The frame number is 16 bits wide and wraps. An accumulating angle whose
-  first angle was lost still continues a block if its slot was last written,
-  at the same address, by the previous angle of a frame exactly a multiple of
-  65,536 frames earlier.
+* The frame number is 16 bits wide and wraps. The record's run rule (section
+  Compounding engine, Runs and the scrub) tells a frame from one 65,536
+  frames later whenever a line of another frame number reaches the engine in
+  between. Without one, an accumulating angle whose previous angle was lost
+  still continues a block that the same slot's previous angle left at the
+  same address a multiple of 65,536 frames earlier.

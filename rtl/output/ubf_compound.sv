@@ -6,7 +6,9 @@
 // last line since reset give the line's frame at the previous angle. The
 // stored header is merged into the new header as that goes out. A header
 // write with an error response takes its line out of the record, so the next
-// angle on the slot starts again from zero.
+// angle on the slot starts again from zero. The record keeps a run number
+// rather than the frame, and a scrub in the record's idle cycles empties
+// every entry of an older run, so a wrapped frame number never matches.
 module ubf_compound
   import ubf_pkg::*;
 #(
@@ -76,7 +78,8 @@ module ubf_compound
   localparam int unsigned AngleLow = 42;
   localparam int unsigned RecordWords = RecordSlots / 2;
   localparam int unsigned RecordAddrW = (RecordWords <= 2) ? 1 : $clog2(RecordWords);
-  localparam int unsigned RecordW = 1 + FRAME_W + ANGLE_W;
+  localparam int unsigned RunW = FRAME_W;
+  localparam int unsigned RecordW = 1 + RunW + ANGLE_W;
 
   typedef struct packed {
     logic [2:0]                 reserved;
@@ -101,7 +104,7 @@ module ubf_compound
 
   typedef struct packed {
     logic               valid;
-    logic [FRAME_W-1:0] frame;
+    logic [RunW-1:0]    run;
     logic [ANGLE_W-1:0] angle;
   } record_t;
 
@@ -167,6 +170,18 @@ module ubf_compound
   logic clear_issue;
   logic record_clear_q;
   logic [LINE_SLOT_W-1:0] record_read_slot;
+  logic record_port_free;
+  logic [FRAME_W-1:0] record_frame_q;
+  logic [RunW-1:0] record_run_q;
+  logic [FRAME_W-1:0] lookup_frame;
+  logic scrub_issue;
+  logic scrub_turn_q;
+  logic scrub_read_q;
+  logic scrub_write_q;
+  logic [RecordAddrW-1:0] scrub_word_q;
+  logic [1:0][RecordW-1:0] scrub_data_q;
+  logic [1:0] scrub_stale_q;
+  record_t [1:0] scrub_found;
 
   // Read issue
   logic read_queue_empty;
@@ -318,7 +333,7 @@ module ubf_compound
   end
 
   // ---------------------------------------------------------------------------
-  // Slot record: frame and angle of the last line on each slot since reset
+  // Slot record: run and angle of the last line on each slot since reset
   // ---------------------------------------------------------------------------
 
   if (RecordSlots < 2 || (RecordSlots & (RecordSlots - 1)) != 0) begin : g_record_slots_check
@@ -371,11 +386,23 @@ module ubf_compound
   // reaches every macro of the RAM is far too slow before placement. Clears
   // go first, so a line that opens once a failed header is answered finds the
   // entry empty.
-  assign clear_issue = !record_sweep_q && !record_lookup_q && !record_clear_q && !clear_queue_empty;
-  assign record_issue = !record_sweep_q && !record_lookup_q && !record_clear_q &&
-      clear_queue_empty && !record_queue_empty;
+  //
+  // A run is a stretch of lookups with one frame number, and its number is
+  // what an entry keeps. The scrub walks the words in every cycle the port
+  // would otherwise idle and empties the entries of older runs, taking three
+  // cycles a word so that its compare is registered before the write-back.
+  // After each lookup or clear the scrub has the next turn, so a pass of 512
+  // words takes at most 2,560 cycles and sees at most 512 new runs.
+  assign record_port_free = !record_sweep_q && !record_lookup_q && !record_clear_q &&
+      !scrub_read_q && !scrub_write_q;
+  assign scrub_issue = record_port_free &&
+      (scrub_turn_q || (clear_queue_empty && record_queue_empty));
+  assign clear_issue = record_port_free && !scrub_turn_q && !clear_queue_empty;
+  assign record_issue = record_port_free && !scrub_turn_q && clear_queue_empty &&
+      !record_queue_empty;
   assign record_read_slot = clear_issue ? clear_queue_slot :
       line_ctx_i[record_queue_ctx].line_slot;
+  assign lookup_frame = line_ctx_i[record_queue_ctx].frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,6 +415,13 @@ module ubf_compound
       record_half_q <= 1'b0;
       record_pending_q <= '0;
       record_continues_q <= '0;
+      record_frame_q <= '0;
+      record_run_q <= '0;
+      scrub_turn_q <= 1'b0;
+      scrub_read_q <= 1'b0;
+      scrub_write_q <= 1'b0;
+      scrub_word_q <= '0;
+      scrub_stale_q <= '0;
     end else begin
       // Sweep after reset
       if (record_sweep_q) begin
@@ -404,6 +438,28 @@ module ubf_compound
         record_half_q <= record_read_slot[0];
       end
 
+      // A lookup with another frame number than the one before starts a run
+      if (record_issue) begin
+        record_frame_q <= lookup_frame;
+        if (lookup_frame != record_frame_q) record_run_q <= record_run_q + 1'b1;
+      end
+
+      // Scrub
+      if (record_issue || clear_issue) scrub_turn_q <= 1'b1;
+      if (scrub_issue) begin
+        scrub_turn_q <= 1'b0;
+        record_word_q <= scrub_word_q;
+        if (32'(scrub_word_q) == RecordWords - 1) scrub_word_q <= '0;
+        else scrub_word_q <= scrub_word_q + 1'b1;
+      end
+      scrub_read_q <= scrub_issue;
+      scrub_write_q <= scrub_read_q;
+      if (scrub_read_q) begin
+        for (int half = 0; half < 2; half++) begin
+          scrub_stale_q[half] <= scrub_found[half].valid && scrub_found[half].run != record_run_q;
+        end
+      end
+
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
         if (record_lookup_q && record_ctx_q == CONTEXT_INDEX_W'(ctx)) begin
           record_pending_q[ctx] <= 1'b0;
@@ -417,19 +473,30 @@ module ubf_compound
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (scrub_read_q) scrub_data_q <= record_rdata;
+  end
+
+  assign scrub_found = record_rdata;
   assign record_found = record_t'(record_rdata[record_half_q]);
   assign record_new.valid = 1'b1;
-  assign record_new.frame = line_ctx_i[record_ctx_q].frame;
+  assign record_new.run = record_run_q;
   assign record_new.angle = line_ctx_i[record_ctx_q].angle;
-  assign record_matches = record_found.valid && record_found.frame == record_new.frame &&
+  assign record_matches = record_found.valid && record_found.run == record_new.run &&
       record_new.angle != '0 && record_found.angle == record_new.angle - 1'b1;
 
-  assign record_we = record_sweep_q || record_lookup_q || record_clear_q;
+  assign record_we = record_sweep_q || record_lookup_q || record_clear_q ||
+      (scrub_write_q && scrub_stale_q != '0);
   assign record_waddr = record_sweep_q ? record_sweep_word_q : record_word_q;
 
   always_comb begin
     record_wdata = record_rdata;
     record_wdata[record_half_q] = record_clear_q ? '0 : record_new;
+    if (scrub_write_q) begin
+      for (int half = 0; half < 2; half++) begin
+        record_wdata[half] = scrub_stale_q[half] ? '0 : scrub_data_q[half];
+      end
+    end
     if (record_sweep_q) record_wdata = '0;
   end
 
@@ -442,8 +509,8 @@ module ubf_compound
       .waddr_i(record_waddr),
       .wdata_i(record_wdata),
       .wmask_i('1),
-      .re_i   (record_issue || clear_issue),
-      .raddr_i(record_word(record_read_slot)),
+      .re_i   (record_issue || clear_issue || scrub_issue),
+      .raddr_i(scrub_issue ? scrub_word_q : record_word(record_read_slot)),
       .rdata_o(record_rdata)
   );
 
@@ -879,6 +946,7 @@ module ubf_compound
     end
   end
 
+  // The scrub never stops, so it does not count as busy
   assign busy_o = record_sweep_q || !record_queue_empty || record_lookup_q ||
       !clear_queue_empty || record_clear_q ||
       |open_q || !read_queue_empty || issuer_loaded_q || rd_cmd_valid_o ||
@@ -989,6 +1057,45 @@ module ubf_compound
   release_after_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_resp_valid_i && response_tag.header |-> !record_pending_q[response_tag.ctx]);
+
+  // Scrub. The record is settled once a whole pass has run since the last new
+  // run, and from then on it holds entries of the current run only.
+  logic scrub_armed_q;
+  logic record_settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_armed_q <= 1'b0;
+      record_settled_q <= 1'b1;
+    end else begin
+      if (scrub_issue && scrub_word_q == '0) scrub_armed_q <= 1'b1;
+      if (scrub_write_q && 32'(record_word_q) == RecordWords - 1 && scrub_armed_q) begin
+        record_settled_q <= 1'b1;
+      end
+      if (record_issue && lookup_frame != record_frame_q) begin
+        scrub_armed_q <= 1'b0;
+        record_settled_q <= 1'b0;
+      end
+    end
+  end
+
+  one_record_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({record_issue, clear_issue, scrub_issue}));
+
+  record_run_recent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_lookup_q && record_found.valid |->
+      32'(RunW'(record_run_q - record_found.run)) <= RecordWords);
+
+  record_current_when_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_lookup_q && record_found.valid && record_settled_q |->
+      record_found.run == record_run_q);
+
+  scrub_clean_when_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_write_q && record_settled_q |-> scrub_stale_q == '0);
 `endif
 
 endmodule
