@@ -610,7 +610,10 @@ the 512-cycle sweep holds every read past the bound, so the harness must set
 cycle long. A copy of the harness with that setting passed the 16-cycle bound
 in 29 s. The record lookup adds two cycles before a line's read can leave.
 The proof in its current form (k-induction at depth 2) passes in 78 s with
-the clear queue in place.
+the clear queue in place. With the run number and the scrub it passes in
+227 s of wall time (71 s of process time, on a loaded machine). The proof
+does not cover the record itself. The scrub's bound is checked by its
+assertions in simulation only.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros):
@@ -638,6 +641,7 @@ and after it was added:
 Without the record       10,392           4                +85
 With the record          11,482           8                +133
 With the header clear    11,761           8                +41
+With the run and scrub   12,346           8                +79
 =======================  ===============  ===============  ================
 
 The record costs 1,090 cells, of which 342 are the row multiplexer and glue of
@@ -654,6 +658,17 @@ predecessor bits and the read address multiplexer of the record, which brings
 the three units to 35,842 cells. The worst path of the engine (+41 ps) runs
 from the read issuer into the read-buffer reservation, which the change does
 not touch.
+
+The run number and the scrub add 585 cells (the frame and run registers, the
+scrub's word pointer, its registered copy of the word and compare, and the
+turn between the scrub and the lookups), which brings the three units to
+36,427 cells with the writer and AXI master figures above. The record stays
+in its four macros, because an entry is still 21 bits. The worst path is
+the same one from the read issuer into the read-buffer reservation, and its
+slack moved from +41 to +79 ps between the two runs with no change to that
+path. The scrub's own paths keep more than 800 ps (``scrub_stale_q``
++1,124 ps, ``record_run_q`` +892 ps, the record's read address +949 ps),
+taken from the same netlist with the constraints of ``make synth-unit``.
 
 The concurrent assertions in the RTL cover the handshakes between the units
 and towards AXI, the FIFO (no write when full, no read when empty), the line
