@@ -611,9 +611,10 @@ cycle long. A copy of the harness with that setting passed the 16-cycle bound
 in 29 s. The record lookup adds two cycles before a line's read can leave.
 The proof in its current form (k-induction at depth 2) passes in 78 s with
 the clear queue in place. With the run number and the scrub it passes in
-227 s of wall time (71 s of process time, on a loaded machine). The proof
-does not cover the record itself. The scrub's bound is checked by its
-assertions in simulation only.
+227 s of wall time (71 s of process time, on a loaded machine), and ``make
+formal-sim`` counts 234 reads, 179 of them after a hold. The proof does not
+cover the record itself. The scrub's bound is checked by its assertions in
+simulation only.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros):
