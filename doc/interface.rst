@@ -412,15 +412,20 @@ firing order, and a run is a stretch of consecutive lines with one frame
 number. A line whose frame number differs from that of the line before it
 starts a new run, so every angle of a frame is in one run.
 
-==================================================================  ==============================================
-Record and stored header                                            Partial sums
-==================================================================  ==============================================
-The header gives the line's frame number and the angle one below,   Used, up to the stored valid length
-and the record gives the angle one below in the line's own run
-The header gives another frame or angle, the record another run     Zero, ANGLE_SEQUENCE in the header and STATUS
-or angle, or the record is empty
-Header read with an error response                                  Zero, READ_ERROR
-==================================================================  ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Record and stored header
+     - Partial sums
+   * - The header gives the line's frame number and the angle one below,
+       and the record gives the angle one below in the line's own run
+     - Used, up to the stored valid length
+   * - The header gives another frame or angle, the record gives another
+       run or angle, or the record is empty
+     - Zero, ANGLE_SEQUENCE in the header and STATUS
+   * - Header read with an error response
+     - Zero, READ_ERROR
 
 An accumulating angle 0 never continues.
 
