@@ -380,9 +380,10 @@ in the rows.
        lines in a row whose frame numbers differ by a non-zero multiple of
        65,536 still share a run, which the Output path specification lists
        under Known limitations.
-     - Unit test ``compound`` (phase ``frame_wrap``); the scrub's assertions
-       ``record_run_recent`` and ``record_current_when_settled`` in every
-       simulation of the engine.
+     - Unit test ``compound`` (phase ``frame_wrap``); ``make formal-sim``
+       (the record's outcome at every lookup against a shadow of the run
+       rule); the scrub's assertions ``record_run_recent`` and
+       ``record_current_when_settled`` in every simulation of the engine.
    * - V5
      - sin_theta (signed Q1.12) had no descriptor check. At sin_theta = 1.5,
        r = 66.5 and a = 100 samples the squared distance is negative, the

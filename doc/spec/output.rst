@@ -613,8 +613,12 @@ The proof in its current form (k-induction at depth 2) passes in 78 s with
 the clear queue in place. With the run number and the scrub it passes in
 227 s of wall time (71 s of process time, on a loaded machine), and ``make
 formal-sim`` counts 234 reads, 179 of them after a hold. The proof does not
-cover the record itself. The scrub's bound is checked by its assertions in
-simulation only.
+cover the record itself. In ``make formal-sim`` the harness also keeps a
+shadow of the run rule, with runs that never wrap, and checks the outcome of
+every lookup against it whatever the scrub has done to the RAM in between
+(``record_follows_runs_sva``, with frame numbers 0 and 1 and angles 0 to 2
+at random, 22 lines continued from the record). The scrub's bound is
+checked by the engine's assertions in simulation only.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros):

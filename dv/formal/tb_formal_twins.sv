@@ -360,10 +360,13 @@ module tb_formal_twins;
              commit_meets_accept);
     $display("compounding reads: %0d, of them after a hold on their slot: %0d", compound_reads,
              compound_held_reads);
+    $display("compounding lines continued from the slot record: %0d",
+             u_compound.record_continued);
     $display("delay state reads of the watched pair: %0d, idle passes: %0d, loads: %0d",
              state_reads, idle_passes, loads_written);
     if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10 ||
-        compound_reads < 100 || compound_held_reads < 20 || state_reads < 1000 ||
+        compound_reads < 100 || compound_held_reads < 20 || u_compound.record_continued < 10 ||
+        state_reads < 1000 ||
         idle_passes < 200 || loads_written < 300) begin
       $display("TEST FAILED: too few checked events");
       $fatal(1);

@@ -646,6 +646,62 @@ module ubf_formal_compound
       rd_cmd_valid && read_tag.ctx == watch_q |-> read_command_linked);
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Slot record, in simulation only: the run rule of the Interface
+  // specification, section Compounding, kept from the lookups and clears the
+  // unit serves. A lookup must continue exactly when this shadow says so,
+  // whatever the scrub has done to the RAM in between.
+  // ---------------------------------------------------------------------------
+
+`ifndef FORMAL
+  localparam int unsigned ShadowSlots = 2;
+  localparam int unsigned ShadowRunW = 32;
+
+  logic [ShadowRunW-1:0] shadow_run_q;
+  logic [FRAME_W-1:0] shadow_frame_q;
+  logic [ShadowSlots-1:0] shadow_valid_q;
+  logic [ShadowSlots-1:0][ShadowRunW-1:0] shadow_entry_run_q;
+  logic [ShadowSlots-1:0][ANGLE_W-1:0] shadow_angle_q;
+  logic shadow_continues_q;
+  int unsigned record_continued = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_run_q <= '0;
+      shadow_frame_q <= '0;
+      shadow_valid_q <= '0;
+      shadow_entry_run_q <= '0;
+      shadow_angle_q <= '0;
+      shadow_continues_q <= 1'b0;
+    end else begin
+      if (u_dut.clear_issue) shadow_valid_q[u_dut.clear_queue_slot[0]] <= 1'b0;
+      if (u_dut.record_issue) begin
+        logic [CONTEXT_INDEX_W-1:0] ctx;
+        logic slot;
+        logic [ShadowRunW-1:0] run;
+        ctx = u_dut.record_queue_ctx;
+        slot = line_ctx[ctx].line_slot[0];
+        run = shadow_run_q + ShadowRunW'(line_ctx[ctx].frame != shadow_frame_q);
+        shadow_continues_q <= shadow_valid_q[slot] && shadow_entry_run_q[slot] == run &&
+            line_ctx[ctx].angle != '0 && shadow_angle_q[slot] == line_ctx[ctx].angle - 1'b1;
+        shadow_run_q <= run;
+        shadow_frame_q <= line_ctx[ctx].frame;
+        shadow_valid_q[slot] <= 1'b1;
+        shadow_entry_run_q[slot] <= run;
+        shadow_angle_q[slot] <= line_ctx[ctx].angle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.record_lookup_q && u_dut.record_matches) record_continued++;
+  end
+
+  record_follows_runs_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.record_lookup_q |-> u_dut.record_matches == shadow_continues_q);
+`endif
+
   // A read that waited for an earlier line of its slot
   read_after_hold :
   cover property (@(posedge clk) disable iff (!rst_n) read_taken && held_q[read_tag.ctx]);
