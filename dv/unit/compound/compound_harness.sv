@@ -20,6 +20,9 @@ module compound_harness
   localparam int unsigned MaxLatency = 1200;
   localparam int unsigned StallCycles = 2048;
   localparam int unsigned BufferBeats = read_buffer_beats(Cfg);
+  localparam int FrameWrap = 1 << FRAME_W;
+  // The scrub clears an entry before the run number is this far past it
+  localparam int ScrubRuns = 512;
   localparam logic [31:0] Base = 32'h1000_0F40;
   localparam logic [31:0] Stride = 32'h0002_0010;
 
@@ -54,6 +57,7 @@ module compound_harness
   class line_t;
     int id;
     int ctx;
+    int full_frame;
     ubf_line_ctx_t context_value;
     bit [31:0] address;
     int depths;
@@ -253,10 +257,17 @@ module compound_harness
   logic [127:0] committed[bit [31:0]];
   bit written_since_reset[bit [31:0]];
 
-  // Frame and angle of the last line opened on each slot since reset
-  int record_frame[int];
+  // Run and angle of the last line opened on each slot since reset. A run is
+  // a stretch of consecutive lines with one frame number, and we count runs
+  // without wrapping.
+  int record_run[int];
   int record_angle[int];
   line_t record_line[int];
+  int current_run = 0;
+  int last_frame = -1;
+  int stale_record_matches = 0;
+  int frame_wrap_setups = 0;
+  int same_run_continues = 0;
   int record_mismatches = 0;
   int sweeps_checked = 0;
   int failed_headers = 0;
@@ -773,6 +784,9 @@ module compound_harness
       bit [31:0] address = line.address + 16 * beat;
       if (read_error_served.exists(address)) read_error_served.delete(address);
     end
+    // Only the immediate predecessor is needed, and a chain of them would keep
+    // every line of a slot alive
+    line.predecessor = null;
     context_busy[ctx] = 0;
   endtask
 
@@ -802,6 +816,7 @@ module compound_harness
     bit full_scale = source_rng.chance(20);
 
     line.id = lines_started;
+    line.full_frame = firing.frame;
     line.context_value = '0;
     line.context_value.firing_index = FIRING_INDEX_W'(lines_started);
     line.context_value.frame = FRAME_W'(firing.frame);
@@ -915,19 +930,28 @@ module compound_harness
 
   // The record rule of the Interface specification, section Compounding, at
   // the line's first sample, which opens it at the writer
-  function automatic void open_record(input line_t line);
+  task automatic open_record(input line_t line);
     int slot = int'(line.context_value.line_slot);
     int frame = int'(line.context_value.frame);
     int angle = int'(line.context_value.angle);
-    line.record_continues = record_frame.exists(slot) && record_frame[slot] == frame &&
-        angle != 0 && record_angle[slot] == angle - 1;
+    bit angle_fits;
+    if (frame != last_frame) current_run++;
+    last_frame = frame;
+    angle_fits = record_angle.exists(slot) && angle != 0 && record_angle[slot] == angle - 1;
+    line.record_continues = angle_fits && record_run[slot] == current_run;
+    // The engine's run number is 16 bits wide, so an entry a multiple of
+    // 65,536 runs old must have been scrubbed by now
+    if (angle_fits && record_run[slot] != current_run &&
+        (current_run - record_run[slot]) % FrameWrap == 0) begin
+      stale_record_matches++;
+    end
     // A line whose header write fails leaves nothing for the next angle
     // to continue, whether that angle opens before or after the response
     line.predecessor = record_line.exists(slot) ? record_line[slot] : null;
-    record_frame[slot] = frame;
+    record_run[slot] = current_run;
     record_angle[slot] = angle;
     record_line[slot] = line;
-  endfunction
+  endtask
 
   // Plans read errors on the header or a data beat of an accumulating line
   task automatic plan_read_error(input line_t line, input bit on_header);
@@ -975,8 +999,9 @@ module compound_harness
     read_error_plan.delete();
     read_error_served.delete();
     written_since_reset.delete();
-    record_frame.delete();
+    record_run.delete();
     record_angle.delete();
+    last_frame = -1;
     record_line.delete();
     rst_n = 1'b1;
     in_reset = 0;
@@ -1365,6 +1390,182 @@ module compound_harness
     measuring_sizing = 0;
   endtask
 
+
+  // Frame number wrap. Each probe slot gets a frame of one or two clean angles
+  // a set number of frames before the test frame, and from then on one short
+  // plain line per frame goes to the filler slots, so that frames pass as
+  // fast as the writer takes lines and every frame is a run of its own. At
+  // the test frame a probe loses its first angles or sends them, and more
+  // angles follow. Probes with lost_angles below zero are only written.
+  typedef struct {
+    int slot;
+    int age;
+    int written_angles;
+    int lost_angles;
+  } probe_t;
+
+  int frame_wrap_failures = 0;
+
+  // Checks that the block and our record of a slot hold the angle that the
+  // next line would continue, with the header's frame equal to the line's.
+  // The record entry must be a whole number of run wraps old (RunWrapped),
+  // of the line's own run (RunSame) or of any older run (RunOlder).
+  typedef enum {
+    RunWrapped,
+    RunSame,
+    RunOlder
+  } run_setup_e;
+
+  task automatic check_stale_setup(input int slot, input int frame, input int angle,
+                                   input run_setup_e setup);
+    logic [127:0] header;
+    int run;
+    bit run_fits;
+    header = read_memory(Base + Stride * slot);
+    run = current_run + (int'(FRAME_W'(frame)) != last_frame);
+    run_fits = 0;
+    if (record_run.exists(slot)) begin
+      case (setup)
+        RunWrapped: run_fits = record_run[slot] != run && (run - record_run[slot]) % FrameWrap == 0;
+        RunSame: run_fits = record_run[slot] == run;
+        default: run_fits = record_run[slot] < run;
+      endcase
+    end
+    if (header[31:16] == FRAME_W'(frame) && header[45:42] == ANGLE_W'(angle - 1) &&
+        record_angle.exists(slot) && record_angle[slot] == angle - 1 && run_fits) begin
+      frame_wrap_setups++;
+    end else begin
+      fail($sformatf("slot %0d: no matching block and record set up for frame %0d angle %0d", slot,
+                     frame, angle));
+    end
+  endtask
+
+  task automatic send_filler(input int frame);
+    localparam int FillerSlot = 20;
+    localparam int FillerSlots = 4;
+    firing_t value;
+    value = firing(FillerSlot + lines_started % FillerSlots, frame, 0, 0, 1, 0, 1);
+    value.frame_end = 1;
+    send_line(make_line(value), 0, 0);
+  endtask
+
+  task automatic send_probe_angle(input probe_t probe, input int frame, input int angle);
+    line_t line;
+    line = make_line(firing(probe.slot, frame, angle, angle != 0, 0, 1, 24));
+    line.expect_mismatch = (probe.lost_angles > 0 && angle == probe.lost_angles);
+    line.expect_continue = (angle != 0 && !line.expect_mismatch);
+    send_line(line, 0, 0);
+  endtask
+
+  task automatic phase_frame_wrap();
+    localparam int SettleCycles = 3000;
+    probe_t probes[$];
+    int failures_before = failures;
+    int first_frame;
+    int test_frame;
+    int oldest;
+    int frame;
+    int settle_start;
+    line_t line;
+
+    ready_percent = 100;
+    r_percent = 100;
+    latency_min = 1;
+    latency_max = 8;
+    read_latency_min = 1;
+    read_latency_max = 8;
+
+    // Lost first angles exactly 65,536 frames on, and one frame either side
+    probes.push_back('{30, FrameWrap, 1, 1});
+    probes.push_back('{31, FrameWrap - 1, 1, 1});
+    probes.push_back('{32, FrameWrap + 1, 1, 1});
+    probes.push_back('{34, FrameWrap, 2, 2});
+    // First angle present, at the wrap, at 2^15 - 1 frames and around the
+    // scrub's bound
+    probes.push_back('{33, FrameWrap, 1, 0});
+    probes.push_back('{40, FrameWrap / 2 - 1, 1, 0});
+    for (int offset = -1; offset <= 1; offset++) probes.push_back('{42 + offset, ScrubRuns + offset, 1, 0});
+    // Slots that may share a record word with 71 to 77 hold the previous
+    // frame, so the scrub clears them while 71 to 77 hold the current one
+    for (int slot = 71; slot <= 77; slot += 2) begin
+      probes.push_back('{slot - 1, 1, 1, -1});
+      probes.push_back('{slot + 512, 1, 1, -1});
+      probes.push_back('{slot, FrameWrap, 1, 0});
+    end
+
+    oldest = 0;
+    foreach (probes[index]) if (probes[index].age > oldest) oldest = probes[index].age;
+    first_frame = frame_number;
+    test_frame = first_frame + oldest;
+
+    for (frame = first_frame; frame < test_frame; frame++) begin
+      foreach (probes[index]) begin
+        if (test_frame - probes[index].age == frame) begin
+          for (int angle = 0; angle < probes[index].written_angles; angle++) begin
+            line = make_line(firing(probes[index].slot, frame, angle, angle != 0, 0, 1, 24));
+            line.expect_continue = (angle != 0);
+            send_line(line, 0, 0);
+          end
+        end
+      end
+      send_filler(frame);
+    end
+
+    // Test frame. The first line of each probe, then enough cycles of the
+    // same frame for at least one whole scrub pass, then the rest.
+    foreach (probes[index]) begin
+      if (probes[index].lost_angles > 0 && probes[index].age == FrameWrap) begin
+        check_stale_setup(probes[index].slot, test_frame, probes[index].lost_angles, RunWrapped);
+      end
+    end
+    foreach (probes[index]) begin
+      if (probes[index].lost_angles >= 0) begin
+        send_probe_angle(probes[index], test_frame, probes[index].lost_angles);
+      end
+    end
+    settle_start = cycle;
+    while (cycle - settle_start < SettleCycles) send_filler(test_frame);
+    for (int step = 1; step < 3; step++) begin
+      foreach (probes[index]) begin
+        if (probes[index].lost_angles >= 0) begin
+          send_probe_angle(probes[index], test_frame, probes[index].lost_angles + step);
+        end
+      end
+    end
+    wait_idle("frame wrap");
+
+    // Frames that pass with no line at the engine, as when every trigger in
+    // between is ignored. Slot 61 sees a line of another frame in between,
+    // which starts a run, so its angle 1 must not continue. Slot 60 sees
+    // none, so its angle 1 is in the same run and continues the old block,
+    // as the specification's Known limitations state.
+    frame = test_frame + 1;
+    line = make_line(firing(61, frame, 0, 0, 0, 1, 24));
+    send_line(line, 0, 0);
+    wait_idle("frame jump, first angle");
+    send_filler(frame + FrameWrap / 2 + 1);
+    check_stale_setup(61, frame + FrameWrap, 1, RunOlder);
+    for (int angle = 1; angle < 3; angle++) begin
+      line = make_line(firing(61, frame + FrameWrap, angle, 1, 0, 1, 24));
+      line.expect_mismatch = (angle == 1);
+      line.expect_continue = (angle == 2);
+      send_line(line, 0, 0);
+    end
+    wait_idle("frame jump, one line between");
+    frame += FrameWrap + 1;
+    line = make_line(firing(60, frame, 0, 0, 0, 1, 24));
+    send_line(line, 0, 0);
+    wait_idle("frame jump, second first angle");
+    check_stale_setup(60, frame + FrameWrap, 1, RunSame);
+    line = make_line(firing(60, frame + FrameWrap, 1, 1, 0, 1, 24));
+    line.expect_continue = 1;
+    send_line(line, 0, 0);
+    same_run_continues++;
+    frame_number = frame + FrameWrap + 1;
+    wait_idle("frame jump, no line between");
+    frame_wrap_failures = failures - failures_before;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1385,6 +1586,33 @@ module compound_harness
     @(posedge clk);
     in_reset = 0;
 
+    // +frame_wrap_only runs the frame wrap phase alone, without the coverage
+    // checks of the whole test
+    if ($test$plusargs("frame_wrap_only")) begin
+      phase_frame_wrap();
+      report_frame_wrap();
+      if (angle_events != mismatch_lines) begin
+        fail($sformatf("%0d ANGLE_SEQUENCE events for %0d lines", angle_events, mismatch_lines));
+      end
+      failures_o = failures;
+      checks_o = lines_checked;
+      done_o = 1;
+    end else begin
+      run_all();
+    end
+  end
+
+  task automatic report_frame_wrap();
+    $display("[%s] cycle %0d: frame wrap done, %0d lines checked, %0d failures in the phase", Name,
+             cycle, lines_checked, frame_wrap_failures);
+    $display("[%s] %0d matching blocks and record entries set up, %0d entries a whole run wrap old, %0d continued within one run across 65,536 frames",
+             Name, frame_wrap_setups, stale_record_matches, same_run_continues);
+    if (frame_wrap_setups != 4 || stale_record_matches != 2 || same_run_continues != 1) begin
+      fail("frame wrap cases not set up");
+    end
+  endtask
+
+  task automatic run_all();
     phase_mixed(24);
     $display("[%s] cycle %0d: mixed done, %0d lines checked", Name, cycle, lines_checked);
     phase_sequence();
@@ -1403,6 +1631,8 @@ module compound_harness
     $display("[%s] cycle %0d: reset done, %0d lines checked", Name, cycle, lines_checked);
     phase_record();
     $display("[%s] cycle %0d: record done, %0d lines checked", Name, cycle, lines_checked);
+    phase_frame_wrap();
+    report_frame_wrap();
 
     // Every case must have happened
     if (lines_checked + 1 != lines_started) begin
@@ -1449,6 +1679,6 @@ module compound_harness
     failures_o = failures;
     checks_o = lines_checked;
     done_o = 1;
-  end
+  endtask
 
 endmodule

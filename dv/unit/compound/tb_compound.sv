@@ -37,7 +37,7 @@ module tb_compound;
 
   tb_bench_verdict #(
       .Benches       (Benches),
-      .WatchdogCycles(2_000_000)
+      .WatchdogCycles(6_000_000)
   ) u_verdict (
       .clk     (clk),
       .done_i  (done),
