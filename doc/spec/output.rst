@@ -545,7 +545,8 @@ than the read buffer under 1,200-cycle read latency; a first angle cut by
 overflow followed by two angles; first angles whose header write fails; the
 sizing case (large build); ``rst_n``
 in the middle of a read-add-write, followed by an angle of a new frame onto
-the block from before the reset; and the slot record. The record phase
+the block from before the reset; the slot record; and the wrap of the frame
+number. The record phase
 checks that ``busy_o`` stays high for exactly the 512 cycles of the sweep,
 sends three angles of one slot from the first cycle after a reset (they open
 during the sweep), and after another reset sends an accumulating angle onto a
@@ -561,30 +562,64 @@ across a reset, with the first data burst failing too and angle 1 opening
 after the response, and once with a 900-cycle write latency, so that angles
 1 and 2 open while the failing line is in flight and are held by the hazard.
 Each time angle 1 must be flagged ANGLE_SEQUENCE with zero partial sums and
-angle 2 must continue it. The scoreboard keeps its own record of the last
-line opened on each slot since reset, and a line whose record entry came from
-a line with a failed header write does not continue. It is run with ``make
-unit UNIT=compound BUILD=<folder>``.
+angle 2 must continue it.
 
-=========================================================  ========  ========
-Result                                                     Large     Small
-=========================================================  ========  ========
-Lines checked (accumulating)                               135 (79)  181 (115)
-Lines that continued their frame                           70        100
-Lines flagged ANGLE_SEQUENCE                               7         10
-Matching stored headers refused by the slot record         2         2
-Failed header writes                                       3         8
-Matching stored headers refused after a failed header      2         5
-Lines opened during a record sweep                         10        13
-Lines with a saturated sum                                 37        26
-Angles that kept a shorter stored valid length             2         2
-Reads checked against earlier writes                       930       775
-Lines whose read was held by the hazard                    63        80
-R error beats (on headers)                                 4 (2)     10 (5)
-Cycles with a read waiting for read-buffer room            57,790    81,047
-Most reads outstanding                                     16        16
-Sizing phase peak FIFO occupancy (beats), no overflow      483       not run
-=========================================================  ========  ========
+The frame wrap phase runs last. Probe slots get a frame of one or two clean
+angles, and after that every frame is one plain RF line of one depth on one
+of four filler slots, so frames pass as fast as the writer takes lines (about
+ten cycles each) and every frame is a run of its own. The test frame comes
+65,537 frames after the first. Two probes last written exactly 65,536 frames
+earlier lose their first one or two angles there, so the header in memory
+and the record entry both match the next angle in their 16 bits. That angle
+must be flagged ANGLE_SEQUENCE with zero partial sums, and the angle after
+it must continue it. Probes last written 65,535 and 65,537 frames earlier
+lose their first angle too. Probes last written 65,536 frames, 2^15 - 1
+frames and 511 to 513 frames earlier send every angle, and so do four slots
+whose neighbours under either pairing of a record word (slot - 1 and slot +
+512) hold the previous frame. Their angle 0 is followed by 3,000 cycles of
+lines of the test frame before angles 1 and 2, so the scrub passes over
+their words while one half is current and the other stale, and both angles
+must continue. Last, two slots see 65,536 frames pass with no line at the
+engine, as when every trigger in between is ignored. When one line of
+another frame comes in between, angle 1 must be flagged. When none does,
+angle 1 continues the old block, as the limitation in Known limitations
+states. The phase also runs alone with ``ARGS=+frame_wrap_only``.
+
+The scoreboard keeps its own record of the last line opened on each slot
+since reset, with the run of that line, counted without a wrap, and a line
+whose record entry came from a line with a failed header write does not
+continue. It is run with ``make unit UNIT=compound BUILD=<folder>``.
+
+=========================================================  ==============  ==============
+Result                                                     Large           Small
+=========================================================  ==============  ==============
+Lines checked (accumulating)                               66,042 (113)    66,107 (149)
+Lines that continued their frame                           99              129
+Lines flagged ANGLE_SEQUENCE                               12              15
+Matching stored headers refused by the slot record         5               5
+Failed header writes                                       3               8
+Matching stored headers refused after a failed header      2               5
+Lines opened during a record sweep                         10              13
+Lines with a saturated sum                                 53              34
+Angles that kept a shorter stored valid length             2               2
+Reads checked against earlier writes                       998             809
+Lines whose read was held by the hazard                    65              82
+R error beats (on headers)                                 4 (2)           10 (5)
+Cycles with a read waiting for read-buffer room            57,790          81,047
+Most reads outstanding                                     16              16
+Sizing phase peak FIFO occupancy (beats), no overflow      483             not run
+Frame wrap, matching block and record set up               4               4
+Frame wrap, record entry a whole run wrap old              2               2
+Frame wrap, continued across 65,536 frames in one run      1               1
+Simulated cycles                                           985,555         1,012,671
+=========================================================  ==============  ==============
+
+A run of ``make unit UNIT=compound`` takes about 14 s after a build of 6 to 8
+minutes, both measured on a loaded machine. On the engine before the run
+number and the scrub, the frame wrap phase fails in both builds. The two
+lines whose first angles were lost 65,536 frames after the last write and
+the line with one line of another frame in between continue the old block
+with a clean header, and the other phases pass.
 
 The sizing phase sends one first angle and three accumulating angles of 640
 IQ depths at decimation 1 onto one slot, 1,152 cycles apart, with 1,200
