@@ -1484,7 +1484,9 @@ module compound_harness
     // scrub's bound
     probes.push_back('{33, FrameWrap, 1, 0});
     probes.push_back('{40, FrameWrap / 2 - 1, 1, 0});
-    for (int offset = -1; offset <= 1; offset++) probes.push_back('{42 + offset, ScrubRuns + offset, 1, 0});
+    for (int offset = -1; offset <= 1; offset++) begin
+      probes.push_back('{42 + offset, ScrubRuns + offset, 1, 0});
+    end
     // Slots that may share a record word with 71 to 77 hold the previous
     // frame, so the scrub clears them while 71 to 77 hold the current one
     for (int slot = 71; slot <= 77; slot += 2) begin
@@ -1603,10 +1605,12 @@ module compound_harness
   end
 
   task automatic report_frame_wrap();
-    $display("[%s] cycle %0d: frame wrap done, %0d lines checked, %0d failures in the phase", Name,
-             cycle, lines_checked, frame_wrap_failures);
-    $display("[%s] %0d matching blocks and record entries set up, %0d entries a whole run wrap old, %0d continued within one run across 65,536 frames",
-             Name, frame_wrap_setups, stale_record_matches, same_run_continues);
+    $display("[%s] cycle %0d: frame wrap done, %0d lines checked, %0d failures in the phase",
+             Name, cycle, lines_checked, frame_wrap_failures);
+    // Matching blocks set up, of which the record entry is a whole run wrap
+    // old, and lines that continue within one run across 65,536 frames
+    $display("[%s] %0d matching blocks set up, %0d records a run wrap old, %0d in one run", Name,
+             frame_wrap_setups, stale_record_matches, same_run_continues);
     if (frame_wrap_setups != 4 || stale_record_matches != 2 || same_run_continues != 1) begin
       fail("frame wrap cases not set up");
     end
