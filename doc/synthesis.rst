@@ -96,31 +96,33 @@ the netlist.
 
 The design total in ``synth_stat.txt`` counts every module once per instance,
 so the lane's cells are counted 64 times, and ``scripts/synth_cells.py``
-prints that total without the RAM macros. The large build was run with
-``make synth SYNTH_BUILD=large`` and ``make timing SYNTH_BUILD=large``. The
-small build was not run again after the changes below, and its row is from
-the previous RTL:
+prints that total without the RAM macros. Both builds were run with ``make
+synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>`` on the RTL
+with the test pattern's impulse fix, before the register block, the
+compounding record's run number and the frame-gap bit were added (the
+compounding engine alone grew by 585 cells with the run number, see its unit
+row below):
 
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    881,147          424     -15               -15         about 40 min on a loaded machine
-Small    435,311          157     -70               -87,711     27 min, previous RTL
+Large    882,261          424     +11               0           17 min, two threads
+Small    356,313          163     +48               0           20 min, two threads
 =======  ===============  ======  ================  ==========  ==============================
 
-In the large build the lane has 10,863 standard cells (15,494 before), so the
-64 lanes make 695,232 of the total and the rest of the block 185,915. The
-largest parts of the rest are the ingress (23,307), the sequencer (20,602),
+In the large build the lane has 10,880 standard cells, so the 64 lanes make
+696,320 of the total and the rest of the block 185,941. The
+largest parts of the rest are the ingress (23,307), the sequencer (20,604),
 the register file (17,738), the IQ demodulator with its filter (27,237), the
-delay initialization (14,032 with its two multipliers at 6,838 more), the
-compounding engine (11,056), the AXI master (11,048), the output writer
-(10,262) and the beam geometry (8,853 with 5,314 in its two multipliers).
+delay initialization (14,102 with its two multipliers at 6,838 more), the
+compounding engine (11,132), the AXI master (11,048), the output writer
+(10,207) and the beam geometry (8,853 with 5,314 in its two multipliers).
 The lane register groups take 1,298 cells each, 10,384 for all eight. They
 grew by 556 cells each, because they now hold the frame samples from one
 frame to the next (the ingress drives them for one cycle only) and carry the
 delayed broadcast copies of the centred delay search.
 
-The large build is within its 900,000 cells, with 18,853 to spare.
+The large build is within its 900,000 cells, with 17,739 to spare.
 
 Lane distribution
 ~~~~~~~~~~~~~~~~~
@@ -165,14 +167,14 @@ register data pins inside it (lane 0 stands for all lanes):
 =====================  ==========  ==========================================================================
 Unit                   Slack (ps)  Worst path
 =====================  ==========  ==========================================================================
-``ubf_ingress``        -15         ``u_timebase.time_o`` to ``u_pattern/impulse_q``
-``ubf_compound``       4           ``issuer_first_q`` to ``reserved_q``
-``ubf_lane``           175         ``u_delay_engine.search_term_q`` to ``u_delay_engine.search_term_q``
+``ubf_compound``       11          ``issuer_first_q`` to ``reserved_q``
+``ubf_ingress``        116         ``u_timebase.time_o`` to ``u_pattern/remainder_q``
 ``ubf_beam_geometry``  201         ``result_cycle`` to ``term_q``
 ``ubf_iq_demod``       209         ``coef_q`` to ``u_filter/part_q``
-``ubf_delay_init``     223         ``state_q`` to ``pair_q``
-``ubf_output_writer``  331         ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
-``ubf_sequencer``      504         ``u_timebase.time_o`` to ``countdown_q``
+``ubf_lane``           224         ``u_delay_engine.search_z_nonneg_q`` to ``u_delay_engine.search_term_q``
+``ubf_delay_init``     248         ``result_step`` to ``channel_step_q``
+``ubf_output_writer``  332         ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
+``ubf_sequencer``      505         ``u_timebase.time_o`` to ``countdown_q``
 ``ubf_axi_master``     546         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
 ``ubf_regs``           641         ``u_apb_bridge.reg_req_o`` to ``lane_live_q``
 ``ubf_channel_sum``    641         ``partial_tag_q`` to ``acc_q``
@@ -181,21 +183,20 @@ Unit                   Slack (ps)  Worst path
 ``ubf_apb_bridge``     1,291       ``u_apb_bridge.ack_phase_q`` to ``u_apb_bridge.reg_req_o``
 =====================  ==========  ==========================================================================
 
-One path fails, by 15 ps, from the timebase's period count to the impulse
-flag of the test pattern. The test pattern was not changed in the RTL, and
-the path had 178 ps in the previous run. The compounding engine's tightest
-path is unchanged in kind and keeps 4 ps. The lane's worst path now lies
-inside the delay engine's search, and the beam geometry, whose unit run
-alone gave -69 ps on the setup of its delay terms, has 201 ps in the whole
-design, where its inputs come from registers.
+Every unit of the large build meets 1,667 ps before placement. The path
+that failed by 15 ps in the run before, from the timebase to the test
+pattern's impulse flag, went through the last step of the pattern's
+bit-serial divider and a compare of its result with zero. The flag is now set
+from two equality compares on the divider's last partial remainder, and the
+ingress's worst path (+116 ps) ends in the divider itself. The compounding
+engine keeps its tightest path, with 11 ps in this run (4 ps in the one
+before, with the same logic).
 
-The small build was not run. Its two failing paths of the previous run were
-changed in the RTL. The sample buffer's write mask now starts at a one-hot
-field register, and a small-configuration synthesis of the sample buffer
-alone gives +239.8 ps and of the lane +158.0 ps (scratch wrappers with
-``Cfg = UBF_SMALL`` around ``make synth-unit``'s recipe, not committed). The
-path of ``ubf_delay_init`` from ``count_q`` now starts at a registered index,
-and the large build's unit run gives it +137.6 ps.
+The small build's worst paths are the compounding engine (+48 ps, the same
+path), the lane (+205 ps, ``read_slot_q`` to the sample buffer's
+``window_ok_q``) and the delay initialization (+227 ps). Its two failing paths
+of the run before (the sample buffer's write mask, -70 ps, and a path in the
+delay initialization, -23 ps) now pass.
 
 Units
 -----

@@ -122,8 +122,8 @@ a disabled-trigger and a one-firing test (Layout).
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ compounding, eight beams, 2 us write and read latency | 300 MB/s written and read, no lost sample | 300.0 MB/s written per stepping period, reads in step, no lost sample | `make top TEST=compound_throughput CONFIG=large CASE=compound_throughput PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 881,147, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
-| Worst setup slack of the large build at 1,667 ps, WC corner, data pins, before placement | no negative slack | -15.1 ps on one path (timebase to the test pattern's impulse flag), every other unit +4 ps or more | `make timing` after `make synth` |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 882,261, with 424 RAM macros (RTL before the register block and the compounding run number; see the Synthesis document) | `make synth SYNTH_BUILD=large` |
+| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +11.3 ps, small build +47.7 ps (both the compounding engine's `issuer_first_q` to `reserved_q`), no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines, 99.7 % of branches, 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
 | Layout of `ubf_axi_master` (11,043 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +414.7 / +899.3 ps, hold +27.6 / +35.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_axi_master` |
@@ -147,12 +147,6 @@ and run time.
   the apodization 1,858 against 1,800 and the interpolator 1,821 against
   1,800. The whole large build is within the 900,000-cell target (Measured
   results).
-- The small build was not synthesized or timed as a whole this time. Its two
-  failing paths of the last run (the sample buffer's write mask, -70.4 ps,
-  and a path in the delay initialization, -23.0 ps) were changed in the RTL.
-  A synthesis of the small-build sample buffer alone gives +239.8 ps and of
-  the small-build lane +158.0 ps, and the delay initialization of the large
-  build alone +89 ps.
 - Layout: only `ubf_axi_master` has passed `make pnr`. The other units under
   40,000 cells (the lane, the ingress, the IQ demodulator, the delay
   initialization, the beam geometry, the sequencer, the registers with the
@@ -172,9 +166,3 @@ and run time.
   end to end but not two lines in the FIFO at once.
 - CI time on two cores was not measured. The run on eight cores used 147
   CPU-minutes, so a two-core machine needs at least 74 minutes.
-- The large build misses timing before placement by 15.1 ps on one path,
-  from the timebase's period count (`u_timebase.time_o`) to the impulse flag
-  of the test pattern (`u_ingress/u_pattern/impulse_q`), in `make timing`
-  after `make synth SYNTH_BUILD=large`. The path was not changed in the RTL
-  and had 178 ps in the previous whole-design run. Why it fell was not looked
-  into.
