@@ -70,6 +70,9 @@ module tb_axi_memory
   longint unsigned stall_until = 0;
   longint unsigned write_stall_until = 0;
 
+  // No write response is raised in a cycle before this one
+  longint unsigned response_hold_until = 0;
+
   axi_ax_t aw_queue[$];
   axi_w_t w_queue[$];
   burst_t b_queue[$];
@@ -137,6 +140,10 @@ module tb_axi_memory
 
   function automatic void stall_writes(input int unsigned cycles);
     write_stall_until = cycle_i + cycles;
+  endfunction
+
+  function automatic void hold_responses(input longint unsigned end_cycle);
+    response_hold_until = end_cycle;
   endfunction
 
   function automatic void add_error(input logic [AXI_ADDR_W-1:0] low,
@@ -276,6 +283,7 @@ module tb_axi_memory
       reads_outstanding = 0;
       stall_until = 0;
       write_stall_until = 0;
+      response_hold_until = 0;
     end else begin
 
       // Address and data handshakes
@@ -322,7 +330,8 @@ module tb_axi_memory
         axi_resp_o.b_valid <= 1'b0;
       end
       if (!(axi_resp_o.b_valid && !axi_req_i.b_ready)) begin
-        if (b_queue.size() > 0 && b_queue[0].due <= cycle_i && !stalled() && chance(
+        if (b_queue.size() > 0 && b_queue[0].due <= cycle_i && !stalled() &&
+            cycle_i >= response_hold_until && chance(
                 b_valid_percent
             )) begin
           axi_resp_o.b_valid <= 1'b1;

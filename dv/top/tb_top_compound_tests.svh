@@ -89,8 +89,10 @@ function automatic void load_compound_expected(input string path);
 endfunction
 
 // bus.txt: "STALL_WRITES|STALL <period> <cycles>" and
-// "WRITE_ERROR|READ_ERROR <low> <high> <resp> <skip>", and for a case across a
-// core reset "RESET_TRIGGER <index>" and "SWEEP_TRIGGER <period>"
+// "WRITE_ERROR|READ_ERROR <low> <high> <resp> <skip>", for a case across a
+// core reset "RESET_TRIGGER <index>" and "SWEEP_TRIGGER <period>", and the
+// response holds "HOLD_RESPONSES <block> <end cycle>" and
+// "HOLD_RESPONSES_AIMED <block> <trigger period> <slot> <offset>"
 typedef struct {
   longint unsigned period;
   bit all_channels;
@@ -98,6 +100,103 @@ typedef struct {
 } bus_stall_t;
 
 bus_stall_t bus_stalls[$];
+
+// A response hold starts at the header AW of its block. A plain hold ends in a
+// given cycle (counted from period 0) and measures the cycles from its end to
+// the line context's release. An aimed hold ends so that the release falls in
+// cycle t + offset of a trigger, which is checked after the run.
+typedef struct {
+  logic [AXI_ADDR_W-1:0] addr;
+  bit aimed;
+  longint unsigned end_cycle;
+  longint unsigned trigger_period;
+  int unsigned trigger_slot;
+  int unsigned offset;
+  bit started;
+  longint unsigned release_aim;
+} response_hold_t;
+
+response_hold_t response_holds[$];
+longint unsigned hold_end_seen = 0;
+bit hold_end_pending = 1'b0;
+bit release_latency_known = 1'b0;
+longint unsigned release_latency = 0;
+
+// Trigger and context release cycles, and CONTEXT_FULL events, seen at the sequencer
+longint unsigned trigger_cycles[$];
+longint unsigned release_cycles[$];
+int unsigned context_full_events = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (trigger) trigger_cycles.push_back(cycle);
+    if (u_dut.u_sequencer.ctx_release_i) begin
+      release_cycles.push_back(cycle);
+      if (hold_end_pending && cycle >= hold_end_seen) begin
+        release_latency = cycle - hold_end_seen;
+        release_latency_known = 1'b1;
+        hold_end_pending = 1'b0;
+        $display("hold: context released %0d cycles after the response hold ended",
+                 release_latency);
+      end
+    end
+    if (u_dut.events.context_full) context_full_events++;
+    if (axi_req.aw_valid && axi_resp.aw_ready && axi_req.aw.len == 0) begin
+      foreach (response_holds[h]) begin
+        if (!response_holds[h].started && response_holds[h].addr == axi_req.aw.addr) begin
+          longint unsigned end_cycle;
+          response_holds[h].started = 1'b1;
+          if (response_holds[h].aimed) begin
+            if (!release_latency_known)
+              fail("aimed response hold before any release latency was measured");
+            response_holds[h].release_aim = period_cycle(response_holds[h].trigger_period) +
+                response_holds[h].trigger_slot + response_holds[h].offset;
+            end_cycle = response_holds[h].release_aim - release_latency;
+          end else begin
+            end_cycle = period_cycle(0) + response_holds[h].end_cycle;
+            hold_end_seen = end_cycle;
+            hold_end_pending = 1'b1;
+          end
+          if (end_cycle <= cycle + 1)
+            fail($sformatf("response hold of block %h would end at cycle %0d, already past",
+                           response_holds[h].addr, end_cycle));
+          u_memory.hold_responses(end_cycle);
+          $display("hold: header of block %h on AW at cycle %0d, responses held until %0d",
+                   response_holds[h].addr, cycle, end_cycle);
+        end
+      end
+    end
+  end
+end
+
+// Every aimed release fell in cycle t + offset of its trigger
+function automatic void check_aimed_releases();
+  foreach (response_holds[h]) begin
+    longint unsigned trigger_cycle;
+    bit found;
+    if (!response_holds[h].started)
+      fail($sformatf("response hold of block %h never started", response_holds[h].addr));
+    if (!response_holds[h].aimed) continue;
+    found = 1'b0;
+    foreach (trigger_cycles[i]) begin
+      if (trigger_cycles[i] >= period_cycle(response_holds[h].trigger_period) &&
+          trigger_cycles[i] < period_cycle(response_holds[h].trigger_period + 1)) begin
+        trigger_cycle = trigger_cycles[i];
+        found = 1'b1;
+      end
+    end
+    if (!found)
+      fail($sformatf("no trigger seen in period %0d", response_holds[h].trigger_period));
+    found = 1'b0;
+    foreach (release_cycles[i])
+      if (release_cycles[i] == trigger_cycle + response_holds[h].offset) found = 1'b1;
+    if (!found)
+      fail($sformatf("no context release in cycle t + %0d of the trigger at cycle %0d",
+                     response_holds[h].offset, trigger_cycle));
+    $display("hold: context released in cycle t + %0d of the trigger of period %0d",
+             response_holds[h].offset, response_holds[h].trigger_period);
+  end
+endfunction
 
 // Step schedule of a line (one step per period), from "LINE <first step period>
 // <steps> <steps per depth> <bytes per depth> <beats>"
@@ -174,6 +273,7 @@ function automatic void load_bus(input string path);
   fd = $fopen(path, "r");
   bus_stalls.delete();
   line_plans.delete();
+  response_holds.delete();
   if (fd == 0) return;
   while ($fscanf(
       fd, "%s", kind
@@ -190,6 +290,18 @@ function automatic void load_bus(input string path);
                   plan.depth_bytes, plan.beats) != 5)
         fail($sformatf("%s: bad LINE line", path));
       if ($test$plusargs("rates")) line_plans.push_back(plan);
+    end else if (kind == "HOLD_RESPONSES" || kind == "HOLD_RESPONSES_AIMED") begin
+      response_hold_t hold;
+      hold = '{default: '0};
+      hold.aimed = kind == "HOLD_RESPONSES_AIMED";
+      if (hold.aimed) begin
+        if ($fscanf(fd, "%h %d %d %d", hold.addr, hold.trigger_period, hold.trigger_slot,
+                    hold.offset) != 4)
+          fail($sformatf("%s: bad %s line", path, kind));
+      end else if ($fscanf(fd, "%h %d", hold.addr, hold.end_cycle) != 2) begin
+        fail($sformatf("%s: bad %s line", path, kind));
+      end
+      response_holds.push_back(hold);
     end else if (kind == "RESET_TRIGGER" || kind == "SWEEP_TRIGGER") begin
       int unsigned value;
       if ($fscanf(fd, "%d", value) != 1) fail($sformatf("%s: bad %s line", path, kind));
@@ -278,6 +390,18 @@ task automatic check_compound_status(input string path);
       if (!counters.exists(name)) fail($sformatf("%s: unknown counter %s", path, name));
       u_apb.expect_read(counters[name], value);
       $display("%s count is %0d", name, value);
+    end else if (token == "EVENTS") begin
+      if ($fscanf(fd, "%s %d", name, value) != 2 || name != "CONTEXT_FULL")
+        fail($sformatf("%s: bad EVENTS line", path));
+      if (context_full_events != value)
+        fail($sformatf("%0d CONTEXT_FULL events, expected %0d", context_full_events, value));
+      $display("CONTEXT_FULL events: %0d", value);
+    end else if (token == "READ") begin
+      logic [APB_ADDR_W-1:0] addr;
+      if ($fscanf(fd, "%h %h %h", addr, value, mask) != 3)
+        fail($sformatf("%s: bad READ line", path));
+      u_apb.expect_read(addr, value, mask);
+      $display("register %h matches %h under mask %h", addr, value, mask);
     end else if (token == "CAPTURE") begin
       logic [31:0] firing;
       if ($fscanf(fd, "%s %h %d", name, value, firing) != 3)
@@ -636,6 +760,7 @@ task automatic run_compound_case(input string dir, input bit registers_only);
   if (u_memory.reads_outstanding != 0 || u_memory.writes_outstanding != 0)
     fail("AXI transactions outstanding after the drain");
   check_no_stray_writes();
+  if (response_holds.size() > 0) check_aimed_releases();
   check_compound_status({dir, "/status.txt"});
   wait_idle(50);
   if ($test$plusargs("before_drain")) check_triggers_before_drain();
