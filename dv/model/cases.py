@@ -50,6 +50,7 @@ class Case:
     dc_shift: int = 0
     dc_offset: object = None
     descriptors: dict = field(default_factory=dict)
+    holds: list = field(default_factory=list)
 
     def write(self, address, data, period=None):
         if period is None:
@@ -69,8 +70,9 @@ class Case:
         for word, data in enumerate(descriptor.words()):
             self.write(descriptor_address(index, word), data)
 
-    def trigger(self, period, index, transmit):
-        self.timeline.append((period, "TRIGGER", index))
+    def trigger(self, period, index, transmit, slot=None):
+        self.timeline.append((period, "TRIGGER", index) if slot is None
+                             else (period, "TRIGGER", index, slot))
         self.shots.append(Shot(period, index, transmit))
 
     def samples(self):

@@ -295,7 +295,7 @@ def run_case(case, build):
     from sequencer import run_sequencer
 
     check_timeline(case)
-    outcome = run_sequencer(build, case.setup, case.timeline)
+    outcome = run_sequencer(build, case.setup, case.timeline, case.holds)
     attach_physical(case, outcome.firings)
     samples = case.samples()
     ring = dc_removal(samples, case.dc_shift)

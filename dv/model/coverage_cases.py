@@ -10,8 +10,11 @@ from cases import (FIRST_TRIGGER, PROBE, Case, FocusedTransmit, Scatterers, _fin
 from compound import FLAG_SATURATED, TWIN_SER_DB, CompoundCase, compound, ser_db
 from compound_cases import Frame, steering
 from formats import SAMPLE_MAX, SAMPLE_MIN, STATUS_BITS
+from sequencer import CYCLES_PER_PERIOD, RELEASE_PERIODS, Hold
 
+REG_STATE = 0x014
 REG_WINDOW_ERROR_COUNT = 0x024
+REG_LAST_FIRING = 0x02C
 REG_ALIGN_ERROR = 0x0C0
 REG_SATURATION_COUNT = 0x200
 
@@ -188,34 +191,48 @@ def window_error_cycles(build, firing):
     return cycles
 
 
-@dataclass
 class ContextCase(CompoundCase):
-    """Plain lines whose headers are held back by a write stall, so the contexts fill.
-
-    ``skipped`` is the order of the accepted firing of the sequencer model that finds
-    every context in use, and is skipped with CONTEXT_FULL.
-    """
-
-    skipped: int = -1
+    """Plain lines whose headers wait behind held write responses, so the contexts fill."""
 
     def finish(self, build, outcome, blocks, ring):
-        del outcome.firings[self.skipped]
-        del blocks[self.skipped]
-        outcome.status |= 1 << STATUS_BITS["CONTEXT_FULL"]
+        self.skipped = outcome.skipped
+        self.last_firing = outcome.firings[-1].index
+        self.frame = outcome.frame
         return super().finish(build, outcome, blocks, ring)
+
+    def write_extra(self, out, blocks, exact):
+        super().write_extra(out, blocks, exact)
+        settings = blocks[0].firing.settings
+        with open(out / "bus.txt", "a") as file:
+            for hold in self.holds:
+                block = block_address(settings, self.descriptors[hold.index])
+                if hold.aim is None:
+                    file.write(f"HOLD_RESPONSES {block:08x} {hold.end}\n")
+                else:
+                    file.write("HOLD_RESPONSES_AIMED {:08x} {} {} {}\n".format(block, *hold.aim))
+        with open(out / "status.txt", "a") as file:
+            file.write(f"EVENTS CONTEXT_FULL {len(self.skipped)}\n")
+            file.write(f"READ {REG_LAST_FIRING:04x} {self.last_firing:08x} 000003ff\n")
+            file.write(f"READ {REG_STATE:04x} {self.frame << 16:08x} ffff0000\n")
+
+
+def block_address(settings, descriptor):
+    return (settings.output_base + descriptor.line_slot * settings.output_stride) & 0xFFFF_FFF0
 
 
 def context_full(build):
-    """Four short lines back to back while AW and W are held, then a fifth trigger.
+    """Three triggers skipped with CONTEXT_FULL, two of them in a row and one on the cycle
+    in which a context is released, and two accepted on a context released just in time.
 
-    No header can have its response before the stall ends, so the four contexts stay
-    in use and the fifth firing is skipped with CONTEXT_FULL. The four lines then
-    drain whole, and a sixth firing is accepted. The sixth trigger comes after the
-    last step that the fifth firing would have had, so the sequencer model, which
-    knows no contexts, agrees on every other outcome.
+    The testbench holds the write responses from the header AW of the first line of each
+    group of four, so that header and every later one wait, and the four contexts stay in
+    use. The first hold ends at a fixed cycle, and the testbench measures how long the
+    release takes after it. The other two holds are ended so that the release falls
+    exactly in cycle t + 4 of a trigger, which must not see it, or t + 3, which must.
+    Each group starts once the model knows every earlier context to be free.
     """
     settings = base_settings(decimation=0, gain_shift=3)
-    case = ContextCase(build, seed=77, skipped=4)
+    case = ContextCase(build, seed=77)
     begin(case, settings)
     rng = np.random.default_rng(78)
     scatterers = Scatterers.speckle(rng, 2000, (-60.0, 60.0), (90.0, 145.0))
@@ -224,18 +241,49 @@ def context_full(build):
     transmit = FocusedTransmit(0.0, 120.0, fire=16.0)
     spacing = PROBE.pitch / 2
     x0 = beam_line(build, 0.0, spacing)
-    period = FIRST_TRIGGER
-    for index in range(6):
+    firings = {}
+
+    def fire(index, period, slot=None, frame_end=0):
         descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 200, 64,
-                                        wait=24, line_slot=index, trigger=period)
+                                        wait=24, line_slot=index, trigger=period,
+                                        frame_end=frame_end)
         case.write_descriptor(index, descriptor)
         if index == 0:
             enable(case)
-        case.trigger(period, index, transmit)
-        if index == 4:
-            # The stall ends 20 periods after the trigger that finds no context
-            case.bus.append(("STALL_WRITES", FIRST_TRIGGER, (period + 20 - FIRST_TRIGGER) * 16))
-        period = Firing(index, descriptor, settings, period).last_step_period + 1
+        case.trigger(period, index, transmit, slot)
+        firings[index] = Firing(index, descriptor, settings, period)
+        return firings[index].last_step_period + 1
+
+    def group(first, period):
+        for index in range(first, first + 4):
+            period = fire(index, period)
+        return period
+
+    def quiet(period):
+        """First period in which the model holds every earlier context free."""
+        return period + RELEASE_PERIODS + 2
+
+    # Two triggers in a row find the contexts full. The first ends a frame, so the
+    # later lines carry frame 1.
+    period = group(0, FIRST_TRIGGER)
+    fire(4, period, frame_end=1)
+    fire(5, period + 1)
+    hold_end = period + 10
+    case.holds.append(Hold(0, end=hold_end * CYCLES_PER_PERIOD))
+
+    # The release in cycle t + 4 is not seen, and the next trigger takes that context
+    period = group(6, quiet(hold_end))
+    skipped_slot = 9
+    fire(10, period, skipped_slot)
+    case.holds.append(Hold(6, aim=(period, skipped_slot, 4)))
+    period = fire(11, period + 1)
+
+    # The release in cycle t + 3 is seen
+    period = group(12, quiet(period))
+    accepted_slot = 14
+    case.holds.append(Hold(12, aim=(period, accepted_slot, 3)))
+    period = fire(16, period, accepted_slot)
+
     case.scatterers = scatterers
     return _finish(case, period)
 

@@ -55,7 +55,7 @@ def generate(name, build_name):
     build = BUILDS[build_name]
     case = ALL_CASES[name](build)
     check_timeline(case)
-    outcome = run_sequencer(build, case.setup, case.timeline)
+    outcome = run_sequencer(build, case.setup, case.timeline, case.holds)
     attach_physical(case, outcome.firings)
     samples = case.samples()
     # A test pattern replaces the AFE samples in front of the DC removal
@@ -97,7 +97,8 @@ def write_case(out, case, outcome, samples, blocks, exact=False):
             if event[1] == "W":
                 file.write(f"{event[0]} W {event[2]:04x} {event[3]:08x}\n")
             else:
-                file.write(f"{event[0]} TRIGGER {event[2]}\n")
+                slot = f" {event[3]}" if len(event) > 3 else ""
+                file.write(f"{event[0]} TRIGGER {event[2]}{slot}\n")
 
     with open(out / "afe.txt", "w") as file:
         channels, periods = samples.shape

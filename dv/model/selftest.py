@@ -22,8 +22,8 @@ from fixed_point import exact_line, exact_position  # noqa: E402
 from formats import (BUILDS, REG_ELEMENT_PITCH, WEIGHT_FRAC, Descriptor,  # noqa: E402
                      Settings, element_pos, element_positions, lane_weight)
 from make_case import attach_physical, generate  # noqa: E402
-from sequencer import (INIT_PERIODS, RANGE_STEP_MAX, SIN_THETA_MAX, RegisterModel,  # noqa: E402
-                       descriptor_error, run_sequencer)
+from sequencer import (CONTEXTS, INIT_PERIODS, RANGE_STEP_MAX, SIN_THETA_MAX,  # noqa: E402
+                       ContextModel, Hold, RegisterModel, descriptor_error, run_sequencer)
 import compound  # noqa: E402
 import test_pattern  # noqa: E402
 
@@ -399,6 +399,42 @@ def check_cases(build):
                   f"{name}: {rejected} descriptors just outside rejected, each neighbour accepted")
 
 
+def check_contexts(build):
+    """Line contexts against the Sequencer specification, on the context_full case."""
+    from coverage_cases import COVERAGE_CASES
+
+    case = COVERAGE_CASES["context_full"](build)
+    outcome = run_sequencer(build, case.setup, case.timeline, case.holds)
+    skipped = [firing.index for firing in outcome.skipped]
+    contexts = {firing.index: firing.context for firing in outcome.firings}
+    check(skipped == [4, 5, 10] and outcome.counts.get("CONTEXT_FULL") == 3
+          and "TRIGGER_OVERRUN" not in outcome.counts,
+          "contexts: three triggers skipped with CONTEXT_FULL, none counted as an overrun")
+    check([contexts[k] for k in (0, 1, 2, 3, 6, 7, 8, 9, 11, 12, 13, 14, 15, 16)]
+          == [0, 1, 2, 3] * 2 + [0] + [0, 1, 2, 3] + [0],
+          "contexts: the lowest free context is taken, and a released one is reused")
+    check(outcome.frame == 1 and all(firing.frame == (firing.index > 4)
+                                     for firing in outcome.firings),
+          "contexts: a skipped trigger that ends a frame advances the frame number")
+
+    # One cycle either way of each aimed release turns the outcome over
+    moved = [case.holds[0], replace(case.holds[1], aim=case.holds[1].aim[:2] + (3,)),
+             replace(case.holds[2], aim=case.holds[2].aim[:2] + (4,))]
+    outcome = run_sequencer(build, case.setup, case.timeline, moved)
+    check([firing.index for firing in outcome.skipped] == [4, 5, 16],
+          "contexts: a release in cycle t + 3 is seen by the decision, one in t + 4 is not")
+
+    # Four contexts that may or may not be released yet decide nothing
+    model = ContextModel([])
+    model.owner = [(None, (0, 1000))] * CONTEXTS
+    try:
+        model.reserve(Firing(0, None, None, 0), 500)
+        refused = False
+    except ValueError:
+        refused = True
+    check(refused, "contexts: a trigger that the design's timing decides is refused")
+
+
 def check_fixed_point_twin():
     """A design that follows every stated rounding must reach 60 dB on every case.
 
@@ -461,6 +497,7 @@ def main():
     check_dc_removal()
     check_point_target(build, table)
     check_cases(build)
+    check_contexts(build)
     check_fixed_point_twin()
     test_pattern.self_check(check)
     compound.self_check(check, generate)
