@@ -185,7 +185,9 @@ in the rows, and row V4 is open and listed in the README's known issues.
      - A context is reserved at acceptance and freed after the header's B
        response. A trigger that finds none free is skipped and reported as
        CONTEXT_FULL.
-     - Unit test ``sequencer`` (context reservation and release).
+     - Unit test ``sequencer`` (context reservation and release); top-level
+       test ``context_full`` (three triggers skipped, releases in cycles
+       t + 3 and t + 4 of a trigger).
    * - S6
      - A descriptor whose delays leave the ring is said both to be rejected at
        acceptance and to run with WINDOW_ERROR, and the rejection has no

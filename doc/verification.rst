@@ -33,7 +33,7 @@ File                   Contents
                        channel sum, IQ demodulation and output scaling
 ``fixed_point.py``     Bit-exact twin of the datapath
 ``sequencer.py``       Live and shadow register sets, trigger acceptance, descriptor
-                       checks, frame numbering
+                       checks, line contexts, frame numbering
 ``line_block.py``      Expected header words, header masks and output samples
 ``compound.py``        Compounding of the angles in the line blocks, and the extra
                        files of compounded cases
@@ -151,6 +151,21 @@ period T + W + L. The frame number advances after every trigger whose
 descriptor has ``frame_end`` set. A timed write is taken to land before any
 trigger of a later period, and the generator rejects a case with a write less
 than five periods before a trigger. DC_CONTROL is taken from the setup only.
+
+A trigger that passes those rules takes the lowest free of the four line
+contexts in cycle t + 4, or is skipped with CONTEXT_FULL when all four are in
+use. A skipped trigger neither starts a firing nor makes the next trigger an
+overrun, and its ``frame_end`` still counts. A context is freed when its line's
+header has its B response, and the specifications fix that only relative to
+the bus, so the model keeps a window for each release. It cannot come before
+the end of the line's last step period, nor before the testbench lets the
+held responses go, and it is taken to come at the latest 400 periods after
+either. A release in cycle t + 4 is not seen by the decision, one in t + 3 is.
+When the outcome of a trigger would depend on where in its window a release
+falls, the model refuses the case, so every case decides each trigger from
+what the specifications fix. In every case but ``context_full`` the lines are
+far enough apart that all contexts are free, and the outcomes are the same as
+without contexts.
 
 Case format
 -----------
@@ -450,10 +465,17 @@ are set per test in its row. Every test runs on the large build except
        and WINDOW_ERROR_COUNT must match the model.
      - Errors, WINDOW_ERROR
    * - ``context_full``
-     - Four short lines back to back while AW and W are held for 19,000
-       cycles, so no header gets its response. A fifth trigger is skipped
-       with CONTEXT_FULL, the four lines then land whole, and a sixth firing
-       is accepted.
+     - Three groups of four short lines back to back, each with its write
+       responses held from the header AW of its first line, so that all four
+       contexts stay in use. Two triggers in a row after the first group are
+       skipped with CONTEXT_FULL (the first ends a frame). After the second
+       group the hold ends so that the first line's context is released in
+       cycle t + 4 of a trigger, which is skipped, and the next trigger takes
+       that context. After the third group the release falls in cycle t + 3
+       and the trigger is accepted. The model predicts every outcome, and
+       the testbench checks that each release fell in the aimed cycle, the
+       number of CONTEXT_FULL events, LAST_FIRING, STATE.FRAME and all
+       fourteen lines.
      - Trigger against the line contexts
    * - ``compound_saturated``
      - Two angles of a bright point, each below full scale, whose sum
@@ -526,10 +548,18 @@ actions: ``STALL_WRITES <period> <cycles>`` holds AW and W ready low,
 ``STALL <period> <cycles>`` holds the whole port, and ``WRITE_ERROR`` or
 ``READ_ERROR <low> <high> <resp> <skip>`` answers the first burst that touches
 the address range after ``skip`` such bursts, with the response on the
-matching R beats only. In ``expected.txt`` a block marked ``TRUNCATED`` is
+matching R beats only. ``HOLD_RESPONSES <block> <cycle>`` holds every
+B response from the header AW of that block until the given cycle (counted
+from period 0), and the testbench measures how many cycles later the line
+context is released. ``HOLD_RESPONSES_AIMED <block> <period> <slot>
+<offset>`` ends the hold so that the release falls in cycle t + offset of the
+trigger in that period and slot, and the run fails if it does not. In ``expected.txt`` a block marked ``TRUNCATED`` is
 compared only up to its header's valid count, and an ``A`` line after an
 ``S`` line gives the value of that sample at or beyond the block's valid
-count. ``status.txt`` gets ``CAPTURE WRITE|READ <address> <firing>`` lines.
+count. ``status.txt`` gets ``CAPTURE WRITE|READ <address> <firing>`` lines,
+``EVENTS CONTEXT_FULL <count>`` and ``READ <addr> <value> <mask>``. The
+testbench counts CONTEXT_FULL at the sequencer's event output and the context
+releases at its ``ctx_release_i``, because neither has a register.
 
 In every compounding test the memory model fails the run if a read reaches
 bytes that a write without its B response still covers, or if a write reaches
@@ -1000,6 +1030,11 @@ any failure. It checks:
 * that ``start_depth_0``, ``shallow``, ``ring_wrap``, ``init_minimum``,
   ``skin_on_element``, ``skin_off_element``, ``descriptor_bounds`` and
   ``plane_wave_30_long`` show their corner;
+* the line contexts on ``context_full``: the three skipped triggers, none
+  counted as an overrun, the lowest free context taken and a released one
+  reused, the frame advanced by a skipped trigger, the outcome turned over
+  by moving each aimed release by one cycle, and a trigger that only the
+  design's timing could decide refused;
 * that the fixed-point twin reaches 63 dB against the reference on every case;
 * that on every case the programmed delays stay within the 13 * 2^-21 sample
   field budget of the reference, every twin tap is within 1/32 + 2^-17 sample
@@ -1029,7 +1064,9 @@ Results on the RTL
 The tests in the table below were run by ``make test`` in a clean clone of
 main, the run that CI makes, on one simulation binary per build, and every one
 passed. ``compound_saturated`` failed in that run on an error of the model
-case, which was fixed, and was then run on its own with ``make top``. Every
+case, which was fixed, and was then run on its own with ``make top``.
+``context_full`` was later rebuilt around held write responses and run on its
+own with ``make top-run``. Every
 header, STATUS, the four counters and, in the compounding tests, the error
 capture registers matched. The lowest SER of every plain case equals the
 bit-exact twin's figure in the model self-check, and that of every
@@ -1116,7 +1153,7 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ``align_error``                 large   1        79.9
 ``input_saturation``            large   1        73.1
 ``window_error``                large   1        64.8
-``context_full``                large   5        75.0
+``context_full``                large   14       69.7              run on its own after the case was rebuilt
 ``compound_saturated``          large   2        84.3              run on its own after a model fix
 ``descriptor_access_waits``     large
 ==============================  ======  =======  ================  ============================================

@@ -91,9 +91,9 @@ TRIGGER_SLOT = 4
 # The decision on a trigger's context is made in cycle t + 4
 DECISION_CYCLES = 4
 
-# A line's header has its response within this many periods of the line's last step, or of
-# the end of a response hold. The specifications give no bound, so the model refuses a
-# trigger whose outcome would depend on it.
+# We take a line's header to have its response within this many periods of the line's last
+# step, or of the end of a response hold. The specifications give no such bound, so the model
+# refuses a trigger whose outcome would depend on it.
 RELEASE_PERIODS = 400
 
 
@@ -157,8 +157,8 @@ class ContextModel:
         """Context taken by the firing at the decision cycle, or None when none is free.
 
         The outcome depends only on how many contexts are surely held, surely free or
-        either. The lowest free context is given when it is known, else None is kept
-        as the index from then on.
+        either. The index is the lowest free context while it is known, and -1 from the
+        first trigger on whose index the design's timing decides.
         """
         free, held = [], []
         for k, owner in enumerate(self.owner):
