@@ -241,7 +241,6 @@ def context_full(build):
     transmit = FocusedTransmit(0.0, 120.0, fire=16.0)
     spacing = PROBE.pitch / 2
     x0 = beam_line(build, 0.0, spacing)
-    firings = {}
 
     def fire(index, period, slot=None, frame_end=0):
         descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 200, 64,
@@ -251,8 +250,7 @@ def context_full(build):
         if index == 0:
             enable(case)
         case.trigger(period, index, transmit, slot)
-        firings[index] = Firing(index, descriptor, settings, period)
-        return firings[index].last_step_period + 1
+        return Firing(index, descriptor, settings, period).last_step_period + 1
 
     def group(first, period):
         for index in range(first, first + 4):
