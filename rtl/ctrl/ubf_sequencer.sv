@@ -187,6 +187,8 @@ module ubf_sequencer
   logic capture_q;
   ubf_events_t events_q;
   logic [FRAME_W-1:0] frame_q;
+  logic frame_advance;
+  logic [FRAME_W:0] frame_advances_q;
   logic [FIRING_INDEX_W-1:0] last_firing_q;
 
   always_comb begin
@@ -198,6 +200,7 @@ module ubf_sequencer
 
   assign ctx_available = |ctx_free_q;
   assign crossed_total = trigger3_q.crossed || slot15;
+  assign frame_advance = trigger3_q.valid && desc3_q.frame_end;
 
   always_comb begin
     outcome_disabled = trigger3_q.valid && trigger3_q.disabled;
@@ -215,6 +218,7 @@ module ubf_sequencer
       capture_q <= 1'b0;
       events_q <= '0;
       frame_q <= '0;
+      frame_advances_q <= '0;
       last_firing_q <= '0;
       ctx_free_q <= '1;
     end else begin
@@ -227,7 +231,15 @@ module ubf_sequencer
       events_q.descriptor_error <= outcome_invalid;
       events_q.context_full <= outcome_full;
 
-      if (trigger3_q.valid && desc3_q.frame_end) frame_q <= frame_q + 1'b1;
+      if (frame_advance) frame_q <= frame_q + 1'b1;
+
+      // Frame advances since the last accepted firing, held at 2^FRAME_W. An
+      // accepted firing's own frame end counts towards the next firing.
+      if (accept_now) begin
+        frame_advances_q <= (FRAME_W + 1)'(frame_advance);
+      end else if (frame_advance && !frame_advances_q[FRAME_W]) begin
+        frame_advances_q <= frame_advances_q + 1'b1;
+      end
       if (accept_now) last_firing_q <= trigger3_q.index;
 
       if (ctx_release_i) ctx_free_q[ctx_release_index_i] <= 1'b1;
@@ -265,6 +277,7 @@ module ubf_sequencer
 
         line_ctx_q[free_index].firing_index <= trigger3_q.index;
         line_ctx_q[free_index].frame <= frame_q;
+        line_ctx_q[free_index].frame_gap <= frame_advances_q[FRAME_W];
         line_ctx_q[free_index].angle <= desc3_q.angle;
         line_ctx_q[free_index].accumulate <= desc3_q.accumulate;
         line_ctx_q[free_index].frame_end <= desc3_q.frame_end;
@@ -451,6 +464,9 @@ module ubf_sequencer
   init_done_before_step0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       step_o.step && step_o.first |-> !init_busy_i);
+
+  frame_advances_held :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(frame_advances_q) <= (1 << FRAME_W));
 
   lane_ctx_fixed_in_firing :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -8,7 +8,9 @@
 // write with an error response takes its line out of the record, so the next
 // angle on the slot starts again from zero. The record keeps a run number
 // rather than the frame, and a scrub in the record's idle cycles empties
-// every entry of an older run, so a wrapped frame number never matches.
+// every entry of an older run, so a wrapped frame number never matches. A
+// line that the sequencer marks with frame_gap starts a run of its own, which
+// covers a frame number that wrapped with no line in between.
 module ubf_compound
   import ubf_pkg::*;
 #(
@@ -174,6 +176,7 @@ module ubf_compound
   logic [FRAME_W-1:0] record_frame_q;
   logic [RunW-1:0] record_run_q;
   logic [FRAME_W-1:0] lookup_frame;
+  logic lookup_new_run;
   logic scrub_issue;
   logic scrub_turn_q;
   logic scrub_read_q;
@@ -404,6 +407,10 @@ module ubf_compound
       line_ctx_i[record_queue_ctx].line_slot;
   assign lookup_frame = line_ctx_i[record_queue_ctx].frame;
 
+  // frame_gap starts a run even when the frame number has come round to
+  // the previous line's value.
+  assign lookup_new_run = lookup_frame != record_frame_q || line_ctx_i[record_queue_ctx].frame_gap;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_sweep_q <= 1'b1;
@@ -438,10 +445,10 @@ module ubf_compound
         record_half_q <= record_read_slot[0];
       end
 
-      // A lookup with another frame number than the one before starts a run
+      // A lookup with another frame than the one before starts a run
       if (record_issue) begin
         record_frame_q <= lookup_frame;
-        if (lookup_frame != record_frame_q) record_run_q <= record_run_q + 1'b1;
+        if (lookup_new_run) record_run_q <= record_run_q + 1'b1;
       end
 
       // Scrub
@@ -1072,12 +1079,27 @@ module ubf_compound
       if (scrub_write_q && 32'(record_word_q) == RecordWords - 1 && scrub_armed_q) begin
         record_settled_q <= 1'b1;
       end
-      if (record_issue && lookup_frame != record_frame_q) begin
+      if (record_issue && lookup_new_run) begin
         scrub_armed_q <= 1'b0;
         record_settled_q <= 1'b0;
       end
     end
   end
+
+  // A line after a frame gap never shares a run with the line before it
+  frame_gap_new_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_issue && line_ctx_i[record_queue_ctx].frame_gap |=>
+      record_run_q == $past(
+      record_run_q
+  ) + 1'b1);
+
+  same_frame_same_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_issue && !line_ctx_i[record_queue_ctx].frame_gap && lookup_frame == record_frame_q |=>
+      $stable(
+      record_run_q
+  ));
 
   one_record_access :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -397,6 +397,9 @@ package ubf_pkg;
   typedef struct packed {
     logic [FIRING_INDEX_W-1:0] firing_index;
     logic [FRAME_W-1:0]        frame;
+    // The frame number has advanced 2^FRAME_W times or more since the previous
+    // accepted firing, so it cannot tell this line's frame from that firing's
+    logic                      frame_gap;
     logic [ANGLE_W-1:0]        angle;
     logic                      accumulate;
     logic                      frame_end;

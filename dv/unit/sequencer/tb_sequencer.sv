@@ -4,7 +4,7 @@ module tb_sequencer;
 
   localparam ubf_cfg_t Cfg = UBF_SMALL;
   localparam int unsigned InitPeriods = ubf_delay_pkg::init_periods(Cfg);
-  localparam int unsigned WatchdogCycles = 4_000_000;
+  localparam int unsigned WatchdogCycles = 5_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -204,6 +204,28 @@ module tb_sequencer;
   task automatic wait_period(input int unsigned target);
     @(negedge clk);
     while (!(period == SAMPLE_INDEX_W'(target) && slot == '0)) @(negedge clk);
+  endtask
+
+  // Holds the trigger high for the given number of cycles with ENABLE clear, so
+  // each cycle is one disabled trigger on a descriptor that ends a frame.
+  task automatic advance_frames(input int unsigned count);
+    int unsigned frame_start;
+    int unsigned disabled_start;
+    enable = 1'b0;
+    frame_start = frame;
+    disabled_start = event_count[1];
+    @(negedge clk);
+    trigger = 1'b1;
+    trigger_index = 10'd80;
+    repeat (count) @(negedge clk);
+    trigger = 1'b0;
+    repeat (8) @(negedge clk);
+    enable = 1'b1;
+    if (frame != FRAME_W'(frame_start + count) || event_count[1] - disabled_start != count) begin
+      fail($sformatf("%0d frame advances, frame %0d", count, frame));
+    end
+    // The next trigger must fall into a later period, or it is an overrun
+    wait_period(period + 1);
   endtask
 
   // Counts events after a trigger and checks that exactly the expected one fired.
@@ -683,6 +705,72 @@ module tb_sequencer;
       end
       wait_period(t + InitPeriods + (expect_new ? 9 : 3));
       release_ctx(0);
+    end
+
+    // Frame gap: set on an accepted firing after 65,536 or more frame advances
+    // since the last accepted one. Each case names the advances in between.
+    begin
+      ubf_desc_t   plain_desc;
+      ubf_desc_t   ending_desc;
+      int unsigned line_frame;
+      write_desc(80, make_desc(InitPeriods, 0, 2, RATE_ONE, 0, 9, 1'b1));
+      plain_desc = make_desc(InitPeriods, 0, 2, RATE_ONE, 0, 8, 1'b0);
+      write_desc(81, plain_desc);
+      ending_desc = make_desc(InitPeriods, 0, 2, RATE_ONE, 0, 8, 1'b1);
+      write_desc(82, ending_desc);
+      desc = ending_desc;
+      desc.sample_count = '0;
+      write_desc(83, desc);
+
+      // Start from a count of zero
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      line_frame = line_ctx[0].frame;
+
+      advance_frames(65535);
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      if (line_ctx[0].frame != FRAME_W'(line_frame + 65535)) fail("frame after 65,535 advances");
+      if (line_ctx[0].frame_gap) fail("frame gap after 65,535 advances");
+
+      // A count left at 65,535 would reach the threshold here
+      advance_frames(1);
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      if (line_ctx[0].frame_gap) fail("frame gap not cleared by an accepted firing");
+      line_frame = line_ctx[0].frame;
+
+      // The frame number comes back to the previous line's value
+      advance_frames(65536);
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      if (line_ctx[0].frame != FRAME_W'(line_frame)) fail("frame after 65,536 advances");
+      if (!line_ctx[0].frame_gap) fail("no frame gap after 65,536 advances");
+
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      if (line_ctx[0].frame_gap) fail("frame gap with no advance");
+
+      advance_frames(65537);
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      if (!line_ctx[0].frame_gap) fail("no frame gap after 65,537 advances");
+
+      // A 17-bit count that wrapped would read zero here
+      advance_frames(131072);
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      if (!line_ctx[0].frame_gap) fail("no frame gap after 131,072 advances");
+
+      // The accepted firing's own frame end counts towards the next one
+      accepted_firing(82, 4, ending_desc, 0, 1'b1);
+      if (line_ctx[0].frame_gap) fail("frame gap on the firing after a gap");
+      advance_frames(65535);
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      if (!line_ctx[0].frame_gap) fail("own frame end not counted");
+
+      // A rejected trigger advances the frame and counts as well
+      advance_frames(65535);
+      prior = event_count;
+      prior_accept = accept_count;
+      fire(83, 4, t);
+      expect_outcome(prior_accept, prior, 2, "rejected frame end");
+      wait_period(period + 1);
+      accepted_firing(81, 4, plain_desc, 0, 1'b1);
+      if (!line_ctx[0].frame_gap) fail("rejected frame end not counted");
     end
 
     // Core reset while a firing paces, then a trigger in the first cycle after it.
