@@ -143,6 +143,7 @@ module tb_formal_twins;
   logic open_slot;
   logic open_accumulate;
   logic [FRAME_W-1:0] open_frame;
+  logic open_frame_gap;
   logic [ANGLE_W-1:0] open_angle;
   logic [AXI_ADDR_W-1:0] open_address;
   logic [5:0] open_beats;
@@ -173,6 +174,7 @@ module tb_formal_twins;
       .open_slot_i      (open_slot),
       .open_accumulate_i(open_accumulate),
       .open_frame_i     (open_frame),
+      .open_frame_gap_i (open_frame_gap),
       .open_angle_i     (open_angle),
       .open_address_i   (open_address),
       .open_beats_i     (open_beats),
@@ -286,6 +288,7 @@ module tb_formal_twins;
     open_slot = 1'($urandom_range(3, 0) == 0);
     open_accumulate = ($urandom_range(3, 0) != 0);
     open_frame = FRAME_W'($urandom_range(1, 0));
+    open_frame_gap = ($urandom_range(15, 0) == 0);
     open_angle = ANGLE_W'($urandom_range(2, 0));
     open_address = $urandom;
     open_beats = 6'($urandom);
@@ -360,12 +363,14 @@ module tb_formal_twins;
              commit_meets_accept);
     $display("compounding reads: %0d, of them after a hold on their slot: %0d", compound_reads,
              compound_held_reads);
-    $display("compounding lines continued from the slot record: %0d",
-             u_compound.record_continued);
+    $display(
+        "compounding lines continued from the slot record: %0d, refused after a frame gap: %0d",
+        u_compound.record_continued, u_compound.gap_refused);
     $display("delay state reads of the watched pair: %0d, idle passes: %0d, loads: %0d",
              state_reads, idle_passes, loads_written);
     if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10 ||
         compound_reads < 100 || compound_held_reads < 20 || u_compound.record_continued < 10 ||
+        u_compound.gap_refused < 2 ||
         state_reads < 1000 ||
         idle_passes < 200 || loads_written < 300) begin
       $display("TEST FAILED: too few checked events");

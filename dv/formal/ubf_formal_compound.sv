@@ -11,6 +11,7 @@ module ubf_formal_compound
     input logic                       open_slot_i,
     input logic                       open_accumulate_i,
     input logic [        FRAME_W-1:0] open_frame_i,
+    input logic                       open_frame_gap_i,
     input logic [        ANGLE_W-1:0] open_angle_i,
     input logic [     AXI_ADDR_W-1:0] open_address_i,
     input logic [                5:0] open_beats_i,
@@ -340,6 +341,7 @@ module ubf_formal_compound
         line_ctx[next_ctx_q] <= '0;
         line_ctx[next_ctx_q].firing_index <= 10'(next_ctx_q);
         line_ctx[next_ctx_q].frame <= open_frame_i;
+        line_ctx[next_ctx_q].frame_gap <= open_frame_gap_i;
         line_ctx[next_ctx_q].angle <= open_angle_i;
         line_ctx[next_ctx_q].accumulate <= open_accumulate_i;
         line_ctx[next_ctx_q].line_slot <= LINE_SLOT_W'(open_slot_i);
@@ -664,6 +666,7 @@ module ubf_formal_compound
   logic [ShadowSlots-1:0][ANGLE_W-1:0] shadow_angle_q;
   logic shadow_continues_q;
   int unsigned record_continued = 0;
+  int unsigned gap_refused = 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -681,7 +684,14 @@ module ubf_formal_compound
         logic [ShadowRunW-1:0] run;
         ctx = u_dut.record_queue_ctx;
         slot = line_ctx[ctx].line_slot[0];
-        run = shadow_run_q + ShadowRunW'(line_ctx[ctx].frame != shadow_frame_q);
+        run = shadow_run_q + ShadowRunW'(line_ctx[ctx].frame != shadow_frame_q ||
+            line_ctx[ctx].frame_gap);
+        // Lookups that would have continued without the frame gap
+        if (line_ctx[ctx].frame_gap && line_ctx[ctx].frame == shadow_frame_q &&
+            shadow_valid_q[slot] && shadow_entry_run_q[slot] == shadow_run_q &&
+            line_ctx[ctx].angle != '0 && shadow_angle_q[slot] == line_ctx[ctx].angle - 1'b1) begin
+          gap_refused++;
+        end
         shadow_continues_q <= shadow_valid_q[slot] && shadow_entry_run_q[slot] == run &&
             line_ctx[ctx].angle != '0 && shadow_angle_q[slot] == line_ctx[ctx].angle - 1'b1;
         shadow_run_q <= run;
