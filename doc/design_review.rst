@@ -372,19 +372,25 @@ in the rows.
        written exactly a multiple of 65,536 frames earlier, at the same
        address, still matches when the first angle of the new frame is lost.
      - minor
-     - The record keeps a 16-bit run number in place of the frame number. A
-       line whose frame number differs from that of the line before it
-       starts a new run, and an entry counts only within its own run. A
-       scrub in the record's idle cycles clears every entry of an older run
-       at most 512 runs after it ended (one pass of at most 2,560 cycles),
-       far short of the 65,536 runs that would make it match again. Two
-       lines in a row whose frame numbers differ by a non-zero multiple of
-       65,536 still share a run, which the Output path specification lists
-       under Known limitations.
-     - Unit test ``compound`` (phase ``frame_wrap``); ``make formal-sim``
-       (the record's outcome at every lookup against a shadow of the run
-       rule); the scrub's assertions ``record_run_recent`` and
+     - The record keeps a 16-bit run number in place of the frame number,
+       and an entry counts only within its own run. A line starts a new run
+       when its frame number differs from that of the line before it, or
+       when the sequencer has counted 65,536 or more frame advances since
+       the previous accepted firing and set ``frame_gap`` in its line
+       context, which covers a gap with no line while the frame number
+       wraps (ENABLE clear for 6.5 s with triggers at 10 kHz). A scrub in
+       the record's idle cycles clears every entry of an older run at most
+       512 runs after it ended (one pass of at most 2,560 cycles), far short
+       of the 65,536 runs that would make it match again.
+     - Unit test ``compound`` (phase ``frame_wrap``); unit test
+       ``sequencer`` (``frame_gap`` after 65,535, 65,536, 65,537 and 131,072
+       advances, the count's restart at an accepted firing and the firing's
+       own frame end); ``make formal-sim`` (the record's outcome at every
+       lookup against a shadow of the run rule, with ``frame_gap`` set at
+       random); the assertions ``frame_gap_new_run``,
+       ``same_frame_same_run``, ``record_run_recent`` and
        ``record_current_when_settled`` in every simulation of the engine.
+       No unit test of the engine yet drives ``frame_gap``.
    * - V5
      - sin_theta (signed Q1.12) had no descriptor check. At sin_theta = 1.5,
        r = 66.5 and a = 100 samples the squared distance is negative, the

@@ -408,9 +408,11 @@ written to that slot since ``rst_n`` and the run that line belongs to, or
 nothing if no line has been or the header write of that line had an error
 response. The record is written when a line reaches the engine, plain or
 accumulating, and is not visible to software. Lines reach the engine in
-firing order, and a run is a stretch of consecutive lines with one frame
-number. A line whose frame number differs from that of the line before it
-starts a new run, so every angle of a frame is in one run.
+firing order, and a run is a stretch of consecutive lines of one frame. A
+line starts a new run when its frame number differs from that of the line
+before it, or when the frame number has advanced 65,536 times or more since
+the line before it was accepted. Every angle of a frame is therefore in one
+run.
 
 .. list-table::
    :header-rows: 1
@@ -462,10 +464,14 @@ lines of the frames in between started new runs, so the line is flagged. The
 engine clears the record entries of old runs in its idle cycles, and no
 entry is left more than 512 runs behind the current one, which keeps the
 16-bit run number of an old entry from matching again. Frames that pass with
-no line reaching the engine start no run. Two lines in a row whose frame
-numbers differ by a non-zero multiple of 65,536 (at least 65,536 frame
-advances with no line in between, for example while ENABLE is clear and the
-transmit controller goes on firing) are therefore taken as one run.
+no line reaching the engine start no run of their own, but the next line
+does. For example, ENABLE is cleared for 6.5 s while the transmit controller
+goes on firing at 10 kHz with ``frame_end`` on every descriptor, so the frame
+number advances 65,536 times and comes back to its old value. The first line
+after ENABLE is set again still starts a new run, and if it is an
+accumulating angle whose first angle was lost, it is flagged ANGLE_SEQUENCE
+even though the header and the record both give its frame at the previous
+angle.
 
 After ``rst_n`` the engine clears the record with a sweep that writes two
 slots per cycle and takes 512 cycles from the first rising edge of ``clk``

@@ -77,7 +77,7 @@ slots in the record, 1,024 unless a proof harness narrows the slots):
 Port                      Dir    Type                       Description
 ========================  =====  =========================  ==========================================================
 ``clk``, ``rst_n``        in     1                          Core clock and asynchronous active-low reset
-``line_ctx_i``            in     ``ubf_line_ctx_t`` x 4     Line contexts (accumulate, frame, angle, slot)
+``line_ctx_i``            in     ``ubf_line_ctx_t`` x 4     Line contexts (accumulate, frame, frame gap, angle, slot)
 ``line_open_i``           in     ``ubf_line_open_t``        From the writer
 ``line_end_i``            in     ``ubf_line_end_t``         From the writer
 ``sums_ready_o``          out    16 x 4                     To the writer
@@ -353,18 +353,19 @@ bursts, so no burst of a waiting line stands in their way.
 Runs and the scrub
 ~~~~~~~~~~~~~~~~~~
 
-A run is a stretch of consecutive lookups with one frame number. The engine
-keeps the frame number of the last lookup and a 16-bit run counter, and a
-lookup whose frame number differs from the one before moves the counter on
-by one before its entry is compared and written. Lines are looked up in
-firing order and the frame number only moves forward, so every angle of a
-frame falls into one run, and a run never comes back once the frame number
-has changed. We keep the run rather than the frame because the 16-bit frame
-number wraps. With the frame in the record, slot 5 written by angle 0 of
-frame 3 would still match angle 1 of frame 65,539 if that frame lost its
-angle 0, because both carry frame number 3 and the header in memory says
-frame 3, angle 0 as well. With the run, the lines of frames 4 to 65,538 have
-moved the counter on, so the entry belongs to an old run and does not count.
+A run is a stretch of consecutive lookups of one frame. The engine keeps the
+frame number of the last lookup and a 16-bit run counter. A lookup whose
+frame number differs from the one before, or whose line context has
+``frame_gap`` set, moves the counter on by one before its entry is compared
+and written. Lines are looked up in firing order and the frame number only
+moves forward, so every angle of a frame falls into one run, and a run never
+comes back once the frame has changed. We keep the run rather than the frame
+because the 16-bit frame number wraps. With the frame in the record, slot 5
+written by angle 0 of frame 3 would still match angle 1 of frame 65,539 if
+that frame lost its angle 0, because both carry frame number 3 and the header
+in memory says frame 3, angle 0 as well. With the run, the lines of frames 4
+to 65,538 have moved the counter on, so the entry belongs to an old run and
+does not count.
 
 The run counter wraps too, so old entries have to go before it comes round.
 That is the scrub's job. In every cycle in which the record port would
@@ -396,13 +397,23 @@ so it is left out of ``busy_o``. A line waits at most three cycles for a
 scrub step to leave the port, and with the queue backed up it is served once
 every five cycles (its lookup and one scrub step).
 
-Two lines in a row whose frame numbers differ by a non-zero multiple of
-65,536 fall into one run, and nothing in the engine can tell them apart.
-That takes at least 65,536 frame advances with no line reaching the engine,
-for example while ENABLE is clear and the transmit controller goes on firing.
-The entries written before the gap then stay current, and an angle whose
-previous angle was lost after the gap continues the block that the same
-slot's previous angle left before it, if the header in memory matches too.
+The frame number alone cannot separate two lines in a row whose frames are
+a non-zero multiple of 65,536 apart. That takes at least 65,536 frame
+advances with no line reaching the engine, for example while ENABLE is clear
+for 6.5 s and the transmit controller goes on firing at 10 kHz with
+``frame_end`` on every descriptor. Without a new run, the entries written
+before the gap would stay current, and an angle whose previous angle was lost
+after the gap would continue the block that the same slot's previous angle
+left before it. The sequencer therefore counts the frame advances between two
+accepted firings and sets ``frame_gap`` on a firing that follows 65,536 or
+more of them (Sequencer specification, section Frame number). Every accepted
+firing reaches the engine as one line, in firing order, so the advances
+between two lookups are exactly those between their two firings, and a
+lookup with ``frame_gap`` clear and the same frame number as the one before
+is always of the same frame. Two assertions tie the bit to the run:
+``frame_gap_new_run`` (a lookup with the bit set moves the counter on) and
+``same_frame_same_run`` (a lookup with the bit clear and the previous
+lookup's frame number keeps it).
 
 Sizing case
 -----------
@@ -610,15 +621,18 @@ the 512-cycle sweep holds every read past the bound, so the harness must set
 cycle long. A copy of the harness with that setting passed the 16-cycle bound
 in 29 s. The record lookup adds two cycles before a line's read can leave.
 The proof in its current form (k-induction at depth 2) passes in 78 s with
-the clear queue in place. With the run number and the scrub it passes in
-227 s of wall time (71 s of process time, on a loaded machine), and ``make
-formal-sim`` counts 234 reads, 179 of them after a hold. The proof does not
-cover the record itself. In ``make formal-sim`` the harness also keeps a
-shadow of the run rule, with runs that never wrap, and checks the outcome of
-every lookup against it whatever the scrub has done to the RAM in between
-(``record_follows_runs_sva``, with frame numbers 0 and 1 and angles 0 to 2
-at random, 22 lines continued from the record). The scrub's bound is
-checked by the engine's assertions in simulation only.
+the clear queue in place. With the run number and the scrub it passed in
+227 s of wall time (71 s of process time, on a loaded machine). With
+``frame_gap`` driven freely it passes in 239 s of wall time (91 s of process
+time), and ``make formal-sim`` counts 271 reads, 211 of them after a hold.
+The proof does not cover the record itself. In ``make formal-sim`` the
+harness also keeps a shadow of the run rule, with runs that never wrap, and
+checks the outcome of every lookup against it whatever the scrub has done to
+the RAM in between (``record_follows_runs_sva``, with frame numbers 0 and 1,
+``frame_gap`` on one line in 16 and angles 0 to 2 at random). It counts 22
+lines continued from the record and 4 lookups refused only because of
+``frame_gap``, and fails below 10 and 2. The scrub's bound is checked by the
+engine's assertions in simulation only.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros):
@@ -711,9 +725,3 @@ Known limitations
 
 * The header's valid and expected counts are 16 bits wide, which holds the
   longest legal line (32,768 beats in a large-build IQ line at decimation 1).
-* The frame number is 16 bits wide and wraps. The record's run rule (section
-  Compounding engine, Runs and the scrub) tells a frame from one 65,536
-  frames later whenever a line of another frame number reaches the engine in
-  between. Without one, an accumulating angle whose previous angle was lost
-  still continues a block that the same slot's previous angle left at the
-  same address a multiple of 65,536 frames earlier.

@@ -95,6 +95,21 @@ of every trigger whose descriptor has ``frame_end`` set, whatever the outcome.
 An accepted firing gets the frame number from before its own advance, so the
 last firing of a frame still carries that frame's number.
 
+The frame number is 16 bits wide and wraps, so the sequencer also counts the
+advances since the last accepted firing. The count restarts at each
+acceptance with that firing's own advance (one if its descriptor has
+``frame_end`` set, else zero), and stops at 65,536. An accepted firing whose
+count has reached 65,536 gets ``frame_gap`` set in its line context. Its frame
+number may then equal that of the previous accepted firing even though the
+two belong to different frames, and the compounding engine starts a new run
+on it (Output path specification, section Runs and the scrub). For example,
+with ``frame_end`` on every descriptor, 65,536 triggers while ENABLE is clear
+bring the frame number back to its old value and set ``frame_gap`` on the
+next accepted firing, while 65,535 of them leave it clear. Two accepted
+firings of one frame have no advance between them, so only the first accepted
+firing of a frame can have ``frame_gap`` set. The count is reset by ``rst_n``
+together with the frame number.
+
 Timing of an accepted firing
 ----------------------------
 
@@ -147,10 +162,10 @@ lanes use. It changes only at step 0 of a firing and holds through the firing
 and the periods after it.
 
 There are four line contexts. An accepted firing takes the lowest free one.
-``line_ctx_o[ctx]`` holds the firing index, frame number, angle, accumulate and
-frame-end flags, line slot, n0, N and the shadow line settings. It is written
-at the end of t + 4 and t + 6 and holds until the firing is accepted into that
-context again. ``ctx_release_i`` frees ``ctx_release_index_i`` at the end of
+``line_ctx_o[ctx]`` holds the firing index, frame number, ``frame_gap``, angle,
+accumulate and frame-end flags, line slot, n0, N and the shadow line settings.
+It is written at the end of t + 4 and t + 6 and holds until the firing is
+accepted into that context again. ``ctx_release_i`` frees ``ctx_release_index_i`` at the end of
 its cycle, so a release in cycle t + 4 is not seen by that decision.
 
 Descriptor table
@@ -210,8 +225,9 @@ Port                     Dir  Type                     Description
 
 Assertions in the RTL check that ``step_o`` moves only on slot-15 edges, that
 acceptance happens only when no firing is busy and takes a free context, that
-only reserved contexts are released, that ``init_busy_i`` is low at step 0, and
-that ``lane_ctx_o`` is constant once a firing has stepped.
+only reserved contexts are released, that ``init_busy_i`` is low at step 0,
+that the count of frame advances never passes 65,536, and that ``lane_ctx_o``
+is constant once a firing has stepped.
 
 Verification
 ------------
@@ -242,6 +258,12 @@ It covers:
 * the largest W + L (131,070 periods, two wraps of the period counter),
 * four contexts taken, CONTEXT_FULL, and the lowest released one reused,
 * frame counting over accepted, disabled and rejected triggers,
+* ``frame_gap`` after 65,535 (clear), 65,536 and 65,537 (set) disabled
+  triggers with ``frame_end``, clear after one advance following an accepted
+  firing (the count restarts) and with no advance, set after 131,072 (the
+  count holds at 65,536 and does not wrap), set when the previous accepted
+  firing's own ``frame_end`` makes up the 65,536th advance, and set when a
+  rejected trigger does,
 * an APB word write racing a trigger at nine cycle offsets, with the seen
   or not seen outcome checked against the cycle of the write's ready and the
   other words checked intact.
