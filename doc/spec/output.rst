@@ -661,7 +661,13 @@ Without the record       10,392           4                +85
 With the record          11,482           8                +133
 With the header clear    11,761           8                +41
 With the run and scrub   12,346           8                +79
+With ``frame_gap``       12,210           8                +77
 =======================  ===============  ===============  ================
+
+``frame_gap`` adds one OR term to the run update, and the 136 cells fewer
+are the mapper's variation between two runs, not a saving. The worst path is
+still ``issuer_first_q`` to ``reserved_q``, and the run counter's own input
+has 811 ps of slack.
 
 The record costs 1,090 cells, of which 342 are the row multiplexer and glue of
 its RAM wrapper and the rest the lookup queue, the compare, the word merge and

@@ -271,3 +271,13 @@ It covers:
 Not covered by this test: a firing at the smallest step rate (one step every
 32,768 periods), which is too long to simulate, and ``init_busy_i``, which is
 tied low.
+
+Area
+----
+
+``make synth-unit UNIT=ubf_sequencer`` (large build, before placement) gives
+24,833 cells and four RAM macros, with 690 ps of worst slack on the
+descriptor table's APB input. Before the frame-advance count it gave 24,393
+cells with the same slack. The count and ``frame_gap`` add 21 flip-flops and
+8 half adders, and the rest of the difference comes from a different mapping
+of the unchanged logic. The count's own input has 1,064 ps of slack.
