@@ -623,7 +623,7 @@ in 29 s. The record lookup adds two cycles before a line's read can leave.
 The proof in its current form (k-induction at depth 2) passes in 78 s with
 the clear queue in place. With the run number and the scrub it passed in
 227 s of wall time (71 s of process time, on a loaded machine). With
-``frame_gap`` driven freely it passes in 239 s of wall time (91 s of process
+``frame_gap`` driven freely it passes in 105 s of wall time (85 s of process
 time), and ``make formal-sim`` counts 271 reads, 211 of them after a hold.
 The proof does not cover the record itself. In ``make formal-sim`` the
 harness also keeps a shadow of the run rule, with runs that never wrap, and
