@@ -384,7 +384,9 @@ in the rows.
        the record's idle cycles clears every entry of an older run at most
        512 runs after it ended (one pass of at most 2,560 cycles), far short
        of the 65,536 runs that would make it match again.
-     - Unit test ``compound`` (phase ``frame_wrap``); unit test
+     - Unit test ``compound`` (phase ``frame_wrap``, which fails on the
+       engine that kept the frame number, and whose slot 60 sends a line
+       with ``frame_gap`` set after 65,536 frames with no line); unit test
        ``sequencer`` (``frame_gap`` after 65,535, 65,536, 65,537 and 131,072
        advances, the count's restart at an accepted firing and the firing's
        own frame end); ``make formal-sim`` (the record's outcome at every
@@ -392,7 +394,6 @@ in the rows.
        random); the assertions ``frame_gap_new_run``,
        ``same_frame_same_run``, ``record_run_recent`` and
        ``record_current_when_settled`` in every simulation of the engine.
-       No unit test of the engine yet drives ``frame_gap``.
    * - V5
      - sin_theta (signed Q1.12) had no descriptor check. At sin_theta = 1.5,
        r = 66.5 and a = 100 samples the squared distance is negative, the

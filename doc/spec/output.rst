@@ -593,8 +593,9 @@ their words while one half is current and the other stale, and both angles
 must continue. Last, two slots see 65,536 frames pass with no line at the
 engine, as when every trigger in between is ignored. When one line of
 another frame comes in between, angle 1 must be flagged. When none does,
-angle 1 continues the old block, as the limitation in Known limitations
-states. The phase also runs alone with ``ARGS=+frame_wrap_only``.
+angle 1 comes with ``frame_gap`` set, as the sequencer marks it, and must be
+flagged as well, and angle 2 with the bit clear must continue it. The phase
+also runs alone with ``ARGS=+frame_wrap_only``.
 
 The scoreboard keeps its own record of the last line opened on each slot
 since reset, with the run of that line, counted without a wrap, and a line

@@ -267,7 +267,7 @@ module compound_harness
   int last_frame = -1;
   int stale_record_matches = 0;
   int frame_wrap_setups = 0;
-  int same_run_continues = 0;
+  int gap_refusals = 0;
   int record_mismatches = 0;
   int sweeps_checked = 0;
   int failed_headers = 0;
@@ -935,7 +935,7 @@ module compound_harness
     int frame = int'(line.context_value.frame);
     int angle = int'(line.context_value.angle);
     bit angle_fits;
-    if (frame != last_frame) current_run++;
+    if (frame != last_frame || line.context_value.frame_gap) current_run++;
     last_frame = frame;
     angle_fits = record_angle.exists(slot) && angle != 0 && record_angle[slot] == angle - 1;
     line.record_continues = angle_fits && record_run[slot] == current_run;
@@ -1417,12 +1417,12 @@ module compound_harness
   } run_setup_e;
 
   task automatic check_stale_setup(input int slot, input int frame, input int angle,
-                                   input run_setup_e setup);
+                                   input run_setup_e setup, input bit frame_gap = 0);
     logic [127:0] header;
     int run;
     bit run_fits;
     header = read_memory(Base + Stride * slot);
-    run = current_run + (int'(FRAME_W'(frame)) != last_frame);
+    run = current_run + (int'(FRAME_W'(frame)) != last_frame || frame_gap);
     run_fits = 0;
     if (record_run.exists(slot)) begin
       case (setup)
@@ -1539,8 +1539,9 @@ module compound_harness
     // Frames that pass with no line at the engine, as when every trigger in
     // between is ignored. Slot 61 sees a line of another frame in between,
     // which starts a run, so its angle 1 must not continue. Slot 60 sees
-    // none, so its angle 1 is in the same run and continues the old block,
-    // as the specification's Known limitations state.
+    // none, and its angle 1 comes with frame_gap set, as the sequencer marks
+    // a line after 65,536 frame advances, so it must not continue either.
+    // Angle 2 has the bit clear and continues angle 1.
     frame = test_frame + 1;
     line = make_line(firing(61, frame, 0, 0, 0, 1, 24));
     send_line(line, 0, 0);
@@ -1558,11 +1559,15 @@ module compound_harness
     line = make_line(firing(60, frame, 0, 0, 0, 1, 24));
     send_line(line, 0, 0);
     wait_idle("frame jump, second first angle");
-    check_stale_setup(60, frame + FrameWrap, 1, RunSame);
-    line = make_line(firing(60, frame + FrameWrap, 1, 1, 0, 1, 24));
-    line.expect_continue = 1;
-    send_line(line, 0, 0);
-    same_run_continues++;
+    check_stale_setup(60, frame + FrameWrap, 1, RunOlder, 1);
+    for (int angle = 1; angle < 3; angle++) begin
+      line = make_line(firing(60, frame + FrameWrap, angle, 1, 0, 1, 24));
+      line.context_value.frame_gap = (angle == 1);
+      line.expect_mismatch = (angle == 1);
+      line.expect_continue = (angle == 2);
+      send_line(line, 0, 0);
+    end
+    gap_refusals++;
     frame_number = frame + FrameWrap + 1;
     wait_idle("frame jump, no line between");
     frame_wrap_failures = failures - failures_before;
@@ -1608,10 +1613,10 @@ module compound_harness
     $display("[%s] cycle %0d: frame wrap done, %0d lines checked, %0d failures in the phase",
              Name, cycle, lines_checked, frame_wrap_failures);
     // Matching blocks set up, of which the record entry is a whole run wrap
-    // old, and lines that continue within one run across 65,536 frames
-    $display("[%s] %0d matching blocks set up, %0d records a run wrap old, %0d in one run", Name,
-             frame_wrap_setups, stale_record_matches, same_run_continues);
-    if (frame_wrap_setups != 4 || stale_record_matches != 2 || same_run_continues != 1) begin
+    // old, and lines refused only because of frame_gap
+    $display("[%s] %0d matching blocks set up, %0d records a run wrap old, %0d refused after a frame gap",
+             Name, frame_wrap_setups, stale_record_matches, gap_refusals);
+    if (frame_wrap_setups != 4 || stale_record_matches != 2 || gap_refusals != 1) begin
       fail("frame wrap cases not set up");
     end
   endtask

@@ -102,8 +102,9 @@ a disabled-trigger and a one-firing test (Layout).
   a dead-element mask, summation, IQ demodulation with decimation by 1, 2, 4
   or 8 or RF output, line headers, a 768-beat output FIFO, coherent
   compounding of up to 16 angles by read-add-write with line hazard tracking
-  and a record of the last line of every slot since reset, and an AXI4 master
-  with 16 write and 16 read bursts outstanding.
+  and a record of the last line of every slot since reset (kept by runs of
+  one frame number and scrubbed of older runs), and an AXI4 master with 16
+  write and 16 read bursts outstanding.
 - The firing sequencer with 1,024 descriptors, step pacing, a programmable
   range step, firing contexts, shadow settings with SHADOW_COMMIT, and every
   error of the Interface specification.
@@ -158,10 +159,6 @@ and run time.
   build takes too long in Icarus), and its one-firing test has zero input
   samples, so it checks the addresses, bursts, header and status of a line
   but not its data.
-- The record of the compounding engine and the line header hold a 16-bit
-  frame number. A slot last written at the same address exactly a multiple
-  of 65,536 frames earlier still matches when the first angle of the new
-  frame is lost (Design review, row V4).
 - The proof of no output loss is bounded at 24 cycles, which covers one line
   end to end but not two lines in the FIFO at once.
 - CI time on two cores was not measured. The run on eight cores used 147
