@@ -289,11 +289,24 @@ time limits, so every before and after pair was taken in one sitting.
      - Delayed broadcast copies of the transmit fraction and tap base, and the
        centre times gain product
    * - ``ubf_compound``
-     - 10,392
-     - 11,482
+     - 11,761
+     - 12,210
      - 37,000 with the writer and AXI master
-     - 133
-     - Record of the last line per slot in four ``fakeregfile_128x64``
+     - 77
+     - Run number in the record in place of the frame, the record's scrub,
+       and the ``frame_gap`` run rule (12,346 with the run number alone)
+   * - ``ubf_sequencer``
+     - 24,393
+     - 24,833
+     - none of its own
+     - 690
+     - Count of frame advances between accepted firings and ``frame_gap``
+   * - ``ubf_register_block``
+     - not a unit
+     - 18,468
+     - none of its own
+     - 650
+     - ``ubf_apb_bridge`` and ``ubf_regs`` in one module, as laid out
    * - ``ubf_output_writer``
      - 13,038
      - 13,038
@@ -309,8 +322,12 @@ time limits, so every before and after pair was taken in one sitting.
 
 The apodization misses its share by 58 cells, the interpolator by 21 and the
 delay engine by 148. The delay initialization and the beam geometry together
-take 34,424 cells of their 45,000, and the three output units 35,563 of their
-37,000. The beam geometry's worst path alone (``setup_count_q`` to
+take 34,424 cells of their 45,000, and the three output units 36,291 of their
+37,000 (the writer and AXI master as measured before the record's run
+number). Of the compounding engine's growth, about 29 cells of the
+sequencer's are the new count, and the rest of its 440 and the compounding
+engine's 136 fewer cells between the run-number and ``frame_gap`` runs are
+the mapping moving from run to run. The beam geometry's worst path alone (``setup_count_q`` to
 ``term_q``, -69 ps) lies in the setup of the delay broadcast and is timed
 again in the whole design (section Timing).
 
