@@ -324,10 +324,10 @@ The apodization misses its share by 58 cells, the interpolator by 21 and the
 delay engine by 148. The delay initialization and the beam geometry together
 take 34,424 cells of their 45,000, and the three output units 36,291 of their
 37,000 (the writer and AXI master as measured before the record's run
-number). Of the compounding engine's growth, about 29 cells of the
-sequencer's are the new count, and the rest of its 440 and the compounding
-engine's 136 fewer cells between the run-number and ``frame_gap`` runs are
-the mapping moving from run to run. The beam geometry's worst path alone (``setup_count_q`` to
+number). About 29 of the sequencer's 440 added cells are the new count (21
+flip-flops and 8 half adders). The rest, like the compounding engine's 136
+fewer cells between its run-number and ``frame_gap`` runs, is the mapping
+moving from run to run. The beam geometry's worst path alone (``setup_count_q`` to
 ``term_q``, -69 ps) lies in the setup of the delay broadcast and is timed
 again in the whole design (section Timing).
 
