@@ -35,25 +35,52 @@ pnr-unit:
 		|| { tail -30 $(PNR_WORK)/$(UNIT)_corners.log; exit 1; }
 
 # ---------------------------------------------------------------------------
-# Gate-level check: the proof build's netlist, started from X in Icarus with the
-# platform's cell models: make gls
+# Gate-level check: the proof build's testbench on the RTL in Verilator, then on
+# the synthesized netlist from X in Icarus with the platform's cell models, and the
+# two runs' AXI writes compared beat by beat: make gls
 # ---------------------------------------------------------------------------
 
 IVERILOG ?= iverilog
 VVP ?= vvp
 GLS_WORK := $(abspath $(BUILD))/gls
+GLS_RTL_WORK := $(abspath $(BUILD))/gls_rtl
 GLS_SYNTH_WORK := $(abspath $(BUILD))/synth_proof
 GLS_NETLIST := $(GLS_SYNTH_WORK)/results/asap7/ubf_proof/base/1_2_yosys.v
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 
-gls:
-	@mkdir -p $(GLS_WORK) $(GLS_SYNTH_WORK)
-	@test -n "$(GLS_CELLS)" || { echo "gls: no cell models in $(FLOW_HOME)"; exit 1; }
+# Beats of the three lines: two data beats and a header, then twice eight and a header
+GLS_BEATS := 21
+
+gls_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "ERROR|%Error|%Fatal|TEST FAILED" $(1)
+
+.PHONY: gls-rtl gls-synth gls-netlist
+
+gls: gls-rtl gls-synth gls-netlist
+	$(PYTHON) dv/gls/compare_beats.py --beats $(GLS_BEATS) $(GLS_RTL_WORK)/beats.txt $(GLS_WORK)/beats.txt
+
+$(GLS_RTL_WORK)/Vtb_gls: $(wildcard $(RTL_FILES)) rtl/top/ubf_top_proof.sv dv/gls/tb_gls.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_BASE_FLAGS) -f rtl/ubf.f rtl/top/ubf_top_proof.sv dv/gls/tb_gls.sv \
+		--top-module tb_gls -Mdir $(@D) -o Vtb_gls > $(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; exit 1; }
+
+gls-rtl: $(GLS_RTL_WORK)/Vtb_gls
+	@rm -f $(GLS_RTL_WORK)/beats.txt
+	cd $(GLS_RTL_WORK) && ./Vtb_gls $(SIM_RUN_FLAGS) > run.log 2>&1; status=$$?; tail -8 run.log; \
+		$(call gls_verdict,run.log)
+
+gls-synth:
+	@mkdir -p $(GLS_SYNTH_WORK)
 	TMPDIR=/tmp nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYNTH_BUILD=proof \
 		WORK_HOME=$(GLS_SYNTH_WORK) NUM_CORES=2 synth > $(GLS_SYNTH_WORK)/flow.log 2>&1 \
 		|| { tail -30 $(GLS_SYNTH_WORK)/flow.log; exit 1; }
+
+gls-netlist:
+	@mkdir -p $(GLS_WORK); rm -f $(GLS_WORK)/beats.txt
+	@test -n "$(GLS_CELLS)" || { echo "gls: no cell models in $(FLOW_HOME)"; exit 1; }
+	@test -s $(GLS_NETLIST) || { echo "gls: no netlist, run make gls-synth"; exit 1; }
 	$(IVERILOG) -g2012 -s tb_gls -o $(GLS_WORK)/sim dv/gls/tb_gls.sv $(GLS_NETLIST) \
 		$(wildcard dv/macros/*.sv) $(GLS_CELLS) > $(GLS_WORK)/build.log 2>&1 \
 		|| { grep -v "sorry: ifnone" $(GLS_WORK)/build.log | tail -30; exit 1; }
 	cd $(GLS_WORK) && $(VVP) -n sim > run.log 2>&1; status=$$?; tail -12 run.log; \
-		[ $$status -eq 0 ] && grep -q "TEST PASSED" run.log && ! grep -qE "ERROR|TEST FAILED" run.log
+		$(call gls_verdict,run.log)

@@ -26,6 +26,7 @@ module tb_gls;
   localparam logic [15:0] RegState = 16'h014;
   localparam logic [15:0] RegTriggerOverrunCount = 16'h018;
   localparam logic [15:0] RegTriggerDisabledCount = 16'h01C;
+  localparam logic [15:0] RegWindowErrorCount = 16'h024;
   localparam logic [15:0] RegLastFiring = 16'h02C;
   localparam logic [15:0] RegReadErrorFiring = 16'h03C;
   localparam logic [15:0] RegOutputBase = 16'h040;
@@ -47,11 +48,16 @@ module tb_gls;
 
   localparam logic [31:0] IdValue = 32'h5542_4601;
   localparam int StatusTriggerDisabled = 1;
+  localparam int StatusLineDone = 10;
   localparam int StateIdle = 0;
   localparam int StateFiring = 1;
 
+  // pclk runs at 300 MHz, 400 ps off every clk edge. Zero-delay cell models
+  // resolve two clocks rising in the same time step in either order, while the RTL
+  // does not, so we keep the edges apart to let both runs see the same crossings.
   localparam int ClkHalfPs = 833;
-  localparam int PclkHalfPs = 1999;
+  localparam int PclkHalfPs = 1666;
+  localparam int PclkOffsetPs = 400;
   localparam int ApbTimeout = 200;
 
   logic clk = 1'b0;
@@ -60,7 +66,10 @@ module tb_gls;
   logic presetn = 1'b1;
 
   always #(ClkHalfPs) clk = ~clk;
-  always #(PclkHalfPs) pclk = ~pclk;
+  initial begin
+    #(PclkOffsetPs);
+    forever #(PclkHalfPs) pclk = ~pclk;
+  end
 
   // APB request fields
   logic [15:0] paddr = '0;
@@ -127,7 +136,7 @@ module tb_gls;
   endtask
 
   // Icarus 13 misreads $isunknown of a concatenation, so we use the reduction instead
-  function automatic logic unknown(input logic [7:0] bits);
+  function automatic logic unknown(input logic [127:0] bits);
     return (^bits) === 1'bx;
   endfunction
 
@@ -136,8 +145,24 @@ module tb_gls;
 
   always @(posedge clk) begin
     if (check_known && unknown({2'b00, aw_valid, w_valid, b_ready, ar_valid, r_ready, irq}))
-      fail($sformatf("AXI valid or ready or irq unknown: aw %b w %b b %b ar %b r %b irq %b",
-                     aw_valid, w_valid, b_ready, ar_valid, r_ready, irq));
+      fail($sformatf(
+           "AXI valid or ready or irq unknown: aw %b w %b b %b ar %b r %b irq %b",
+           aw_valid,
+           w_valid,
+           b_ready,
+           ar_valid,
+           r_ready,
+           irq
+           ));
+  end
+
+  always @(posedge clk) begin
+    if (check_known && aw_valid === 1'b1 && unknown({aw_addr, aw_len, aw_size, aw_burst}))
+      fail($sformatf(
+           "AW fields unknown: addr %h len %h size %b burst %b", aw_addr, aw_len, aw_size, aw_burst
+           ));
+    if (check_known && w_valid === 1'b1 && unknown({w_strb, w_last}))
+      fail($sformatf("WSTRB or WLAST unknown: %h %b", w_strb, w_last));
   end
 
   always @(posedge pclk) begin
@@ -161,6 +186,7 @@ module tb_gls;
 
   logic [31:0] beat_addr[MaxBeats];
   logic [127:0] beat_data[MaxBeats];
+  logic [15:0] beat_strb[MaxBeats];
   int beats = 0;
 
   always @(posedge clk) begin
@@ -175,13 +201,13 @@ module tb_gls;
 
       if (w_valid === 1'b1) begin
         // A beat may come in the cycle of its own AW
-        if (bursts_filled >= bursts_opened + (aw_valid === 1'b1))
-          fail("W beat ahead of its AW");
+        if (bursts_filled >= bursts_opened + (aw_valid === 1'b1)) fail("W beat ahead of its AW");
         else if (beats >= MaxBeats) fail("more beats than the test expects");
         else begin
           beat_addr[beats] <= (bursts_filled < bursts_opened ? burst_addr[bursts_filled%MaxBursts]
                                                              : aw_addr) + 32'(16 * beats_in_burst);
           beat_data[beats] <= w_data;
+          beat_strb[beats] <= w_strb;
           beats <= beats + 1;
           if (w_strb !== 16'hFFFF) fail("W beat without every strobe");
           if (w_last !== ((beats_in_burst + 1 == (bursts_filled < bursts_opened
@@ -189,7 +215,7 @@ module tb_gls;
             fail("WLAST does not match the burst length");
           if (w_last === 1'b1) begin
             beats_in_burst <= 0;
-            bursts_filled <= bursts_filled + 1;
+            bursts_filled  <= bursts_filled + 1;
           end else begin
             beats_in_burst <= beats_in_burst + 1;
           end
@@ -215,8 +241,7 @@ module tb_gls;
   // ---------------------------------------------------------------------------
 
   task automatic transfer(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strobe, output logic [31:0] rdata,
-                          output logic slverr);
+                          input logic [3:0] strobe, output logic [31:0] rdata, output logic slverr);
     int waited;
     @(posedge pclk);
     paddr <= addr;
@@ -233,7 +258,7 @@ module tb_gls;
       waited++;
     end while (pready !== 1'b1 && waited < ApbTimeout);
     if (pready !== 1'b1) fail($sformatf("no PREADY for %h", addr));
-    rdata = prdata;
+    rdata  = prdata;
     slverr = pslverr;
     psel <= 1'b0;
     penable <= 1'b0;
@@ -254,8 +279,7 @@ module tb_gls;
     transfer(1'b0, addr, '0, 4'h0, rdata, slverr);
     if (slverr !== 1'b0) fail($sformatf("read of %h answered PSLVERR %b", addr, slverr));
     if ((rdata & mask) !== (expected & mask))
-      fail($sformatf("read of %h gave %h, expected %h under mask %h", addr, rdata, expected,
-                     mask));
+      fail($sformatf("read of %h gave %h, expected %h under mask %h", addr, rdata, expected, mask));
   endtask
 
   task automatic expect_error(input logic write, input logic [15:0] addr);
@@ -282,7 +306,7 @@ module tb_gls;
   // Both resets fall before the first clock edge, so the flip-flops are X up to then
   task automatic reset_from_x();
     #(ClkHalfPs / 4);
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     presetn = 1'b0;
     repeat (3) @(posedge pclk);
     check_known = 1'b1;
@@ -304,7 +328,8 @@ module tb_gls;
     expect_read(RegCtrl, 32'h0);
     expect_read(RegStatus, 32'h0);
     expect_read(RegIrqEnable, 32'h0);
-    expect_read(RegState, 32'h1 << StateIdle, 32'h0000_000F);
+    // The compounding record sweep holds STATE.IDLE low for 512 cycles after the reset
+    expect_read(RegState, 32'h0, 32'h0000_000F);
     for (logic [15:0] a = RegTriggerOverrunCount; a <= RegReadErrorFiring; a += 4)
       expect_read(a, 32'h0);
     for (int c = 0; c < Channels; c++) expect_read(RegSaturationCount0 + 16'(4 * c), 32'h0);
@@ -341,6 +366,9 @@ module tb_gls;
     expect_error(1'b0, RegSaturationCount0 + 16'(4 * Channels));
     expect_error(1'b1, RegDescriptor0 + 16'(32 * 4));
     $display("register_map: strobes, descriptor word and unmapped addresses match");
+
+    expect_read(RegState, 32'h1 << StateIdle, 32'h0000_000F);
+    $display("register_map: STATE.IDLE set after the record sweep");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -377,7 +405,7 @@ module tb_gls;
 
   // AFE strobes of every channel in one cycle of each period, samples zero
   logic afe_running = 1'b0;
-  int afe_phase = 0;
+  int   afe_phase = 0;
 
   always @(negedge clk) begin
     afe_valid <= {Channels{afe_running && afe_phase == 0}};
@@ -402,7 +430,6 @@ module tb_gls;
     localparam int CaptureDelay = 4;
     localparam int OutputLag = 8;
     localparam int LineBeats = (Count * Beams * 2 + 15) / 16;
-    localparam int StatusLineDone = 10;
     localparam int StateTimebase = 2;
     logic [255:0] descriptor;
     logic [31:0] header[4];
@@ -471,9 +498,194 @@ module tb_gls;
     end
     if (beats == LineBeats + 1 && (beat_addr[LineBeats] !== block ||
         beat_data[LineBeats] !== {header[3], header[2], header[1], header[0]}))
-      fail($sformatf("header %h at %h, expected %h at %h", beat_data[LineBeats],
-                     beat_addr[LineBeats], {header[3], header[2], header[1], header[0]}, block));
+      fail($sformatf(
+           "header %h at %h, expected %h at %h",
+           beat_data[LineBeats],
+           beat_addr[LineBeats],
+           {
+             header[3], header[2], header[1], header[0]
+           },
+           block
+           ));
     $display("firing: %0d beats at %h, header %h", beats, block, beat_data[LineBeats]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Two lines of the pseudo-random test pattern, RF and then IQ
+  // ---------------------------------------------------------------------------
+
+  // The netlist's data beats are compared outside the testbench with those of the
+  // same test on the RTL, so here we check framing, the headers and the status, and
+  // that the samples are known and mostly nonzero.
+  //
+  // Geometry: pitch 8 samples, so the elements sit at -16, -8, 0 and 8, beam 0 on
+  // the axis and beam 1 at 4. T0 = 0, T1 = dr = 0.5 and n0 = 24 keep every delay
+  // between 12 + j and 23.3 + j samples at step j, and L = 32 then leaves about
+  // eight samples to each end of the 32-sample ring. APERTURE_MIN = 0xFFF gives
+  // g = 2^-8, so the pairs use window entries 29 to 33.
+  localparam logic [31:0] DataBase = 32'h0004_0000;
+  localparam logic [31:0] DataStride = 32'h0000_0100;
+  localparam int DataStartDepth = 24;
+  localparam int DataCount = 32;
+  localparam int DataCaptureDelay = 4;
+  localparam int DataOutputLag = 32;
+  localparam int DataLineBeats = 8;
+
+  // AFE periods since the strobes started, for triggers a fixed number of periods apart
+  int afe_periods = 0;
+
+  always @(negedge clk) if (afe_running && afe_phase == 0) afe_periods <= afe_periods + 1;
+
+  function automatic logic [255:0] data_descriptor(input int slot, input int angle);
+    logic [255:0] descriptor;
+    descriptor = '0;
+    descriptor[1*32+:32] = 32'h8000_0000;
+    descriptor[3*32+20+:10] = 10'(slot);
+    descriptor[3*32+31] = 1'b1;
+    descriptor[4*32+:20] = 20'd1024;
+    descriptor[4*32+20+:9] = 9'd128;
+    descriptor[5*32+:14] = 14'(DataStartDepth);
+    descriptor[5*32+28+:4] = 4'(angle);
+    descriptor[6*32+:16] = 16'(DataCaptureDelay);
+    descriptor[6*32+16+:16] = 16'(DataOutputLag);
+    descriptor[7*32+:15] = 15'(DataCount);
+    descriptor[7*32+16+:16] = 16'h8000;
+    return descriptor;
+  endfunction
+
+  // Trigger in slot 12 of the period, four cycles after the strobe
+  task automatic data_trigger(input int index);
+    do @(negedge clk); while (afe_phase != 4);
+    trigger = 1'b1;
+    trigger_index = 10'(index);
+    @(negedge clk);
+    trigger = 1'b0;
+    trigger_index = '0;
+  endtask
+
+  task automatic check_line(input string name, input int first, input int index, input int slot,
+                            input int angle, input int frame, input logic rf, input int decimation);
+    logic [31:0] header[4];
+    logic [31:0] block;
+    int nonzero;
+    int last;
+
+    header[0] = 32'(DataLineBeats) | (32'(frame) << 16);
+    header[1] = 32'(index) | (32'(angle) << 10) | (32'h1 << 15) | (32'(slot) << 16);
+    header[2] = (32'(rf) << 8) | (32'(decimation) << 9) | (32'(Beams) << 12)
+        | (32'(DataLineBeats) << 16);
+    header[3] = 32'(DataStartDepth) | (32'(DataCount) << 16);
+    block = DataBase + 32'(slot) * DataStride;
+    last = first + DataLineBeats;
+
+    if (beats <= last) begin
+      fail($sformatf("%s: %0d beats written, expected %0d", name, beats - first, DataLineBeats + 1
+           ));
+      return;
+    end
+
+    nonzero = 0;
+    for (int beat = first; beat < last; beat++) begin
+      if (beat_addr[beat] !== block + 32'(16 * (beat - first + 1)))
+        fail($sformatf("%s: data beat %0d at %h", name, beat - first, beat_addr[beat]));
+      if (unknown(beat_data[beat]))
+        fail($sformatf("%s: data beat %0d unknown: %h", name, beat - first, beat_data[beat]));
+      for (int sample = 0; sample < 8; sample += 1) begin
+        if (beat_data[beat][16*sample+:16] != 16'h0) nonzero++;
+      end
+    end
+    if (nonzero < DataLineBeats * 4)
+      fail($sformatf("%s: only %0d of %0d samples are nonzero", name, nonzero, DataLineBeats * 8));
+    if (beat_addr[last] !== block ||
+        beat_data[last] !== {header[3], header[2], header[1], header[0]})
+      fail($sformatf(
+           "%s: header %h at %h, expected %h at %h",
+           name,
+           beat_data[last],
+           beat_addr[last],
+           {
+             header[3], header[2], header[1], header[0]
+           },
+           block
+           ));
+    $display("%s: %0d beats at %h, %0d of %0d samples nonzero", name, DataLineBeats + 1, block,
+             nonzero, DataLineBeats * 8);
+  endtask
+
+  // The IQ settings are written and committed while the RF line runs, and its
+  // trigger comes in the period after the RF line's last step, so the two lines
+  // share the output path for a while.
+  task automatic data_firings();
+    localparam int RfIndex = 2;
+    localparam int IqIndex = 3;
+    localparam int RfSlot = 5;
+    localparam int IqSlot = 6;
+    localparam int RfAngle = 7;
+    localparam int IqAngle = 9;
+    localparam int IqDecimation = 1;
+    localparam int FirstFrame = 1;
+    int first;
+    int rf_period;
+    int waited;
+
+    first = beats;
+
+    write(RegStatus, 32'h1 << StatusLineDone);
+    write(RegTestPattern, 32'h3);
+    write(RegElementPitch, 32'h2000_0000);
+    write(RegApertureMin, 32'h0000_0FFF);
+    write(RegOutputMode, 32'h0000_0301);
+    for (int k = 26; k < 38; k++) write(RegWindow0 + 16'(4 * k), 32'h1800 + 32'(k - 26) * 32'h600);
+    write_descriptor(RfIndex, data_descriptor(RfSlot, RfAngle));
+    write_descriptor(IqIndex, data_descriptor(IqSlot, IqAngle));
+    write(RegCtrl, 32'h3);
+    expect_read(RegStatus, 32'h0);
+    if (irq !== 1'b0) fail("irq set before the data firings");
+
+    data_trigger(RfIndex);
+    rf_period = afe_periods;
+
+    // IQ settings, after the RF trigger has been accepted
+    repeat (32) @(posedge clk);
+    write(RegOutputMode, 32'h0000_0010 | 32'(IqDecimation) << 4);
+    write(RegNcoStep, 32'h1400_0000);
+    for (int k = 0; k < 8; k++) write(RegFilterCoef0 + 16'(4 * k), 32'h0200 + 32'(k) * 32'h0500);
+    write(RegCtrl, 32'h3);
+
+    while (afe_periods < rf_period + DataCaptureDelay + DataOutputLag + DataCount + 1)
+      @(posedge clk);
+    data_trigger(IqIndex);
+
+    waited = 0;
+    while (beats < first + 2 * (DataLineBeats + 1) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    if (irq !== 1'b1) fail("no LINE_DONE interrupt for the data firings");
+    expect_read(RegStatus, 32'h1 << StatusLineDone);
+    expect_read(RegWindowErrorCount, 32'h0);
+    expect_read(RegLastFiring, 32'(IqIndex));
+    expect_read(RegState, {16'(FirstFrame + 2), 16'h1 << StateIdle}, 32'hFFFF_0003);
+
+    if (beats != first + 2 * (DataLineBeats + 1))
+      fail($sformatf("%0d beats written, expected %0d", beats - first, 2 * (DataLineBeats + 1)));
+    check_line("rf_line", first, RfIndex, RfSlot, RfAngle, FirstFrame, 1'b1, 0);
+    check_line("iq_line", first + DataLineBeats + 1, IqIndex, IqSlot, IqAngle, FirstFrame + 1, 1'b0,
+               IqDecimation);
+  endtask
+
+  // Every beat as index, address, data and strobes, for the comparison of runs
+  task automatic dump_beats();
+    int file;
+    file = $fopen("beats.txt", "w");
+    if (file == 0) begin
+      fail("cannot open beats.txt");
+      return;
+    end
+    for (int beat = 0; beat < beats; beat++)
+      $fdisplay(file, "%0d %h %h %h", beat, beat_addr[beat], beat_data[beat], beat_strb[beat]);
+    $fclose(file);
   endtask
 
   initial begin
@@ -481,7 +693,9 @@ module tb_gls;
     register_map();
     disabled_trigger();
     firing();
+    data_firings();
     repeat (10) @(posedge clk);
+    dump_beats();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
