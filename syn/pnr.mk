@@ -36,8 +36,9 @@ pnr-unit:
 
 # ---------------------------------------------------------------------------
 # Gate-level check: the proof build's testbench on the RTL in Verilator, then on
-# the synthesized netlist from X in Icarus with the platform's cell models, and the
-# two runs' AXI writes compared beat by beat: make gls
+# the synthesized netlist from X in Icarus with the platform's cell models. The two
+# runs' AXI writes are compared beat by beat, and the data lines of each are checked
+# against the reference model's fixed-point twin: make gls
 # ---------------------------------------------------------------------------
 
 IVERILOG ?= iverilog
@@ -57,6 +58,7 @@ gls_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "ER
 
 gls: gls-rtl gls-synth gls-netlist
 	$(PYTHON) dv/gls/compare_beats.py --beats $(GLS_BEATS) $(GLS_RTL_WORK)/beats.txt $(GLS_WORK)/beats.txt
+	$(PYTHON) dv/gls/model_lines.py $(GLS_WORK)/run.log $(GLS_WORK)/beats.txt
 
 $(GLS_RTL_WORK)/Vtb_gls: $(wildcard $(RTL_FILES)) rtl/top/ubf_top_proof.sv dv/gls/tb_gls.sv
 	@mkdir -p $(@D)
@@ -68,6 +70,7 @@ gls-rtl: $(GLS_RTL_WORK)/Vtb_gls
 	@rm -f $(GLS_RTL_WORK)/beats.txt
 	cd $(GLS_RTL_WORK) && ./Vtb_gls $(SIM_RUN_FLAGS) > run.log 2>&1; status=$$?; tail -8 run.log; \
 		$(call gls_verdict,run.log)
+	$(PYTHON) dv/gls/model_lines.py $(GLS_RTL_WORK)/run.log $(GLS_RTL_WORK)/beats.txt
 
 gls-synth:
 	@mkdir -p $(GLS_SYNTH_WORK)

@@ -553,9 +553,12 @@ module tb_gls;
     return descriptor;
   endfunction
 
-  // Trigger in slot 12 of the period, four cycles after the strobe
-  task automatic data_trigger(input int index);
+  // Trigger in slot 12 of the period, four cycles after the strobe. Strobe n of the
+  // AFE lands in slot 8 of period n - 2 (Ingress specification, Timebase), and the
+  // period goes to the log for the reference model.
+  task automatic data_trigger(input string name, input int index);
     do @(negedge clk); while (afe_phase != 4);
+    $display("%s: trigger of firing %0d in period %0d", name, index, afe_periods - 2);
     trigger = 1'b1;
     trigger_index = 10'(index);
     @(negedge clk);
@@ -642,7 +645,7 @@ module tb_gls;
     expect_read(RegStatus, 32'h0);
     if (irq !== 1'b0) fail("irq set before the data firings");
 
-    data_trigger(RfIndex);
+    data_trigger("rf_line", RfIndex);
     rf_period = afe_periods;
 
     // IQ settings, after the RF trigger has been accepted
@@ -654,7 +657,7 @@ module tb_gls;
 
     while (afe_periods < rf_period + DataCaptureDelay + DataOutputLag + DataCount + 1)
       @(posedge clk);
-    data_trigger(IqIndex);
+    data_trigger("iq_line", IqIndex);
 
     waited = 0;
     while (beats < first + 2 * (DataLineBeats + 1) && waited < 20000) begin
