@@ -273,7 +273,7 @@ module tb_gls;
   endtask
 
   task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
-                             input logic [31:0] mask = '1);
+                             input logic [31:0] mask = 32'hFFFF_FFFF);
     logic [31:0] rdata;
     logic slverr;
     transfer(1'b0, addr, '0, 4'h0, rdata, slverr);
