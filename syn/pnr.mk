@@ -77,6 +77,7 @@ gls-synth:
 	TMPDIR=/tmp nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYNTH_BUILD=proof \
 		WORK_HOME=$(GLS_SYNTH_WORK) NUM_CORES=2 synth > $(GLS_SYNTH_WORK)/flow.log 2>&1 \
 		|| { tail -30 $(GLS_SYNTH_WORK)/flow.log; exit 1; }
+	@$(PYTHON) scripts/synth_cells.py $(GLS_SYNTH_WORK)/reports/asap7/ubf_proof/base/synth_stat.txt
 
 gls-netlist:
 	@mkdir -p $(GLS_WORK); rm -f $(GLS_WORK)/beats.txt

@@ -272,6 +272,7 @@ module tb_gls;
     if (slverr !== 1'b0) fail($sformatf("write to %h answered PSLVERR %b", addr, slverr));
   endtask
 
+  // Icarus 13 takes a default of '1 here as a single bit, so the mask is spelled out
   task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
                              input logic [31:0] mask = 32'hFFFF_FFFF);
     logic [31:0] rdata;
