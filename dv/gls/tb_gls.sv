@@ -651,6 +651,7 @@ module tb_gls;
 
     // IQ settings, after the RF trigger has been accepted
     repeat (32) @(posedge clk);
+    expect_read(RegState, 32'h1 << StateFiring, (32'h1 << StateIdle) | (32'h1 << StateFiring));
     write(RegOutputMode, 32'h0000_0010 | 32'(IqDecimation) << 4);
     write(RegNcoStep, 32'h1400_0000);
     for (int k = 0; k < 8; k++) write(RegFilterCoef0 + 16'(4 * k), 32'h0200 + 32'(k) * 32'h0500);
