@@ -174,49 +174,84 @@ assembled chip.
 Gate-level check
 ----------------
 
-``make gls`` synthesizes the proof build (``ubf_top_proof``, 4 channels, 2
-beams, 2 lanes) with ``syn/config.mk``, as ``make synth SYNTH_BUILD=proof``
-does, and simulates its netlist ``1_2_yosys.v`` in Icarus 13 with the
-platform's typical-corner cell models from ``$FLOW_HOME`` and our own RAM
-macro models in ``dv/macros``. Cell delays are zero. The proof build's
-netlist already takes 20 minutes for 6.5 us of simulated time, so the shipped
-builds (435,000 and 1.2 million cells) were not tried. The testbench ``dv/gls/tb_gls.sv`` is written for Icarus and carries
-its own copies of the port layouts and register addresses.
+``make gls`` runs one testbench, ``dv/gls/tb_gls.sv``, first on the RTL and
+then on the synthesized netlist of the proof build (``ubf_top_proof``, 4
+channels, 2 beams, 2 lanes), and compares what the two write to memory. Each
+step is a target of its own:
 
-The simulation starts with every flip-flop and RAM at X. Both resets fall
-before the first clock edge. From the third ``pclk`` edge of the reset on,
-every ``clk`` edge checks that AW and W valid, B and R ready, AR valid and
-``irq_o`` are 0 or 1, and every ``pclk`` edge checks PREADY and PSLVERR. The
-tests then run with the check left on:
+======================  ==========================================================================
+Target                  Step
+======================  ==========================================================================
+``make gls-rtl``        The testbench on the RTL in Verilator, from a random initial state, and
+                        its two data lines against the reference model
+``make gls-synth``      Synthesis of the proof build with ``syn/config.mk``, as ``make synth
+                        SYNTH_BUILD=proof`` does, and the netlist's cell count
+``make gls-netlist``    The testbench on the netlist ``1_2_yosys.v`` in Icarus 13, with the
+                        platform's typical-corner cell models from ``$FLOW_HOME``, our RAM macro
+                        models in ``dv/macros`` and zero cell delays
+======================  ==========================================================================
 
-========================  ===================================================================
-Test                      Checks
-========================  ===================================================================
-Reset from X              Control outputs known from the reset on
-Register map              Reset values of ID, CONFIG, CTRL, STATUS, IRQ_ENABLE, STATE (IDLE
-                          set, FIRING clear), the counters, error captures and saturation
-                          counts. The read-write fields with two patterns each (eight of the
-                          64 WINDOW entries). Byte strobes, a
-                          descriptor word, and PSLVERR with zero PRDATA for addresses that
-                          the proof build lacks
-Disabled trigger          A trigger with ENABLE clear sets TRIGGER_DISABLED, counts once,
-                          raises ``irq_o`` and clears with STATUS
-One firing                After a core reset alone, one descriptor, AFE strobes with zero
-                          samples, RF mode and a trigger. The line block must be two data
-                          beats of zero at block address + 16 and + 32 and then the header
-                          beat, in INCR bursts of 16 bytes with every strobe set. The header
-                          words, LINE_DONE, LAST_FIRING and STATE.FRAME are computed from the
-                          Interface specification
-========================  ===================================================================
+Both simulations write every AXI write beat (address, data and strobes) to
+``beats.txt``. ``dv/gls/compare_beats.py`` then compares the two files beat
+by beat, and ``dv/gls/model_lines.py`` checks the data beats of the netlist's
+two data lines against the fixed-point twin of the reference model, which
+gives the integers that the specification's roundings produce. The target
+fails on a missing file, a line it cannot parse, a count other than 21 beats
+or any difference. The testbench itself carries its own copies of the port
+layouts and register addresses, because it is written for Icarus.
 
-STATE.IDLE and STATE.FIRING are the busy and idle indications that software
-sees, so they are read over APB. The AXI subordinate of the testbench accepts
-every request at once and answers each burst with OKAY.
+The simulation starts with every flip-flop and RAM at X, and both resets
+fall before the first clock edge. From the third ``pclk`` edge of the reset
+on, every ``clk`` edge checks that AW and W valid, B and R ready, AR valid
+and ``irq_o`` are 0 or 1, and that the AW fields, WSTRB and WLAST are known
+while their valid is high. Every ``pclk`` edge checks PREADY and PSLVERR. The
+block has no busy or idle pin. Software sees busy and idle as STATE.FIRING
+and STATE.IDLE, so they are checked on every read of STATE in the tests
+below (six reads, one of them during a firing), where an X fails the
+comparison.
 
-``make gls`` passes. The netlist has 185,705 standard cells and 14 RAM
-macros, no control output was unknown at any checked edge from the reset on,
-and all four tests passed. Icarus took about 20 minutes for the 6.5 us of
-simulated time on the shared machine.
+``pclk`` runs at 300 MHz with its edges 400 ps away from every ``clk`` edge.
+Zero-delay cell models resolve two clocks that rise in the same time step in
+either order, which the RTL does not, so with coincident edges a crossing
+could land one cycle apart in the two runs and move a trigger into another
+sample period.
 
-The testbench also compiles against the RTL in Verilator, where it passed
-with four random initial states. That run is not part of ``make gls``.
+=====================  ====================================================================
+Test                   Checks
+=====================  ====================================================================
+Reset from X           Control outputs known from the reset on
+Register map           Reset values of ID, CONFIG, CTRL, STATUS, IRQ_ENABLE, the counters,
+                       error captures and saturation counts, and STATE with IDLE clear
+                       during the compounding record sweep after the reset and set after
+                       it. The read-write fields with two patterns each (eight of the 64
+                       WINDOW entries). Byte strobes, a descriptor word, and PSLVERR with
+                       zero PRDATA for addresses that the proof build lacks
+Disabled trigger       A trigger with ENABLE clear sets TRIGGER_DISABLED, counts once,
+                       raises ``irq_o`` and clears with STATUS
+One firing             After a core reset alone, one descriptor, AFE strobes with zero
+                       samples, RF mode and a trigger. The line block must be two data
+                       beats of zero at block address + 16 and + 32 and then the header
+                       beat. The header words, LINE_DONE, LAST_FIRING and STATE.FRAME are
+                       computed from the Interface specification
+RF and IQ lines        Two firings of the pseudo-random test pattern, each 32 steps of
+                       both beams, so 128 samples in 16 data beats. The first line is RF
+                       with GAIN_SHIFT 3. The second is IQ at decimation 2 with an NCO and
+                       a low-pass filter, committed while the first line runs and triggered
+                       in the period after its last step. The testbench checks addresses,
+                       headers, STATUS, WINDOW_ERROR_COUNT, LAST_FIRING and STATE.FRAME,
+                       and that at least half of the samples are nonzero. The data beats
+                       are checked outside it, as above
+=====================  ====================================================================
+
+Every burst must be INCR with 16-byte beats, every strobe set and WLAST on
+the burst's last beat. The AXI subordinate of the testbench accepts every
+request at once and answers each burst with OKAY.
+
+The data lines need the delays to stay inside the proof build's 32-sample
+ring. The elements sit at -16, -8, 0 and 8 samples (pitch 8), beam 0 on the
+axis and beam 1 at 4 samples. With T0 = 0, T1 = dr = 0.5 and n0 = 24 every
+delay at step j lies between 12 + j and 23.3 + j samples, and L = 32 leaves
+about eight samples to each end of the ring. APERTURE_MIN = 0xFFF gives g =
+2^-8 (Interface specification, Apodization), so the pairs take window
+entries 29 to 33, which hold distinct weights. The periods of the two
+triggers go from the testbench's log to the model.

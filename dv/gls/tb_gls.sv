@@ -52,11 +52,11 @@ module tb_gls;
   localparam int StateIdle = 0;
   localparam int StateFiring = 1;
 
-  // pclk runs at 300 MHz, 400 ps off every clk edge. Zero-delay cell models
+  // pclk runs at the clk rate, 400 ps off every clk edge. Zero-delay cell models
   // resolve two clocks rising in the same time step in either order, while the RTL
   // does not, so we keep the edges apart to let both runs see the same crossings.
   localparam int ClkHalfPs = 833;
-  localparam int PclkHalfPs = 1666;
+  localparam int PclkHalfPs = 833;
   localparam int PclkOffsetPs = 400;
   localparam int ApbTimeout = 200;
 
