@@ -210,11 +210,13 @@ and STATE.IDLE, so they are checked on every read of STATE in the tests
 below (six reads, one of them during a firing), where an X fails the
 comparison.
 
-``pclk`` runs at 300 MHz with its edges 400 ps away from every ``clk`` edge.
-Zero-delay cell models resolve two clocks that rise in the same time step in
-either order, which the RTL does not, so with coincident edges a crossing
-could land one cycle apart in the two runs and move a trigger into another
-sample period.
+``pclk`` runs at the ``clk`` rate (600 MHz), with every edge 400 ps away from
+a ``clk`` edge. Zero-delay cell models resolve two clocks that rise in the
+same time step in either order, which the RTL does not, so with coincident
+edges a crossing could land one cycle apart in the two runs and move a
+trigger into another sample period. The fast ``pclk`` also shortens the
+netlist run, in which the APB accesses of the register test take a large
+share of the time.
 
 =====================  ====================================================================
 Test                   Checks
@@ -233,14 +235,15 @@ One firing             After a core reset alone, one descriptor, AFE strobes wit
                        beats of zero at block address + 16 and + 32 and then the header
                        beat. The header words, LINE_DONE, LAST_FIRING and STATE.FRAME are
                        computed from the Interface specification
-RF and IQ lines        Two firings of the pseudo-random test pattern, each 32 steps of
-                       both beams, so 128 samples in 16 data beats. The first line is RF
-                       with GAIN_SHIFT 3. The second is IQ at decimation 2 with an NCO and
-                       a low-pass filter, committed while the first line runs and triggered
-                       in the period after its last step. The testbench checks addresses,
-                       headers, STATUS, WINDOW_ERROR_COUNT, LAST_FIRING and STATE.FRAME,
-                       and that at least half of the samples are nonzero. The data beats
-                       are checked outside it, as above
+RF and IQ lines        Two firings of the pseudo-random test pattern, each of 32 steps on
+                       both beams and 8 data beats. The first line is RF with GAIN_SHIFT
+                       3 (64 samples). The second is IQ at decimation 2 with an NCO and a
+                       low-pass filter (16 depths), committed while the first line runs
+                       and triggered two periods after its last step. The testbench
+                       checks addresses, headers, STATUS, WINDOW_ERROR_COUNT, LAST_FIRING,
+                       STATE.FIRING during the first line and STATE.FRAME after both, and
+                       that at least half of the samples are nonzero. The data beats are
+                       checked outside it, as above
 =====================  ====================================================================
 
 Every burst must be INCR with 16-byte beats, every strobe set and WLAST on
@@ -255,3 +258,31 @@ about eight samples to each end of the ring. APERTURE_MIN = 0xFFF gives g =
 2^-8 (Interface specification, Apodization), so the pairs take window
 entries 29 to 33, which hold distinct weights. The periods of the two
 triggers go from the testbench's log to the model.
+
+Results of the last run:
+
+=======================================  ==================================================  ======================
+Figure                                   Result                                              Target
+=======================================  ==================================================  ======================
+Netlist of the proof build               182,470 standard cells and 17 RAM macros            ``make gls-synth``
+Tests on the netlist                     5 of 5 pass, no control output unknown at a         ``make gls-netlist``
+                                         checked edge
+AXI write beats, netlist against RTL     21 of 21 equal in address, data and strobes         ``make gls``
+Data beats against the reference model   16 of 16 equal, in the RTL run and in the netlist   ``make gls``
+                                         run
+Simulated time                           8.57 us                                             ``make gls-netlist``
+Wall time on the shared machine          synthesis 16.7 minutes, Icarus 0.7 minutes to       ``make gls``
+                                         compile and 19.3 minutes to simulate
+=======================================  ==================================================  ======================
+
+The synthesis time is that of a separate run of the same flow step, because
+the flow found its netlist up to date in the timed ``make gls``. The RTL run
+takes under a second. Its binary was also run by hand with three more random
+initial states (``+verilator+seed+2`` to ``4``), which gave the same 21
+beats. This is not part of ``make gls``.
+
+The data lines check every data beat of two lines exactly, but they cover
+RF and IQ output of the test pattern only. AFE samples other than zero, DC
+removal, the dead-element mask, compounding reads, AXI error responses and
+backpressure are not exercised at gate level, and the shipped builds (about
+435,000 and 881,000 cells) are not simulated as netlists.

@@ -515,9 +515,9 @@ module tb_gls;
   // Two lines of the pseudo-random test pattern, RF and then IQ
   // ---------------------------------------------------------------------------
 
-  // The netlist's data beats are compared outside the testbench with those of the
-  // same test on the RTL, so here we check framing, the headers and the status, and
-  // that the samples are known and mostly nonzero.
+  // The data beats are checked outside the testbench, against the same test on the
+  // RTL and against the reference model, so here we check framing, the headers and
+  // the status, and that the samples are known and mostly nonzero.
   //
   // Geometry: pitch 8 samples, so the elements sit at -16, -8, 0 and 8, beam 0 on
   // the axis and beam 1 at 4. T0 = 0, T1 = dr = 0.5 and n0 = 24 keep every delay
@@ -616,9 +616,8 @@ module tb_gls;
              nonzero, DataLineBeats * 8);
   endtask
 
-  // The IQ settings are written and committed while the RF line runs, and its
-  // trigger comes in the period after the RF line's last step, so the two lines
-  // share the output path for a while.
+  // The IQ settings are written and committed while the RF line runs, which keeps
+  // its own, and the IQ trigger comes two periods after the RF line's last step.
   task automatic data_firings();
     localparam int RfIndex = 2;
     localparam int IqIndex = 3;
