@@ -86,9 +86,10 @@ OpenROAD flow in `$FLOW_HOME` and prints its standard-cell count without the
 RAM macros, `make timing` times that netlist at the slow corner, and
 `make synth-unit UNIT=<module>` synthesizes and times one unit
 (Synthesis, section Units). `make pnr` places and routes units one at a time
-with the same flow at both corners, and `make gls` runs the synthesized
-netlist of the proof build from unknown values in Icarus with a register-map,
-a disabled-trigger and a one-firing test (Layout).
+with the same flow at both corners, and `make gls` runs one testbench on the
+RTL of the proof build and on its synthesized netlist, from unknown values in
+Icarus, and compares their AXI writes with each other and with the reference
+model (Layout).
 
 ## What works on main
 
@@ -128,7 +129,7 @@ a disabled-trigger and a one-firing test (Layout).
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines, 99.7 % of branches, 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
 | Layout of `ubf_axi_master` (11,043 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +414.7 / +899.3 ps, hold +27.6 / +35.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_axi_master` |
-| Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; register map, disabled trigger and one firing pass | `make gls` |
+| Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; register map, disabled trigger, one firing and RF and IQ data lines pass; 21 of 21 AXI write beats equal to the RTL run, 16 of 16 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 The proofs of `make formal` run on the proof build (4 channels, 2 beams,
 sixteen slots). Proved without a bound: each channel-beam pair is served
@@ -156,9 +157,9 @@ and run time.
   unit above 40,000 cells. One layout of 11,000 cells took two hours on the
   shared machine.
 - The gate-level test of `make gls` runs the proof build only (a shipped
-  build takes too long in Icarus), and its one-firing test has zero input
-  samples, so it checks the addresses, bursts, header and status of a line
-  but not its data.
+  build takes too long in Icarus). Its data lines use the test pattern in RF
+  and IQ mode, so AFE samples, DC removal, the dead-element mask, compounding
+  reads, AXI errors and backpressure are not run on the netlist.
 - The proof of no output loss is bounded at 24 cycles, which covers one line
   end to end but not two lines in the FIFO at once.
 - CI time on two cores was not measured. The run on eight cores used 147
