@@ -7,6 +7,14 @@ from pathlib import Path
 MACROS = ("fakeregfile_", "fakeram")
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+STAGES = (
+    ("Synth+fp", ("1_", "2_")),
+    ("Place", ("3_",)),
+    ("CTS", ("4_",)),
+    ("Grt", ("5_1_",)),
+    ("Drt", ("5_2_",)),
+    ("Finish", ("5_3_", "6_", "7_")),
+)
 
 
 class ReportError(Exception):
@@ -60,6 +68,31 @@ def drc_count(path):
     return count
 
 
+def stage_times(logs):
+    # Wall minutes per stage and the peak memory of any step, from each step's log
+    minutes = dict.fromkeys(title for title, _ in STAGES)
+    peak = 0
+    for log in sorted(logs.glob("*.log")):
+        if log.name.endswith(".tmp.log"):
+            raise ReportError(f"unfinished step {log}")
+        stage = next((title for title, prefixes in STAGES if log.name.startswith(prefixes)), None)
+        if stage is None:
+            raise ReportError(f"log of no stage: {log}")
+        text = log.read_text()
+        times = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+\.\d+)\[h:\]min:sec\..*"
+                           r"Peak memory: (\d+)KB\.$", text, re.M)
+        if not times:
+            raise ReportError(f"no elapsed time in {log}")
+        for hours, mins, secs, memory in times:
+            spent = int(hours or 0) * 60 + int(mins) + float(secs) / 60
+            minutes[stage] = (minutes[stage] or 0) + spent
+            peak = max(peak, int(memory))
+    missing = [title for title, value in minutes.items() if value is None]
+    if missing:
+        raise ReportError(f"no log in {logs} for {', '.join(missing)}")
+    return minutes, peak / 1024 / 1024
+
+
 def main():
     work = Path(sys.argv[1])
     units = sys.argv[2:]
@@ -86,6 +119,21 @@ def main():
         row = [unit, f"{cells:,}", str(macros)]
         row += [f"{slacks[c, k]:.1f}" for c in CORNERS for k in CHECKS]
         row += [str(drc), str(unrouted), "FAIL: " + ", ".join(problems) if problems else "pass"]
+        print("  ".join(f"{item:>10}" if i else f"{item:<20}" for i, item in enumerate(row)))
+
+    # Wall time in minutes per stage
+    print()
+    header = ("Unit",) + tuple(title for title, _ in STAGES) + ("Total", "Peak GB")
+    print("  ".join(f"{title:>10}" if i else f"{title:<20}" for i, title in enumerate(header)))
+    for unit in units:
+        try:
+            minutes, peak = stage_times(work / "logs" / "asap7" / unit / "base")
+        except ReportError as error:
+            print(f"{unit:<20}  FAIL: {error}")
+            failed = True
+            continue
+        row = [unit] + [f"{value:.0f}" for value in minutes.values()]
+        row += [f"{sum(minutes.values()):.0f}", f"{peak:.1f}"]
         print("  ".join(f"{item:>10}" if i else f"{item:<20}" for i, item in enumerate(row)))
 
     sys.exit(1 if failed else 0)

@@ -9,13 +9,28 @@ set pclk_period 1667
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Port delays are taken from the clock pin of one of the unit's own flip-flops.
+# The register across a port sits in a neighbouring unit on the same clock tree,
+# so after clock-tree synthesis it sees about the same insertion delay. Against
+# the ideal clock edge every registered input failed hold by the whole insertion
+# delay (about 120 to 160 ps), which no hold buffering of a real chip would need.
+proc unit_reference_pin {clock} {
+  foreach pin [all_registers -clock [get_clocks $clock] -edge_triggered -clock_pins] {
+    if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      return $pin
+    }
+  }
+  error "no flip-flop of $clock to time the ports from"
+}
+set clk_reference [unit_reference_pin clk]
+
 # Unit ports
 set unit_inputs [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
-set_input_delay -max [expr $clk_period * 0.2] -clock clk $unit_inputs
-set_input_delay -min [expr $clk_period * 0.05] -clock clk $unit_inputs
-set_output_delay -max [expr $clk_period * 0.2] -clock clk $unit_outputs
-set_output_delay -min [expr $clk_period * 0.05] -clock clk $unit_outputs
+set_input_delay -max [expr $clk_period * 0.2] -clock clk -reference_pin $clk_reference $unit_inputs
+set_input_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $clk_reference $unit_inputs
+set_output_delay -max [expr $clk_period * 0.2] -clock clk -reference_pin $clk_reference $unit_outputs
+set_output_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $clk_reference $unit_outputs
 
 # APB side, where the unit has one
 if {[llength [get_ports -quiet pclk]] > 0} {
@@ -26,10 +41,11 @@ if {[llength [get_ports -quiet pclk]] > 0} {
   # is held stable while its request is open.
   set_clock_groups -asynchronous -group {clk} -group {pclk}
 
+  set pclk_reference [unit_reference_pin pclk]
   set apb_inputs [get_ports {apb_req_i* presetn}]
   set apb_outputs [get_ports {apb_resp_o*}]
-  set_input_delay -max [expr $pclk_period * 0.2] -clock pclk $apb_inputs
-  set_input_delay -min [expr $pclk_period * 0.05] -clock pclk $apb_inputs
-  set_output_delay -max [expr $pclk_period * 0.2] -clock pclk $apb_outputs
-  set_output_delay -min [expr $pclk_period * 0.05] -clock pclk $apb_outputs
+  set_input_delay -max [expr $pclk_period * 0.2] -clock pclk -reference_pin $pclk_reference $apb_inputs
+  set_input_delay -min [expr $pclk_period * 0.05] -clock pclk -reference_pin $pclk_reference $apb_inputs
+  set_output_delay -max [expr $pclk_period * 0.2] -clock pclk -reference_pin $pclk_reference $apb_outputs
+  set_output_delay -min [expr $pclk_period * 0.05] -clock pclk -reference_pin $pclk_reference $apb_outputs
 }
