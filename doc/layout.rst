@@ -8,11 +8,10 @@ block of its own, with its ports as pins on the block edge. The whole design
 is not laid out, because the large build is 1.2 million cells and the flow
 needs about an hour for 30,000 cells and 18 GB for 60,000.
 
-Every unit under 40,000 cells in the large build is laid out whole, at
-``Cfg = UBF_LARGE``. A unit above that is to be laid out at a reduced size of
-its own parameters, through a harness in ``syn/pnr`` that sets them. The
-ingress is the only such unit, and it has not been run yet (see Units not laid
-out below).
+Every unit of the large build is under 40,000 cells (the largest, the IQ
+demodulator, has 27,237 in the whole-design synthesis of the Synthesis
+document), so every unit is laid out whole at ``Cfg = UBF_LARGE`` and no
+reduced-size harness is needed.
 
 Running the flow
 ----------------
@@ -52,7 +51,16 @@ Setting                                     Value
 ``GDS_ALLOW_EMPTY``                         ``fake.*``, because the RAM macros have no layout
 ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``    the macros of ``UBF_MACROS``
 ``CORE_UTILIZATION``, ``PLACE_DENSITY``     40 %, 0.5
+``DETAILED_ROUTE_ARGS``                     the flow's own router arguments and ``-no_pin_access``
 ==========================================  ===============================================================
+
+The global route step computes pin access and stores the access points in the
+database, and the detailed router computes them once more unless it is given
+``-no_pin_access``. On ``ubf_channel_sum`` each of the two took 10 minutes of
+a run of about 100. The flag only skips the repeat. We checked that on the
+flow's own ASAP7 ``gcd`` design, where the router with and without it gave the
+same violations after every pass (63, 9, 8 and 0), the same wire length
+(758 um) and the same via count (2,982).
 
 A unit can carry its own settings in ``syn/pnr/<unit>.mk`` and its own
 harness in ``syn/pnr/<unit>.sv``. ``ubf_register_block`` is such a harness. It
@@ -71,6 +79,7 @@ Constraint                          Value
 ``pclk``                            1,667 ps, asynchronous to ``clk``
 Input delay, every input            333 ps maximum, 83 ps minimum, of the port's own clock
 Output delay, every output          333 ps maximum, 83 ps minimum, of the port's own clock
+Reference of the port delays        the clock pin of the first flip-flop of the port's clock
 ``rst_n``, ``presetn``              timed as inputs, with recovery and removal checks
 Clocks                              propagated after clock-tree synthesis
 ==================================  ===========================================================
@@ -81,6 +90,23 @@ bounds every APB clock up to 600 MHz. Input and output delays are 20 % and 5 %
 of the period. A port then stands for a register in the neighbouring unit
 with 80 % of the cycle left inside this one, and the minimum delay keeps a
 hold check on every port.
+
+The port delays are counted from the clock as it arrives at one flip-flop of
+the unit (``-reference_pin``), not from the ideal clock edge. The register
+across a port sits on the same clock tree in the chip, so it is clocked with
+about the same insertion delay as the registers inside the unit. Counted from
+the ideal edge, every input that goes straight into a register or a RAM macro
+failed hold after clock-tree synthesis by the whole insertion delay. In
+``ubf_channel_sum`` 1,243 endpoints missed hold by up to 124 ps, and the
+flow's hold repair stopped at its buffer limit after 1,848 buffers with
+-108 ps left. ``ubf_lane`` missed by up to 156 ps at the address of its pair
+RAM, which comes straight from ``delay_bcast_i``. Before clock-tree synthesis
+both have positive hold slack at every port. The same reference also takes
+the insertion delay off the launch of every output, which the ideal edge
+charged against its setup. Before clock-tree synthesis the reference changes
+nothing. After it, a port's checks carry the skew between the reference
+flip-flop and the register at the port, which the flow's clock-tree skew
+report bounds.
 
 The only timing exception is the clock group:
 

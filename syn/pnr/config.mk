@@ -17,5 +17,10 @@ UBF_MACROS += fakeram7_256x256
 export ADDITIONAL_LEFS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# The router's stock arguments, plus -no_pin_access. Global routing has already
+# computed pin access and stored the access points in the database, and the
+# router would otherwise compute them again (10 minutes for 9,000 cells).
+export DETAILED_ROUTE_ARGS = -droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -no_pin_access
+
 # Per-unit overrides
 -include $(UBF_ROOT)/syn/pnr/$(UNIT).mk
