@@ -8,10 +8,10 @@ block of its own, with its ports as pins on the block edge. The whole design
 is not laid out, because the large build is 1.2 million cells and the flow
 needs about an hour for 30,000 cells and 18 GB for 60,000.
 
-Every unit of the large build is under 40,000 cells (the largest, the IQ
-demodulator, has 27,237 in the whole-design synthesis of the Synthesis
-document), so every unit is laid out whole at ``Cfg = UBF_LARGE`` and no
-reduced-size harness is needed.
+Every unit of the large build is under 40,000 cells in the unit synthesis of
+the Synthesis document (the largest, the IQ demodulator, has 30,126), so
+every unit is laid out whole at ``Cfg = UBF_LARGE`` and no reduced-size
+harness is needed.
 
 Running the flow
 ----------------
@@ -125,64 +125,63 @@ Results
 ``make pnr`` prints one row per unit with the synthesized standard cells
 without macros (as in the Synthesis document), the macros, the worst setup
 and hold slack at each corner after routing with parasitics from OpenRCX, the
-router's DRC count and the unrouted nets.
+router's DRC count and the unrouted nets. A second table gives the wall time
+of each stage in minutes and the peak memory of any step.
 
-One unit has been through the flow so far, on a machine shared with other
-jobs. ``make pnr PNR_UNITS=ubf_axi_master`` prints:
+Each unit was run with ``make pnr-unit UNIT=<module>`` in a copy of its own,
+two at a time with two threads each, on a machine whose load average stayed
+between 10 and 30 on eight cores. The tables are the output of ``make pnr``
+for those units (``scripts/pnr_report.py`` over each run's reports):
 
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 Unit                   Cells     Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 ``ubf_axi_master``     11,043    0       414.7     27.6     899.3     35.7     0    0         pass
+``ubf_channel_sum``    7,025     0       478.1     57.0     1,126.0   24.4     0    0         pass
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 
-Slack is in picoseconds. The AXI master meets every pass criterion at both
-corners with no timing exception of its own. The 11,043 cells are those of the
-present recipe, against 6,147 in the unit table of the Synthesis document,
-which was measured with the previous one. The block is 64 x 64 um and ends at
-45 % utilization. The run took two hours, as follows:
+Slack is in picoseconds. Every unit in the table meets every pass criterion at
+both corners, with no timing exception of its own. The AXI master was run
+before the port delays were given their reference flip-flop and before the
+router skipped its second pin access, and it has not been run again.
 
-==============================  ==========  ===================================================
-Stage                           Time        Notes
-==============================  ==========  ===================================================
-Synthesis and floorplan         1 min
-Placement                       7 min
-Clock tree                      3 min
-Global route                    28 min      19 min of it in pin access
-Detailed route                  81 min      2,071, 126, 35 and 0 violations after the first
-                                            four passes, 4.7 GB peak
-Fill, extraction and reports    2 min
-==============================  ==========  ===================================================
+=====================  ========  =====  ===  ===  ===  ======  =====  =======
+Unit                   Synth+fp  Place  CTS  Grt  Drt  Finish  Total  Peak GB
+=====================  ========  =====  ===  ===  ===  ======  =====  =======
+``ubf_axi_master``     1         7      3    28   81   2       122    4.7
+``ubf_channel_sum``    3         9      3    12   42   2       70     3.3
+=====================  ========  =====  ===  ===  ===  ======  =====  =======
 
-Detailed routing dominates, and pin access alone took 19 minutes, with the
-machine's cores shared among several jobs. Scaled by cell count, which is
-only an estimate, the 30,000-cell IQ demodulator would take about six hours
-at the same load.
+Detailed routing takes most of every run. In ``ubf_channel_sum`` (a 57 x 57 um
+block at 46 % utilization) it spent 11 minutes on the repeated pin access,
+16 minutes on the first pass (1,418 violations) and 11 on the second (89),
+and the four passes after that took 4 minutes. The first two passes route
+nearly every net, so their time follows the size of the unit and the load of
+the machine. Pin access took 10 minutes in global routing for 144 distinct
+cell placements and 9,236 instances, and it is now done only there.
+Without the repeat, the same run would take about 60 minutes.
 
 Units not laid out
 ------------------
 
-The lane, the ingress, the compounding engine, the delay initialization and
-the beam geometry are being redesigned, so their present RTL was not laid
-out. The ingress is the one unit above 40,000 cells (54,251 in the unit
-synthesis table) and will need a harness at a reduced channel count.
+Two layouts at a time was what the shared machine allowed, and each takes one
+to two hours, so the units below have not been through the flow yet. Their
+cells are those of the unit synthesis in the Synthesis document.
 
-The cell counts are those of the unit table of the Synthesis document.
-
-========================  ==============  =================================================
-Unit                      Cells (large)   Status
-========================  ==============  =================================================
-``ubf_lane``              29,012          Not run, being redesigned
-``ubf_ingress``           54,251          Not run, being redesigned, above 40,000 cells
-``ubf_compound``          not measured    Not run, being redesigned
-``ubf_delay_init``        31,683          Not run, being redesigned
-``ubf_beam_geometry``     22,305          Not run, being redesigned
-``ubf_channel_sum``       7,025           Running when this was written
-``ubf_output_writer``     13,038          Queued
-``ubf_register_block``    22,102          Queued, ``ubf_regs`` with ``ubf_apb_bridge``
-``ubf_sequencer``         22,190          Queued
-``ubf_iq_demod``          30,126          Queued
-========================  ==============  =================================================
+========================  ======  =========================================================
+Unit                      Cells   Status
+========================  ======  =========================================================
+``ubf_lane``              10,939  Routing when this was written
+``ubf_ingress``           24,851  Running when this was written, with the test pattern's
+                                  change of its impulse frame
+``ubf_iq_demod``          30,126  Not run
+``ubf_sequencer``         24,833  Not run
+``ubf_delay_init``        20,935  Not run
+``ubf_register_block``    18,468  Not run (``ubf_apb_bridge`` with ``ubf_regs``)
+``ubf_beam_geometry``     13,489  Not run. It misses setup by 69 ps in unit synthesis
+``ubf_output_writer``     13,038  Not run
+``ubf_compound``          12,210  Not run
+========================  ======  =========================================================
 
 Known limits
 ------------

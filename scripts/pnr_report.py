@@ -13,7 +13,7 @@ STAGES = (
     ("CTS", ("4_",)),
     ("Grt", ("5_1_",)),
     ("Drt", ("5_2_",)),
-    ("Finish", ("5_3_", "6_", "7_")),
+    ("Finish", ("5_3_", "6_")),
 )
 
 
@@ -73,6 +73,9 @@ def stage_times(logs):
     minutes = dict.fromkeys(title for title, _ in STAGES)
     peak = 0
     for log in sorted(logs.glob("*.log")):
+        # The corner report runs outside the flow's timed steps
+        if log.name.startswith("7_corners"):
+            continue
         if log.name.endswith(".tmp.log"):
             raise ReportError(f"unfinished step {log}")
         stage = next((title for title, prefixes in STAGES if log.name.startswith(prefixes)), None)
