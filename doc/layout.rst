@@ -143,13 +143,24 @@ Unit                   Cells     Macros  WC setup  WC hold  BC setup  BC hold  D
 Slack is in picoseconds. Every unit in the table meets every pass criterion at
 both corners, with no timing exception of its own. The AXI master was run
 before the port delays were given their reference flip-flop and before the
-router skipped its second pin access, and it has not been run again.
+router skipped its second pin access, and it has not been run again. The
+lane and the channel sum were run with the reference flip-flop but still with
+the second pin access.
+
+The lane is the unit that repeats 64 times. It is a 80 x 80 um block with two
+``fakeregfile_128x64`` (sample rings) and four ``fakeregfile_32x46`` (pair
+state and window table) at 42 % utilization. Its worst setup path at WC runs
+from the port ``lane_ctx_i`` to ``u_delay_engine/delta_q`` (+141.5 ps). Its
+worst hold path at BC runs from ``u_delay_engine/write_term_q`` to the write
+data of the pair state RAM (+4.4 ps). That RAM's library asks for 50 ps of
+hold, and clock-tree synthesis inserted 116 hold buffers for it.
 
 =====================  ========  =====  ===  ===  ===  ======  =====  =======
 Unit                   Synth+fp  Place  CTS  Grt  Drt  Finish  Total  Peak GB
 =====================  ========  =====  ===  ===  ===  ======  =====  =======
 ``ubf_axi_master``     1         7      3    28   81   2       122    4.7
 ``ubf_channel_sum``    3         9      3    12   42   2       70     3.3
+``ubf_lane``           6         14     3    10   50   3       86     4.3
 =====================  ========  =====  ===  ===  ===  ======  =====  =======
 
 Detailed routing takes most of every run. In ``ubf_channel_sum`` (a 57 x 57 um
@@ -159,7 +170,9 @@ and the four passes after that took 4 minutes. The first two passes route
 nearly every net, so their time follows the size of the unit and the load of
 the machine. Pin access took 10 minutes in global routing for 144 distinct
 cell placements and 9,236 instances, and it is now done only there.
-Without the repeat, the same run would take about 60 minutes.
+Without the repeat, the same run would take about 60 minutes. The lane
+spent 9 minutes on the repeat, then 21, 14, 4 and 2 minutes on passes with
+2,112, 213, 110 and 0 violations.
 
 Units not laid out
 ------------------
@@ -171,7 +184,6 @@ cells are those of the unit synthesis in the Synthesis document.
 ========================  ======  =========================================================
 Unit                      Cells   Status
 ========================  ======  =========================================================
-``ubf_lane``              10,939  Routing when this was written
 ``ubf_ingress``           24,851  Running when this was written, with the test pattern's
                                   change of its impulse frame
 ``ubf_iq_demod``          30,126  Not run
