@@ -138,6 +138,7 @@ Unit                   Cells     Macros  WC setup  WC hold  BC setup  BC hold  D
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 ``ubf_axi_master``     11,043    0       414.7     27.6     899.3     35.7     0    0         pass
 ``ubf_channel_sum``    7,025     0       478.1     57.0     1,126.0   24.4     0    0         pass
+``ubf_lane``           10,939    6       141.5     60.5     791.9     4.4      0    0         pass
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 
 Slack is in picoseconds. Every unit in the table meets every pass criterion at
@@ -147,7 +148,7 @@ router skipped its second pin access, and it has not been run again. The
 lane and the channel sum were run with the reference flip-flop but still with
 the second pin access.
 
-The lane is the unit that repeats 64 times. It is a 80 x 80 um block with two
+The lane is the unit that repeats 64 times. It is an 80 x 80 um block with two
 ``fakeregfile_128x64`` (sample rings) and four ``fakeregfile_32x46`` (pair
 state and window table) at 42 % utilization. Its worst setup path at WC runs
 from the port ``lane_ctx_i`` to ``u_delay_engine/delta_q`` (+141.5 ps). Its
@@ -192,7 +193,8 @@ Unit                      Cells   Status
 ``ubf_register_block``    18,468  Not run (``ubf_apb_bridge`` with ``ubf_regs``)
 ``ubf_beam_geometry``     13,489  Not run. It misses setup by 69 ps in unit synthesis
 ``ubf_output_writer``     13,038  Not run
-``ubf_compound``          12,210  Not run
+``ubf_compound``          12,210  Running when this was written, with the run number in
+                                  its line record
 ========================  ======  =========================================================
 
 Known limits
