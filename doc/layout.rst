@@ -63,9 +63,9 @@ same violations after every pass (63, 9, 8 and 0), the same wire length
 (758 um) and the same via count (2,982).
 
 A unit can carry its own settings in ``syn/pnr/<unit>.mk`` and its own
-harness in ``syn/pnr/<unit>.sv``. ``ubf_register_block`` is such a harness. It
-holds ``ubf_apb_bridge`` and ``ubf_regs`` connected as in ``ubf_top``, so the
-APB side and the register file are laid out together.
+harness in ``syn/pnr/<unit>.sv``, but no unit needs either at present. The APB
+side and the register file are laid out together as ``ubf_register_block``,
+the RTL module that holds ``ubf_apb_bridge`` and ``ubf_regs``.
 
 Constraints
 -----------
@@ -146,7 +146,8 @@ both corners, with no timing exception of its own. The AXI master was run
 before the port delays were given their reference flip-flop and before the
 router skipped its second pin access, and it has not been run again. The
 lane and the channel sum were run with the reference flip-flop but still with
-the second pin access.
+the second pin access. The ingress and the compounding engine are the first
+runs without it.
 
 The lane is the unit that repeats 64 times. It is an 80 x 80 um block with two
 ``fakeregfile_128x64`` (sample rings) and four ``fakeregfile_32x46`` (pair

@@ -11,8 +11,8 @@ PYTHON ?= python3
 # Placement and routing, one unit at a time: make pnr, or make pnr-unit UNIT=name
 # ---------------------------------------------------------------------------
 
-PNR_UNITS ?= ubf_axi_master ubf_channel_sum ubf_output_writer ubf_register_block ubf_sequencer \
-	ubf_iq_demod
+PNR_UNITS ?= ubf_lane ubf_channel_sum ubf_axi_master ubf_compound ubf_output_writer ubf_beam_geometry \
+	ubf_register_block ubf_delay_init ubf_sequencer ubf_ingress ubf_iq_demod
 PNR_JOBS ?= 2
 PNR_WORK := $(abspath $(BUILD))/pnr
 PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
