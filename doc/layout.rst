@@ -8,11 +8,10 @@ block of its own, with its ports as pins on the block edge. The whole design
 is not laid out, because the large build is 1.2 million cells and the flow
 needs about an hour for 30,000 cells and 18 GB for 60,000.
 
-Every unit under 40,000 cells in the large build is laid out whole, at
-``Cfg = UBF_LARGE``. A unit above that is to be laid out at a reduced size of
-its own parameters, through a harness in ``syn/pnr`` that sets them. The
-ingress is the only such unit, and it has not been run yet (see Units not laid
-out below).
+Every unit of the large build is under 40,000 cells in the unit synthesis of
+the Synthesis document (the largest, the IQ demodulator, has 30,126), so
+every unit is laid out whole at ``Cfg = UBF_LARGE`` and no reduced-size
+harness is needed.
 
 Running the flow
 ----------------
@@ -52,12 +51,21 @@ Setting                                     Value
 ``GDS_ALLOW_EMPTY``                         ``fake.*``, because the RAM macros have no layout
 ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``    the macros of ``UBF_MACROS``
 ``CORE_UTILIZATION``, ``PLACE_DENSITY``     40 %, 0.5
+``DETAILED_ROUTE_ARGS``                     the flow's own router arguments and ``-no_pin_access``
 ==========================================  ===============================================================
 
+The global route step computes pin access and stores the access points in the
+database, and the detailed router computes them once more unless it is given
+``-no_pin_access``. On ``ubf_channel_sum`` each of the two took 10 minutes of
+a run of about 100. The flag only skips the repeat. We checked that on the
+flow's own ASAP7 ``gcd`` design, where the router with and without it gave the
+same violations after every pass (63, 9, 8 and 0), the same wire length
+(758 um) and the same via count (2,982).
+
 A unit can carry its own settings in ``syn/pnr/<unit>.mk`` and its own
-harness in ``syn/pnr/<unit>.sv``. No unit has one at present. The APB side
-and the register file are laid out together as ``ubf_register_block``, the
-RTL module that ``ubf_top`` instantiates for them.
+harness in ``syn/pnr/<unit>.sv``, but no unit needs either at present. The APB
+side and the register file are laid out together as ``ubf_register_block``,
+the RTL module that holds ``ubf_apb_bridge`` and ``ubf_regs``.
 
 Constraints
 -----------
@@ -71,6 +79,7 @@ Constraint                          Value
 ``pclk``                            1,667 ps, asynchronous to ``clk``
 Input delay, every input            333 ps maximum, 83 ps minimum, of the port's own clock
 Output delay, every output          333 ps maximum, 83 ps minimum, of the port's own clock
+Reference of the port delays        the clock pin of the first flip-flop of the port's clock
 ``rst_n``, ``presetn``              timed as inputs, with recovery and removal checks
 Clocks                              propagated after clock-tree synthesis
 ==================================  ===========================================================
@@ -81,6 +90,23 @@ bounds every APB clock up to 600 MHz. Input and output delays are 20 % and 5 %
 of the period. A port then stands for a register in the neighbouring unit
 with 80 % of the cycle left inside this one, and the minimum delay keeps a
 hold check on every port.
+
+The port delays are counted from the clock as it arrives at one flip-flop of
+the unit (``-reference_pin``), not from the ideal clock edge. The register
+across a port sits on the same clock tree in the chip, so it is clocked with
+about the same insertion delay as the registers inside the unit. Counted from
+the ideal edge, every input that goes straight into a register or a RAM macro
+failed hold after clock-tree synthesis by the whole insertion delay. In
+``ubf_channel_sum`` 1,243 endpoints missed hold by up to 124 ps, and the
+flow's hold repair stopped at its buffer limit after 1,848 buffers with
+-108 ps left. ``ubf_lane`` missed by up to 156 ps at the address of its pair
+RAM, which comes straight from ``delay_bcast_i``. Before clock-tree synthesis
+both have positive hold slack at every port. The same reference also takes
+the insertion delay off the launch of every output, which the ideal edge
+charged against its setup. Before clock-tree synthesis the reference changes
+nothing. After it, a port's checks carry the skew between the reference
+flip-flop and the register at the port, which the flow's clock-tree skew
+report bounds.
 
 The only timing exception is the clock group:
 
@@ -99,66 +125,78 @@ Results
 ``make pnr`` prints one row per unit with the synthesized standard cells
 without macros (as in the Synthesis document), the macros, the worst setup
 and hold slack at each corner after routing with parasitics from OpenRCX, the
-router's DRC count and the unrouted nets.
+router's DRC count and the unrouted nets. A second table gives the wall time
+of each stage in minutes and the peak memory of any step.
 
-One unit has been through the flow so far, on a machine shared with other
-jobs. ``make pnr PNR_UNITS=ubf_axi_master`` prints:
+Each unit was run with ``make pnr-unit UNIT=<module>`` in a copy of its own,
+two at a time with two threads each, on a machine whose load average stayed
+between 10 and 30 on eight cores. The tables are the output of ``make pnr``
+for those units (``scripts/pnr_report.py`` over each run's reports):
 
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 Unit                   Cells     Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 ``ubf_axi_master``     11,043    0       414.7     27.6     899.3     35.7     0    0         pass
+``ubf_channel_sum``    7,025     0       478.1     57.0     1,126.0   24.4     0    0         pass
+``ubf_lane``           10,939    6       141.5     60.5     791.9     4.4      0    0         pass
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 
-Slack is in picoseconds. The AXI master meets every pass criterion at both
-corners with no timing exception of its own. The 11,043 cells are those of the
-present recipe, against 6,147 in the unit table of the Synthesis document,
-which was measured with the previous one. The block is 64 x 64 um and ends at
-45 % utilization. The run took two hours, as follows:
+Slack is in picoseconds. Every unit in the table meets every pass criterion at
+both corners, with no timing exception of its own. The AXI master was run
+before the port delays were given their reference flip-flop and before the
+router skipped its second pin access, and it has not been run again. The
+lane and the channel sum were run with the reference flip-flop but still with
+the second pin access. The ingress and the compounding engine are the first
+runs without it.
 
-==============================  ==========  ===================================================
-Stage                           Time        Notes
-==============================  ==========  ===================================================
-Synthesis and floorplan         1 min
-Placement                       7 min
-Clock tree                      3 min
-Global route                    28 min      19 min of it in pin access
-Detailed route                  81 min      2,071, 126, 35 and 0 violations after the first
-                                            four passes, 4.7 GB peak
-Fill, extraction and reports    2 min
-==============================  ==========  ===================================================
+The lane is the unit that repeats 64 times. It is an 80 x 80 um block with two
+``fakeregfile_128x64`` (sample rings) and four ``fakeregfile_32x46`` (pair
+state and window table) at 42 % utilization. Its worst setup path at WC runs
+from the port ``lane_ctx_i`` to ``u_delay_engine/delta_q`` (+141.5 ps). Its
+worst hold path at BC runs from ``u_delay_engine/write_term_q`` to the write
+data of the pair state RAM (+4.4 ps). That RAM's library asks for 50 ps of
+hold, and clock-tree synthesis inserted 116 hold buffers for it.
 
-Detailed routing dominates, and pin access alone took 19 minutes, with the
-machine's cores shared among several jobs. Scaled by cell count, which is
-only an estimate, the 30,000-cell IQ demodulator would take about six hours
-at the same load.
+=====================  ========  =====  ===  ===  ===  ======  =====  =======
+Unit                   Synth+fp  Place  CTS  Grt  Drt  Finish  Total  Peak GB
+=====================  ========  =====  ===  ===  ===  ======  =====  =======
+``ubf_axi_master``     1         7      3    28   81   2       122    4.7
+``ubf_channel_sum``    3         9      3    12   42   2       70     3.3
+``ubf_lane``           6         14     3    10   50   3       86     4.3
+=====================  ========  =====  ===  ===  ===  ======  =====  =======
+
+Detailed routing takes most of every run. In ``ubf_channel_sum`` (a 57 x 57 um
+block at 46 % utilization) it spent 11 minutes on the repeated pin access,
+16 minutes on the first pass (1,418 violations) and 11 on the second (89),
+and the four passes after that took 4 minutes. The first two passes route
+nearly every net, so their time follows the size of the unit and the load of
+the machine. Pin access took 10 minutes in global routing for 144 distinct
+cell placements and 9,236 instances, and it is now done only there.
+Without the repeat, the same run would take about 60 minutes. The lane
+spent 9 minutes on the repeat, then 21, 14, 4 and 2 minutes on passes with
+2,112, 213, 110 and 0 violations.
 
 Units not laid out
 ------------------
 
-The lane, the ingress, the compounding engine, the delay initialization and
-the beam geometry are being redesigned, so their present RTL was not laid
-out. The ingress is the one unit above 40,000 cells (54,251 in the unit
-synthesis table) and will need a harness at a reduced channel count.
+Two layouts at a time was what the shared machine allowed, and each takes one
+to two hours, so the units below have not been through the flow yet. Their
+cells are those of the unit synthesis in the Synthesis document.
 
-The cell counts are those of the unit table of the Synthesis document,
-except ``ubf_register_block``, whose count is from ``make synth-unit
-UNIT=ubf_register_block`` (worst slack 650 ps before placement).
-
-========================  ==============  =================================================
-Unit                      Cells (large)   Status
-========================  ==============  =================================================
-``ubf_lane``              29,012          Not run, being redesigned
-``ubf_ingress``           54,251          Not run, being redesigned, above 40,000 cells
-``ubf_compound``          not measured    Not run, being redesigned
-``ubf_delay_init``        31,683          Not run, being redesigned
-``ubf_beam_geometry``     22,305          Not run, being redesigned
-``ubf_channel_sum``       7,025           Running when this was written
-``ubf_output_writer``     13,038          Queued
-``ubf_register_block``    18,468          Queued, ``ubf_regs`` with ``ubf_apb_bridge``
-``ubf_sequencer``         22,190          Queued
-``ubf_iq_demod``          30,126          Queued
-========================  ==============  =================================================
+========================  ======  =========================================================
+Unit                      Cells   Status
+========================  ======  =========================================================
+``ubf_ingress``           24,851  Running when this was written, with the test pattern's
+                                  change of its impulse frame
+``ubf_iq_demod``          30,126  Not run
+``ubf_sequencer``         24,833  Not run
+``ubf_delay_init``        20,935  Not run
+``ubf_register_block``    18,468  Not run (``ubf_apb_bridge`` with ``ubf_regs``)
+``ubf_beam_geometry``     13,489  Not run. It misses setup by 69 ps in unit synthesis
+``ubf_output_writer``     13,038  Not run
+``ubf_compound``          12,210  Running when this was written, with the run number in
+                                  its line record
+========================  ======  =========================================================
 
 Known limits
 ------------
