@@ -21,7 +21,8 @@ Target                             Result
 =================================  ===========================================================
 ``make pnr``                       Every unit of ``PNR_UNITS`` in turn, then the result table
 ``make pnr-unit UNIT=<module>``    One unit through the whole flow and the corner timing
-``make gls``                       The proof build's netlist in Icarus, from X, with one test
+``make gls``                       The proof build's testbench on the RTL and on its netlist in
+                                   Icarus from X, with the AXI writes compared
 =================================  ===========================================================
 
 All three run outside CI. A unit runs with two threads by default

@@ -129,6 +129,8 @@ model (Layout).
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines, 99.7 % of branches, 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
 | Layout of `ubf_axi_master` (11,043 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +414.7 / +899.3 ps, hold +27.6 / +35.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_axi_master` |
+| Layout of `ubf_lane` (10,939 cells, 6 RAM macros) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +141.5 / +791.9 ps, hold +60.5 / +4.4 ps (WC / BC) | `make pnr PNR_UNITS=ubf_lane` |
+| Layout of `ubf_channel_sum` (7,025 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +478.1 / +1,126.0 ps, hold +57.0 / +24.4 ps (WC / BC) | `make pnr PNR_UNITS=ubf_channel_sum` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; register map, disabled trigger, one firing and RF and IQ data lines pass; 21 of 21 AXI write beats equal to the RTL run, 16 of 16 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 The proofs of `make formal` run on the proof build (4 channels, 2 beams,
@@ -149,13 +151,14 @@ and run time.
   the apodization 1,858 against 1,800 and the interpolator 1,821 against
   1,800. The whole large build is within the 900,000-cell target (Measured
   results).
-- Layout: only `ubf_axi_master` has passed `make pnr`. The other units under
-  40,000 cells (the lane, the ingress, the IQ demodulator, the delay
-  initialization, the beam geometry, the sequencer, the registers with the
-  APB bridge, the output writer, the compounding engine, the channel sum)
-  have not been laid out, and no reduced-size configuration exists for a
-  unit above 40,000 cells. One layout of 11,000 cells took two hours on the
-  shared machine.
+- Layout: `ubf_axi_master`, `ubf_lane` and `ubf_channel_sum` pass `make pnr`
+  (the AXI master with the port delays of the ideal clock edge, the other two
+  with port delays from the clock pin of one of the unit's own flip-flops,
+  Layout, section Constraints). The ingress and the compounding engine were
+  still in the flow, and the IQ demodulator, the sequencer, the delay
+  initialization, the register block, the beam geometry and the output writer
+  have not been laid out. Every unit is under 40,000 cells, so all are laid
+  out whole. A layout takes one to two hours on the shared machine.
 - The gate-level test of `make gls` runs the proof build only (a shipped
   build takes too long in Icarus). Its data lines use the test pattern in RF
   and IQ mode, so AFE samples, DC removal, the dead-element mask, compounding
