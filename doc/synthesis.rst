@@ -97,32 +97,32 @@ the netlist.
 The design total in ``synth_stat.txt`` counts every module once per instance,
 so the lane's cells are counted 64 times, and ``scripts/synth_cells.py``
 prints that total without the RAM macros. Both builds were run with ``make
-synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>`` on the RTL
-with the test pattern's impulse fix, before the register block, the
-compounding record's run number and the frame-gap bit were added (the
-compounding engine alone grew by 585 cells with the run number, see its unit
-row below):
+synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``. The large
+build was run on the present RTL. The small build's row is from the RTL with
+the test pattern's impulse fix but before the register block, the compounding
+record's run number and ``frame_gap`` were added (the compounding engine alone
+grew by about 450 cells with them, see its unit row below):
 
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    882,261          424     +11               0           17 min, two threads
+Large    882,939          424     +51               0           26 min, two threads
 Small    356,313          163     +48               0           20 min, two threads
 =======  ===============  ======  ================  ==========  ==============================
 
-In the large build the lane has 10,880 standard cells, so the 64 lanes make
-696,320 of the total and the rest of the block 185,941. The
-largest parts of the rest are the ingress (23,307), the sequencer (20,604),
-the register file (17,738), the IQ demodulator with its filter (27,237), the
-delay initialization (14,102 with its two multipliers at 6,838 more), the
-compounding engine (11,132), the AXI master (11,048), the output writer
-(10,207) and the beam geometry (8,853 with 5,314 in its two multipliers).
+In the large build the lane has 10,871 standard cells, so the 64 lanes make
+695,744 of the total and the rest of the block 187,195. The largest parts of
+the rest are the IQ demodulator with its filter (27,254), the ingress
+(23,310), the sequencer (20,681), the register file (18,299), the delay
+initialization (14,109 with its two multipliers at 6,838 more), the
+compounding engine (11,666), the AXI master (11,055), the output writer
+(10,265) and the beam geometry (8,823 with 5,314 in its two multipliers).
 The lane register groups take 1,298 cells each, 10,384 for all eight. They
 grew by 556 cells each, because they now hold the frame samples from one
 frame to the next (the ingress drives them for one cycle only) and carry the
 delayed broadcast copies of the centred delay search.
 
-The large build is within its 900,000 cells, with 17,739 to spare.
+The large build is within its 900,000 cells, with 17,061 to spare.
 
 Lane distribution
 ~~~~~~~~~~~~~~~~~
@@ -164,33 +164,34 @@ ideal.
 ``make timing`` also prints the worst path into every unit, taken over the
 register data pins inside it (lane 0 stands for all lanes):
 
-=====================  ==========  ==========================================================================
-Unit                   Slack (ps)  Worst path
-=====================  ==========  ==========================================================================
-``ubf_compound``       11          ``issuer_first_q`` to ``reserved_q``
-``ubf_ingress``        116         ``u_timebase.time_o`` to ``u_pattern/remainder_q``
-``ubf_beam_geometry``  201         ``result_cycle`` to ``term_q``
-``ubf_iq_demod``       209         ``coef_q`` to ``u_filter/part_q``
-``ubf_lane``           224         ``u_delay_engine.search_z_nonneg_q`` to ``u_delay_engine.search_term_q``
-``ubf_delay_init``     248         ``result_step`` to ``channel_step_q``
-``ubf_output_writer``  332         ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
-``ubf_sequencer``      505         ``u_timebase.time_o`` to ``countdown_q``
-``ubf_axi_master``     546         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
-``ubf_regs``           641         ``u_apb_bridge.reg_req_o`` to ``lane_live_q``
-``ubf_channel_sum``    641         ``partial_tag_q`` to ``acc_q``
-``ubf_lane_fanout``    980         ``u_ingress/frame_valid_o`` to ``g_group[0].u_group/frame_sample_o``
-``ubf_timebase``       1,056       ``u_timebase.time_o`` to ``u_timebase.time_o``
-``ubf_apb_bridge``     1,291       ``u_apb_bridge.ack_phase_q`` to ``u_apb_bridge.reg_req_o``
-=====================  ==========  ==========================================================================
+======================  ==========  ==========================================================================
+Unit                    Slack (ps)  Worst path
+======================  ==========  ==========================================================================
+``ubf_compound``        51          ``issuer_first_q`` to ``reserved_q``
+``ubf_ingress``         97          ``u_timebase.time_o`` to ``u_pattern/remainder_q``
+``ubf_iq_demod``        209         ``coef_q`` to ``u_filter/part_q``
+``ubf_lane``            223         ``u_delay_engine.search_term_q`` to ``u_delay_engine.search_term_q``
+``ubf_delay_init``      232         ``result_step`` to ``channel_step_q``
+``ubf_beam_geometry``   278         ``result_cycle`` to ``term_beam_q``
+``ubf_output_writer``   282         ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
+``ubf_sequencer``       471         ``u_timebase.time_o`` to ``countdown_q``
+``ubf_axi_master``      532         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
+``ubf_register_block``  624         ``u_apb_bridge.reg_req_o`` to ``u_regs/line_live_q``
+``ubf_channel_sum``     656         ``partial_tag_q`` to ``acc_q``
+``ubf_lane_fanout``     980         ``u_ingress/frame_valid_o`` to ``g_group[0].u_group/frame_sample_o``
+``ubf_timebase``        1,056       ``u_timebase.time_o`` to ``u_timebase.time_o``
+======================  ==========  ==========================================================================
 
 Every unit of the large build meets 1,667 ps before placement. The path
-that failed by 15 ps in the run before, from the timebase to the test
+that failed by 15 ps in an earlier run, from the timebase to the test
 pattern's impulse flag, went through the last step of the pattern's
 bit-serial divider and a compare of its result with zero. The flag is now set
 from two equality compares on the divider's last partial remainder, and the
-ingress's worst path (+116 ps) ends in the divider itself. The compounding
-engine keeps its tightest path, with 11 ps in this run (4 ps in the one
-before, with the same logic).
+ingress's worst path (+97 ps) ends in the divider itself. The compounding
+engine keeps its tightest path, with 51 ps in this run, 11 ps in the run just
+after the impulse fix and 4 ps in the one before, with the same logic on that
+path in all three. The APB bridge now sits inside ``ubf_register_block`` and
+is timed with it.
 
 The small build's worst paths are the compounding engine (+48 ps, the same
 path), the lane (+205 ps, ``read_slot_q`` to the sample buffer's

@@ -124,8 +124,8 @@ model (Layout).
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ compounding, eight beams, 2 us write and read latency | 300 MB/s written and read, no lost sample | 300.0 MB/s written per stepping period, reads in step, no lost sample | `make top TEST=compound_throughput CONFIG=large CASE=compound_throughput PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 882,261, with 424 RAM macros (RTL before the register block and the compounding run number; see the Synthesis document) | `make synth SYNTH_BUILD=large` |
-| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +11.3 ps, small build +47.7 ps (both the compounding engine's `issuer_first_q` to `reserved_q`), no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 882,939, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
+| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +50.7 ps, small build +47.7 ps (RTL before the register block and the compounding run number), both on the compounding engine's `issuer_first_q` to `reserved_q`, no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines, 99.7 % of branches, 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
 | Layout of `ubf_axi_master` (11,043 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +414.7 / +899.3 ps, hold +27.6 / +35.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_axi_master` |
