@@ -1076,10 +1076,7 @@ Results on the RTL
 
 The tests in the table below were run by ``make test`` in a clean clone of
 main, the run that CI makes, on one simulation binary per build, and every one
-passed. ``compound_saturated`` failed in that run on an error of the model
-case, which was fixed, and was then run on its own with ``make top``.
-``context_full`` was later rebuilt around held write responses and run on its
-own with ``make top-run``. Every
+passed. Every
 header, STATUS, the four counters and, in the compounding tests, the error
 capture registers matched. The lowest SER of every plain case equals the
 bit-exact twin's figure in the model self-check, and that of every
@@ -1149,10 +1146,10 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ``skin_on_element``             large   1        74.5
 ``skin_off_element``            large   1        76.5
 ``descriptor_bounds``           large   8        69.1
-``random_1``                    large   7        74.6
-``random_2``                    large   7        75.5
-``random_3``                    large   6        77.4
-``random_4``                    large   6        72.5
+``random_1``                    large   8        74.6
+``random_2``                    large   7        68.9
+``random_3``                    large   13       63.2
+``random_4``                    large   7        70.9
 ``pattern_constant``            large   1        83.6
 ``pattern_ramp``                large   1        95.6
 ``pattern_pseudo_random``       large   1        76.1
@@ -1166,8 +1163,8 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ``align_error``                 large   1        79.9
 ``input_saturation``            large   1        73.1
 ``window_error``                large   1        64.8
-``context_full``                large   14       69.7              run on its own after the case was rebuilt
-``compound_saturated``          large   2        84.3              run on its own after a model fix
+``context_full``                large   14       69.7
+``compound_saturated``          large   2        84.3
 ``descriptor_access_waits``     large
 ==============================  ======  =======  ================  ============================================
 
@@ -1178,9 +1175,10 @@ pipeline in front of the FIFO. It stays below the bound of 641 beats in the
 Output path specification, section Sizing case.
 
 The segments, cuts and error counts of the random tests are in section
-Random test, from an earlier run of the same seeds.
+Random test, and this run gave the same lines and SER.
 
-The lowest line of the plain cases is 64.8 dB, in ``window_error``, whose taps
-leave the ring near the end of its line, and that of all cases 64.7 dB, in
-``compound_sizing`` and ``compound_ping_pong``. The ``sparse_rf`` line reaches
-71.3 dB.
+The lowest line of all cases is 63.2 dB, a 120-sample line of ``random_3``
+(worst error 0.78 LSB). Of the directed plain cases the lowest is 64.8 dB, in
+``window_error``, whose taps leave the ring near the end of its line, and of
+the compounding cases 64.7 dB, in ``compound_sizing`` and
+``compound_ping_pong``. The ``sparse_rf`` line reaches 71.3 dB.

@@ -120,7 +120,7 @@ model (Layout).
 | Delay error after the 1/16 rounding, largest | 1/16 sample | 0.03125 sample | `make unit UNIT=delay_large` |
 | Delays within 1/32 sample | at least 99 % | 99.9996 % | `make unit UNIT=delay_large` |
 | Tap positions that differ from the exact rounding of the programmed fields | none (specification) | none | `make unit UNIT=delay_large`, `delay_small`, `delay_proof` |
-| Output signal-to-error against the double-precision delay-and-sum, lowest line of all top-level cases | 60 dB | 64.7 dB (`compound_sizing`, `compound_ping_pong`); 64.8 dB (`window_error`) without compounding; `sparse_rf` 71.3 dB | `make test` (each case prints its lowest line) |
+| Output signal-to-error against the double-precision delay-and-sum, lowest line of all top-level cases | 60 dB | 63.2 dB (a 120-sample line of `random_3`); 64.7 dB (`compound_sizing`, `compound_ping_pong`) of the directed compounding cases, 64.8 dB (`window_error`) of the directed plain cases; `sparse_rf` 71.3 dB | `make test` (each case prints its lowest line) |
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ compounding, eight beams, 2 us write and read latency | 300 MB/s written and read, no lost sample | 300.0 MB/s written per stepping period, reads in step, no lost sample | `make top TEST=compound_throughput CONFIG=large CASE=compound_throughput PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
