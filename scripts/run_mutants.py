@@ -11,7 +11,9 @@ from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
 WORK = Path(os.environ.get("BUILD", "build")) / "mutants"
-TIMEOUT = 1200
+# Wall-clock limit of one build and run. The compounding unit test alone took 28 minutes to
+# build at low priority on a loaded eight-core machine, so the limit leaves room for that.
+TIMEOUT = 3600
 
 
 def read_table():
