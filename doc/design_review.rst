@@ -257,10 +257,10 @@ in the rows.
        once per step and read late. The share is 5,500 cells, and a trial
        engine at the real widths is synthesized before the other shares are
        settled.
-     - ``make synth-unit UNIT=ubf_delay_engine``. The engine measures about
-       12,800 cells against its share of 5,500 and misses it by more than a
-       factor of two. This is an open issue, stated in the Delay generator
-       specification, section Timing and area.
+     - ``make synth-unit UNIT=ubf_delay_engine``. The engine of this row
+       measured about 12,800 cells against its share of 5,500. It was
+       replaced by the centred engine of row R15, which measures 6,148
+       cells.
    * - R14
      - The pair term P is added to h at every step and is itself a running
        sum of c times the search offset, with c = 32 T1 - 2 m_c. If c is
