@@ -291,11 +291,12 @@ time limits, so every before and after pair was taken in one sitting.
        centre times gain product
    * - ``ubf_compound``
      - 11,761
-     - 12,210
+     - 12,282
      - 37,000 with the writer and AXI master
-     - 77
+     - 436
      - Run number in the record in place of the frame, the record's scrub,
-       and the ``frame_gap`` run rule (12,346 with the run number alone)
+       the ``frame_gap`` run rule (12,346 with the run number alone, 12,210
+       with ``frame_gap``), and the burst beats of the read issuer registered
    * - ``ubf_sequencer``
      - 24,393
      - 24,833
@@ -323,7 +324,7 @@ time limits, so every before and after pair was taken in one sitting.
 
 The apodization misses its share by 58 cells, the interpolator by 21 and the
 delay engine by 148. The delay initialization and the beam geometry together
-take 34,424 cells of their 45,000, and the three output units 36,291 of their
+take 34,424 cells of their 45,000, and the three output units 36,363 of their
 37,000 (the writer and AXI master as measured before the record's run
 number). About 29 of the sequencer's 440 added cells are the new count (21
 flip-flops and 8 half adders). The rest, like the compounding engine's 136

@@ -1001,8 +1001,8 @@ the run that CI makes, over the data of every unit test and every row of
 ==========================  ==============  ===============================
 Figure                      Target          Measured
 ==========================  ==============  ===============================
-Lines of ``rtl/``           90 %            99.2 % (2,844 of 2,867)
-Branches of ``rtl/``        90 %            99.7 % (1,326 of 1,330)
+Lines of ``rtl/``           90 %            99.2 % (2,892 of 2,915)
+Branches of ``rtl/``        90 %            99.7 % (1,360 of 1,364)
 Cover points hit            all 46          46
 ==========================  ==============  ===============================
 

@@ -698,12 +698,17 @@ With the record          11,482           8                +133
 With the header clear    11,761           8                +41
 With the run and scrub   12,346           8                +79
 With ``frame_gap``       12,210           8                +77
+Burst beats registered   12,282           8                +436
 =======================  ===============  ===============  ================
 
 ``frame_gap`` adds one OR term to the run update, and the 136 cells fewer
-are the mapper's variation between two runs, not a saving. The worst path is
-still ``issuer_first_q`` to ``reserved_q``, and the run counter's own input
-has 811 ps of slack.
+are the mapper's variation between two runs, not a saving. Up to that run the
+worst path was ``issuer_first_q`` to ``reserved_q``, through the burst's data
+beats, the room check and ``read_issue``. It failed by 12 ps in one
+whole-design run of the small build, so the data beats and the reservation
+limit they leave are now registered in the issuer's two rest cycles, and the
+room check is a single compare of ``reserved_q`` with that limit. The unit's
+worst path is now in the read order FIFO (+436 ps).
 
 The record costs 1,090 cells, of which 342 are the row multiplexer and glue of
 its RAM wrapper and the rest the lookup queue, the compare, the word merge and

@@ -203,6 +203,8 @@ module ubf_compound
   logic [BurstBeatsW-1:0] burst_cap;
   logic [BurstBeatsW-1:0] burst_cap_q;
   logic [BurstBeatsW-1:0] burst_data_beats;
+  logic [BurstBeatsW-1:0] burst_data_beats_q;
+  logic [BufferCountW-1:0] room_limit_q;
   logic [BufferCountW-1:0] reserved_q;
   logic buffer_room;
   logic issuer_load;
@@ -540,7 +542,10 @@ module ubf_compound
   );
 
   // Burst size and 4 KB room are registered, so the issuer rests two cycles
-  // after each load and burst, as the writer's burst former does.
+  // after each load and burst, as the writer's burst former does. The data
+  // beats of the burst and the reservation limit they leave are registered
+  // once more in that rest, which keeps the subtract out of the path from the
+  // room check through read_issue into reserved_q.
   assign boundary_beats = 9'd256 - {1'b0, issuer_address_q[11:4]};
 
   always_comb begin
@@ -550,7 +555,7 @@ module ubf_compound
   end
 
   assign burst_data_beats = burst_cap_q - BurstBeatsW'(issuer_first_q);
-  assign buffer_room = (32'(reserved_q) + 32'(burst_data_beats) <= BufferBeats);
+  assign buffer_room = reserved_q <= room_limit_q;
 
   assign issuer_load = !issuer_loaded_q && !read_queue_empty && hazard_q[read_queue_ctx] == '0 &&
       !record_pending_q[read_queue_ctx];
@@ -570,8 +575,12 @@ module ubf_compound
       issuer_first_q <= 1'b0;
       issuer_settle_q <= '0;
       burst_cap_q <= '0;
+      burst_data_beats_q <= '0;
+      room_limit_q <= '0;
     end else begin
       burst_cap_q <= burst_cap;
+      burst_data_beats_q <= burst_data_beats;
+      room_limit_q <= BufferCountW'(BufferBeats) - BufferCountW'(burst_data_beats);
       if (issuer_load || read_issue) issuer_settle_q <= 2'd2;
       else if (issuer_settle_q != '0) issuer_settle_q <= issuer_settle_q - 1'b1;
 
@@ -780,7 +789,7 @@ module ubf_compound
       reserved_q <= '0;
       read_pointer_q <= '0;
     end else begin
-      reserved_q <= reserved_q + (read_issue ? BufferCountW'(burst_data_beats) : '0) -
+      reserved_q <= reserved_q + (read_issue ? BufferCountW'(burst_data_beats_q) : '0) -
           BufferCountW'(launch && beat_uses_sums) - (lines_pop ? buffered_q[skip_ctx] : '0);
       if (lines_pop) read_pointer_q <= read_pointer_q + BufferAddrW'(buffered_q[skip_ctx]);
       else if (launch && beat_uses_sums) read_pointer_q <= read_pointer_q + 1'b1;
@@ -1013,6 +1022,11 @@ module ubf_compound
 
   reserved_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved_q) <= BufferBeats);
+
+  burst_beats_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue |-> burst_data_beats_q == burst_data_beats &&
+      32'(room_limit_q) == BufferBeats - 32'(burst_data_beats));
 
   // Sums are in the buffer before their beat, and a skipped line has no read left
   sums_before_beat :

@@ -77,9 +77,9 @@ A single unit test runs with `make unit UNIT=name`, and a single top-level
 test with `make top TEST=name CONFIG=large CASE=case PLUSARGS=...` as its row
 in `dv/top/tests.txt` gives it. Tests that are known to fail are listed with
 their reason in `dv/known_issues.txt`. They still run and are reported as
-expected failures. `bash .ci/run`, which runs `make check` on a clean clone, took 20 minutes
-on an eight-core machine with 147 CPU-minutes, while a synthesis run shared
-the machine.
+expected failures. `bash .ci/run`, which runs `make check` on a clean clone,
+took 28 minutes on an eight-core machine with 172 CPU-minutes, while two unit
+layouts and a synthesis run shared the machine.
 
 Outside CI, `make synth SYNTH_BUILD=large` synthesizes a build with the stock
 OpenROAD flow in `$FLOW_HOME` and prints its standard-cell count without the
@@ -165,5 +165,7 @@ and run time.
   reads, AXI errors and backpressure are not run on the netlist.
 - The proof of no output loss is bounded at 24 cycles, which covers one line
   end to end but not two lines in the FIFO at once.
-- CI time on two cores was not measured. The run on eight cores used 147
-  CPU-minutes, so a two-core machine needs at least 74 minutes.
+- CI time on two cores was not measured. The run on eight cores used 172
+  CPU-minutes, so a two-core machine needs at least 86 minutes. A run pinned
+  to two cores on the shared machine was stopped after 45 minutes, still in
+  the unit tests, because layouts and synthesis were using the other cores.
