@@ -147,8 +147,8 @@ both corners, with no timing exception of its own. The AXI master was run
 before the port delays were given their reference flip-flop and before the
 router skipped its second pin access, and it has not been run again. The
 lane and the channel sum were run with the reference flip-flop but still with
-the second pin access. The ingress and the compounding engine are the first
-runs without it.
+the second pin access. No unit has been through the whole flow without it
+yet, so the setting is checked on the flow's own design only.
 
 The lane is the unit that repeats 64 times. It is an 80 x 80 um block with two
 ``fakeregfile_128x64`` (sample rings) and four ``fakeregfile_32x46`` (pair
@@ -187,16 +187,16 @@ cells are those of the unit synthesis in the Synthesis document.
 ========================  ======  =========================================================
 Unit                      Cells   Status
 ========================  ======  =========================================================
-``ubf_ingress``           24,851  Running when this was written, with the test pattern's
-                                  change of its impulse frame
+``ubf_ingress``           24,851  Started, stopped in clock-tree synthesis when its run
+                                  was cut off
 ``ubf_iq_demod``          30,126  Not run
 ``ubf_sequencer``         24,833  Not run
 ``ubf_delay_init``        20,935  Not run
 ``ubf_register_block``    18,468  Not run (``ubf_apb_bridge`` with ``ubf_regs``)
 ``ubf_beam_geometry``     13,489  Not run. It misses setup by 69 ps in unit synthesis
-``ubf_output_writer``     13,038  Not run
-``ubf_compound``          12,210  Running when this was written, with the run number in
-                                  its line record
+``ubf_output_writer``     13,038  Started, stopped in global routing for lack of time
+``ubf_compound``          12,282  Started twice, stopped in clock-tree synthesis and in
+                                  global routing when the runs were cut off
 ========================  ======  =========================================================
 
 Known limits

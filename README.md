@@ -154,11 +154,12 @@ and run time.
 - Layout: `ubf_axi_master`, `ubf_lane` and `ubf_channel_sum` pass `make pnr`
   (the AXI master with the port delays of the ideal clock edge, the other two
   with port delays from the clock pin of one of the unit's own flip-flops,
-  Layout, section Constraints). The ingress and the compounding engine were
-  still in the flow, and the IQ demodulator, the sequencer, the delay
-  initialization, the register block, the beam geometry and the output writer
-  have not been laid out. Every unit is under 40,000 cells, so all are laid
-  out whole. A layout takes one to two hours on the shared machine.
+  Layout, section Constraints). The ingress, the compounding engine, the
+  output writer, the IQ demodulator, the sequencer, the delay initialization,
+  the register block and the beam geometry have not been laid out (the first
+  three were started and stopped before routing ended). Every unit is under
+  40,000 cells, so all are laid out whole. A layout takes one to two hours on
+  the shared machine.
 - The gate-level test of `make gls` runs the proof build only (a shipped
   build takes too long in Icarus). Its data lines use the test pattern in RF
   and IQ mode, so AFE samples, DC removal, the dead-element mask, compounding
