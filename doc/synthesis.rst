@@ -97,17 +97,14 @@ the netlist.
 The design total in ``synth_stat.txt`` counts every module once per instance,
 so the lane's cells are counted 64 times, and ``scripts/synth_cells.py``
 prints that total without the RAM macros. Both builds were run with ``make
-synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``. The large
-build was run on the present RTL. The small build's row is from the RTL with
-the test pattern's impulse fix but before the register block, the compounding
-record's run number and ``frame_gap`` were added (the compounding engine alone
-grew by about 450 cells with them, see its unit row below):
+synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>`` on the
+present RTL:
 
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
 Large    882,939          424     +51               0           26 min, two threads
-Small    356,313          163     +48               0           20 min, two threads
+Small    356,786          163     +118              0           28 min, two threads
 =======  ===============  ======  ================  ==========  ==============================
 
 In the large build the lane has 10,871 standard cells, so the 64 lanes make
@@ -193,11 +190,15 @@ after the impulse fix and 4 ps in the one before, with the same logic on that
 path in all three. The APB bridge now sits inside ``ubf_register_block`` and
 is timed with it.
 
-The small build's worst paths are the compounding engine (+48 ps, the same
-path), the lane (+205 ps, ``read_slot_q`` to the sample buffer's
-``window_ok_q``) and the delay initialization (+227 ps). Its two failing paths
-of the run before (the sample buffer's write mask, -70 ps, and a path in the
-delay initialization, -23 ps) now pass.
+The small build's worst paths are the ingress (+118 ps, the same divider
+path), the lane (+121 ps, inside the delay engine's search) and the beam
+geometry (+218 ps). Its two failing paths of an earlier run (the sample
+buffer's write mask, -70 ps, and a path in the delay initialization, -23 ps)
+pass. One run of the small build on the RTL just before this one failed by
+12 ps on the compounding engine's ``issuer_first_q`` to ``reserved_q``, the
+path that had 4 to 51 ps in the other runs, so the read issuer's burst beats
+are now registered (Output path specification, section Verification) and
+that unit's worst path has +423 ps.
 
 Units
 -----
