@@ -1001,7 +1001,7 @@ the run that CI makes, over the data of every unit test and every row of
 ==========================  ==============  ===============================
 Figure                      Target          Measured
 ==========================  ==============  ===============================
-Lines of ``rtl/``           90 %            99.2 % (2,892 of 2,915)
+Lines of ``rtl/``           90 %            99.2 % (2,896 of 2,919)
 Branches of ``rtl/``        90 %            99.7 % (1,360 of 1,364)
 Cover points hit            all 46          46
 ==========================  ==============  ===============================

@@ -78,8 +78,8 @@ test with `make top TEST=name CONFIG=large CASE=case PLUSARGS=...` as its row
 in `dv/top/tests.txt` gives it. Tests that are known to fail are listed with
 their reason in `dv/known_issues.txt`. They still run and are reported as
 expected failures. `bash .ci/run`, which runs `make check` on a clean clone,
-took 28 minutes on an eight-core machine with 172 CPU-minutes, while two unit
-layouts and a synthesis run shared the machine.
+took 30 minutes on an eight-core machine with 162 CPU-minutes, while two
+synthesis runs shared the machine.
 
 Outside CI, `make synth SYNTH_BUILD=large` synthesizes a build with the stock
 OpenROAD flow in `$FLOW_HOME` and prints its standard-cell count without the
@@ -124,8 +124,8 @@ model (Layout).
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ compounding, eight beams, 2 us write and read latency | 300 MB/s written and read, no lost sample | 300.0 MB/s written per stepping period, reads in step, no lost sample | `make top TEST=compound_throughput CONFIG=large CASE=compound_throughput PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 882,939, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
-| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +50.7 ps, small build +47.7 ps (RTL before the register block and the compounding run number), both on the compounding engine's `issuer_first_q` to `reserved_q`, no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 882,888, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
+| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +187.2 ps, small build +117.8 ps, both on the ingress's test-pattern divider, no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines, 99.7 % of branches, 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
 | Layout of `ubf_axi_master` (11,043 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +414.7 / +899.3 ps, hold +27.6 / +35.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_axi_master` |
@@ -166,7 +166,7 @@ and run time.
   reads, AXI errors and backpressure are not run on the netlist.
 - The proof of no output loss is bounded at 24 cycles, which covers one line
   end to end but not two lines in the FIFO at once.
-- CI time on two cores was not measured. The run on eight cores used 172
-  CPU-minutes, so a two-core machine needs at least 86 minutes. A run pinned
+- CI time on two cores was not measured. The run on eight cores used 162
+  CPU-minutes, so a two-core machine needs at least 81 minutes. A run pinned
   to two cores on the shared machine was stopped after 45 minutes, still in
   the unit tests, because layouts and synthesis were using the other cores.
