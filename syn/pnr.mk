@@ -52,7 +52,8 @@ GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_
 # Beats of the three lines: two data beats and a header, then twice eight and a header
 GLS_BEATS := 21
 
-gls_verdict = [ $$status -eq 0 ] && grep -q "TEST PASSED" $(1) && ! grep -qE "ERROR|%Error|%Fatal|TEST FAILED" $(1)
+# The gate-level testbench reports its unknown-value checks as ERROR lines
+gls_verdict = $(call run_verdict,$(1)) && ! grep -q "ERROR" $(1)
 
 .PHONY: gls-rtl gls-synth gls-netlist
 
