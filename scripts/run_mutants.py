@@ -112,7 +112,8 @@ def main():
     if not rows:
         print("mutants: the table has no rows")
         return 1
-    jobs = max(1, int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2)))
+    # The cores this process may use, which under an affinity mask are fewer than the machine's
+    jobs = max(1, int(os.environ.get("MUTANT_JOBS", len(os.sched_getaffinity(0)))))
     WORK.mkdir(parents=True, exist_ok=True)
 
     # Baselines and mutants share one pool with no barrier between them, and the

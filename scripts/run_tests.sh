@@ -47,10 +47,11 @@ export build results
 # Each top-level build is compiled once, before its tests share it. The unit tests
 # run alongside at a lower priority, because the top-level builds take longest.
 top_builds=()
+top_jobs=$((jobs < 4 ? jobs : 4))
 if [ "$scope" = top ] || [ "$scope" = all ]; then
   for config in $(grep -vE '^#|^\s*$' dv/top/tests.txt 2>/dev/null | grep -E "^[^ ]*($filter)" |
       awk '{print $2}' | sort -u); do
-    ( make --no-print-directory top-build CONFIG="$config" BUILD="$build" SIM_JOBS=4 \
+    ( make --no-print-directory top-build CONFIG="$config" BUILD="$build" SIM_JOBS="$top_jobs" \
         > "$results/top-build-$config.log" 2>&1 \
         || { echo "top-level build $config failed" >> "$results/build-errors";
              touch "$results/top-build-$config.failed"; } ) &
