@@ -365,7 +365,17 @@ Trigger against a firing in progress
 Trigger against the line contexts
    Four lines can be in flight between acceptance and the B response of their
    header. A trigger that finds no free context is skipped and reported as
-   CONTEXT_FULL.
+   CONTEXT_FULL. Take the cycle of the header's B handshake on the AXI port
+   (BVALID and BREADY high) as cycle 0. A pulse on ``trigger_i`` in cycle -1
+   or later finds that line's context free. A pulse in cycle -2 or earlier
+   does not, and when the other three contexts are in use it is skipped with
+   CONTEXT_FULL, unless an earlier rule of the Sequencer specification,
+   section Trigger pipeline, ignores or skips it. Cycles are ``clk`` cycles
+   at the port, whatever the slot or period of the pulse. A pulse can come
+   one cycle ahead of the handshake because its outcome is decided four
+   cycles after it, and the context counts as free for decisions from cycle 3
+   on. The rule is the same for plain and accumulating lines and for a header
+   answered with SLVERR or DECERR.
 
 Compounding read against a write of the same line slot
    A line is never read while a write to its line slot from an earlier

@@ -32,7 +32,12 @@ A line moves through the writer like this:
    read of the line has its data). Meanwhile the next line's bursts keep
    going.
 5. The B response of the header releases the line context
-   (``ctx_release_o``) and pulses ``line_done``.
+   (``ctx_release_o``) and pulses ``line_done``, whether it is OKAY or an
+   error. ``ubf_axi_master`` registers the response, ``ubf_compound`` passes
+   it straight through and the writer registers the release, so
+   ``ctx_release_o`` is high two cycles after the header's B handshake on
+   AXI, for plain and accumulating lines alike. The Interface specification,
+   section Where requests meet, gives the resulting rule for a trigger.
 
 Nothing before the writer can stall, so the writer never pushes back on its
 input. AXI backpressure is absorbed by the output FIFO, and when the FIFO is

@@ -50,7 +50,7 @@ Rule  Condition                                                             Outc
 2     A firing is busy in cycle t, an earlier trigger came in period T,     Ignored              ``trigger_overrun``
       or an earlier trigger is accepted in cycles t to t + 3
 3     The descriptor fails a check below                                    Skipped              ``descriptor_error``
-4     No line context is free in cycle t + 4                                Skipped              ``context_full``
+4     No line context is free in cycle t + 4 (section Firing contexts)      Skipped              ``context_full``
 5     Otherwise                                                             Accepted             ``accept_o``
 ====  ====================================================================  ===================  ============================
 
@@ -166,7 +166,11 @@ There are four line contexts. An accepted firing takes the lowest free one.
 accumulate and frame-end flags, line slot, n0, N and the shadow line settings.
 It is written at the end of t + 4 and t + 6 and holds until the firing is
 accepted into that context again. ``ctx_release_i`` frees ``ctx_release_index_i`` at the end of
-its cycle, so a release in cycle t + 4 is not seen by that decision.
+its cycle, so a release in cycle t + 3 is seen by the decision in cycle t + 4
+and a release in cycle t + 4 is not. At the top level ``ctx_release_i`` is
+high two cycles after the header's B handshake on AXI (Output path
+specification, step 5 of a line), which gives the rule at the device port in
+the Interface specification, section Where requests meet.
 
 Descriptor table
 ----------------
