@@ -337,10 +337,10 @@ again in the whole design (section Timing).
 Inside the lane
 ---------------
 
-Inside the whole-design run the lane has 10,863 cells. Its sub-units were
-last measured alone, each with ``make synth-unit UNIT=<module>``, and inside
-``make synth-unit UNIT=ubf_lane`` on a lane that still had the previous delay
-engine, which kept the sub-units apart:
+Inside the whole-design run of the large build the lane has 10,871 cells.
+Its sub-units were last measured alone, each with ``make synth-unit
+UNIT=<module>``, and inside ``make synth-unit UNIT=ubf_lane`` on a lane that
+still had the previous delay engine, which kept the sub-units apart:
 
 =======================  ===========  ==========================  ===========
 Sub-unit                 Alone        Inside ``ubf_lane`` alone   Share

@@ -805,7 +805,7 @@ Proof                       Property
 ``output_path.sby``         No output word is lost or duplicated under backpressure
                             (bounded).
 ``compound_order.sby``      No compounding read passes a write of an earlier line to its
-                            slot (bounded).
+                            slot.
 ``delay_state.sby``         The delay state read for a slot is its write-back of one
                             period earlier or its load.
 ``delay_idle.sby``          A delay pass without a step or a load keeps the state.

@@ -461,20 +461,28 @@ with ``make synth-unit UNIT=ubf_delay_init`` and
 ``make synth-unit UNIT=ubf_beam_geometry`` (large build, slow corner, cells
 without macros, slack of the worst setup path before placement):
 
-=====================  ========  ==========  ===========  ========================
-Unit                   Cells     Flip-flops  Worst slack  Before this revision
-=====================  ========  ==========  ===========  ========================
-``ubf_delay_init``     20,935    3,626       +89 ps       20,976 cells, -3.0 ps
-``ubf_beam_geometry``  12,458    1,655       +303 ps      11,784 cells, +44 ps
-Sum                    33,393                             32,760
-=====================  ========  ==========  ===========  ========================
+=====================  ========  ===========  ===========  ========================
+Unit                   Cells     Flip-flops   Worst slack  Before this revision
+=====================  ========  ===========  ===========  ========================
+``ubf_delay_init``     20,935    3,626        +89 ps       20,976 cells, -3.0 ps
+``ubf_beam_geometry``  13,489    not counted  -69 ps       11,784 cells, +44 ps
+Sum                    34,424                              32,760
+=====================  ========  ===========  ===========  ========================
 
-The sum grew by 633 cells, although it must not grow. The beam geometry now
+The sum grew by 1,664 cells, although it must not grow. The beam geometry now
 keeps the delayed copies of the transmit base and fraction and of the beam
 term (about 380 flip-flops more), which take the place of about 1,000
 flip-flops in every engine. The initialization lost the separate channel
 term and product of its load and gained the 50-bit add of P. No further
 trim was tried.
+
+The beam geometry row is its last measurement (Synthesis document, section
+Units), which also holds the centre times gain product of the apodization
+broadcast. An earlier run of this revision without that product gave 12,458
+cells, 1,655 flip-flops and +303 ps. The -69 ps path (``setup_count_q`` to
+``term_q``) is a figure of the unit alone with the port delays of the unit
+constraints. In the whole large build the unit's worst path has +278 ps
+(Synthesis document, section Timing).
 
 Every wide add has a stage of its own. The adds of 84 bits in the walk of Q
 and in the step of the update term are the widest. The index of the setup
@@ -651,9 +659,12 @@ Clamp of floor(Z0) after its register, the     6,148     768         +199 ps
 load select off the move term (current)
 =============================================  ========  ==========  ===========
 
-Inside ``make synth-unit UNIT=ubf_lane`` the lane measures 12,591 cells
+Inside ``make synth-unit UNIT=ubf_lane`` the lane measured 12,591 cells
 against 15,466 with the previous engine (worst slack -61 ps against -59 ps,
-in both runs on a path of the apodization).
+in both runs on a path of the apodization). The lane's last measurements are
+10,939 cells in the synthesis step of ``make pnr PNR_UNITS=ubf_lane``, which
+uses the same recipe (Layout document, section Results), and 10,871 cells
+inside ``make synth SYNTH_BUILD=large``.
 
 The engine's share is 6,000 cells per lane, and the design misses it by about
 150 cells. Of its cells, about 820 are flip-flops in flight, 640 full adders

@@ -397,7 +397,9 @@ The register file is 16 words of 440 bits (55 bits per channel). In the
 large build the wrapper maps it onto ten ``fakeregfile_32x46`` macros, as
 the synthesis above shows. The small build's file (16 words of 220 bits,
 3,520 bits) falls under the wrapper's rule for arrays of at most 32 words, so
-it takes five of the same macros. That build was not synthesized. In the
-proof build the file has 220 bits and stays in flip-flops. The previous design declared the file at
+it takes five of the same macros. The small build's ingress was not
+synthesized on its own, only inside the whole small build (Synthesis
+document, section Whole design). In the proof build the file has 220 bits
+and stays in flip-flops. The previous design declared the file at
 128 words and took five ``fakeregfile_128x64`` macros, of which 16 rows were
 used. The ten smaller macros have 60 % of their area.

@@ -676,7 +676,8 @@ lines continued from the record and 4 lookups refused only because of
 engine's assertions in simulation only.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
-placement (cells without the RAM macros):
+placement (cells without the RAM macros), when the read channel and the
+compounding engine were added:
 
 =======================  ===============  ===============  ================
 Unit                     Before           After            Worst slack (ps)
@@ -686,11 +687,12 @@ Unit                     Before           After            Worst slack (ps)
 ``ubf_axi_master``       6,147            11,043           +642
 =======================  ===============  ===============  ================
 
-The writer and AXI master together take 24,111 cells, against 25,000. The
-AXI master grew by its read channel, mostly the 16-entry queue of outstanding
-reads. The writer misses timing by 21 ps on the path from its line queue
-through the burst size to the per-line pending count, which the credit check
-lengthened.
+The writer and AXI master together took 24,111 cells then, against 25,000.
+The AXI master grew by its read channel, mostly the 16-entry queue of
+outstanding reads. The writer missed timing by 21 ps on the path from its
+line queue through the burst size to the per-line pending count, which the
+credit check lengthened. In its last measurement the writer has 13,038
+cells and a worst slack of 261 ps (Synthesis document, section Units).
 
 The slot record was measured the same way on the compounding engine before
 and after it was added:
@@ -713,7 +715,8 @@ beats, the room check and ``read_issue``. It failed by 12 ps in one
 whole-design run of the small build, so the data beats and the reservation
 limit they leave are now registered in the issuer's two rest cycles, and the
 room check is a single compare of ``reserved_q`` with that limit. The unit's
-worst path is now in the read order FIFO (+436 ps).
+worst path is now in the read order FIFO (+436 ps). With the writer and AXI
+master figures below, the three units take 36,363 cells of their 37,000.
 
 The record costs 1,090 cells, of which 342 are the row multiplexer and glue of
 its RAM wrapper and the rest the lookup queue, the compare, the word merge and
