@@ -193,7 +193,7 @@ Unit                      Cells   Status
 ``ubf_sequencer``         24,833  Not run
 ``ubf_delay_init``        20,935  Not run
 ``ubf_register_block``    18,468  Not run (``ubf_apb_bridge`` with ``ubf_regs``)
-``ubf_beam_geometry``     13,489  Not run. It misses setup by 69 ps in unit synthesis
+``ubf_beam_geometry``     14,190  Not run
 ``ubf_output_writer``     13,038  Started, stopped in global routing for lack of time
 ``ubf_compound``          12,282  Started twice, stopped in clock-tree synthesis and in
                                   global routing when the runs were cut off

@@ -285,11 +285,13 @@ time limits, so every before and after pair was taken in one sitting.
      - Loads the pair term P, registered index of the channel walk
    * - ``ubf_beam_geometry``
      - 11,784
-     - 13,489
+     - 14,190
      - see above
-     - -69
-     - Delayed broadcast copies of the transmit fraction and tap base, and the
-       centre times gain product
+     - 292
+     - Delayed broadcast copies of the transmit fraction and tap base, the
+       centre times gain product, and the setup result index in a register
+       of its own (12,773 cells and -97 ps without the register and the
+       delayed copies)
    * - ``ubf_compound``
      - 11,761
      - 12,282
@@ -325,14 +327,42 @@ time limits, so every before and after pair was taken in one sitting.
 
 The apodization misses its share by 58 cells, the interpolator by 21 and the
 delay engine by 148. The delay initialization and the beam geometry together
-take 34,424 cells of their 45,000, and the three output units 36,363 of their
+take 35,125 cells of their 45,000, and the three output units 36,363 of their
 37,000 (the writer and AXI master as measured before the record's run
 number). About 29 of the sequencer's 440 added cells are the new count (21
 flip-flops and 8 half adders). The rest, like the compounding engine's 136
 fewer cells between its run-number and ``frame_gap`` runs, is the mapping
-moving from run to run. The beam geometry's worst path alone (``setup_count_q`` to
-``term_q``, -69 ps) lies in the setup of the delay broadcast and is timed
-again in the whole design (section Timing).
+moving from run to run.
+
+The beam geometry failed alone by 97 ps from ``setup_count_q`` to ``term_q``
+while the index that steers each setup product into the term adders was the
+count minus three, so a 5-bit subtract and its decode came ahead of the
+84-bit add. The index now has a register of its own, loaded one cycle ahead
+from the count, so it still equals the count minus three in every cycle and
+no output moves. The unit's worst path (+292 ps) now runs from the
+``beam_origin`` input through the centre walk and its saturation into
+``centre_q``. Both figures were taken in one sitting, the -97 ps on the RTL
+just before the change, and a second run of the present RTL gave the same
+cells and slack.
+
+The lane, the IQ demodulator, the channel sum, the timebase and the lane
+fan-out (whole and one group) were each run once with the same recipe, and
+the delay engine, apodization and interpolator again, which gave the cells
+and slack of the table above. None has negative slack:
+
+==========================  ======  ==========  ==========================================================
+Unit                        Cells   Slack (ps)  Worst path
+==========================  ======  ==========  ==========================================================
+``ubf_lane``                10,939  141         ``u_delay_engine/search_term_q`` to ``search_term_q``
+``ubf_delay_engine``        6,148   199         ``search_term_q`` to ``search_term_q``
+``ubf_iq_demod``            30,156  209         ``coef_q`` to ``u_filter/part_q``
+``ubf_interpolator``        1,821   311         ``phase_i`` to ``low_carry_q``
+``ubf_apodization``         1,858   373         ``apod_bcast_i`` to ``diff_high_q``
+``ubf_channel_sum``         7,025   619         ``partial_tag_q`` to ``acc_q``
+``ubf_timebase``            164     1,092       ``strobe_seen_i`` to ``time_o``
+``ubf_lane_fanout_group``   1,298   1,204       ``frame_valid_i`` to ``frame_sample_o``
+``ubf_lane_fanout``         21,393  1,204       ``frame_valid_i`` to ``g_group[0].u_group/frame_sample_o``
+==========================  ======  ==========  ==========================================================
 
 Inside the lane
 ---------------

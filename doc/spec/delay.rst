@@ -474,7 +474,8 @@ keeps the delayed copies of the transmit base and fraction and of the beam
 term (about 380 flip-flops more), which take the place of about 1,000
 flip-flops in every engine. The initialization lost the separate channel
 term and product of its load and gained the 50-bit add of P. No further
-trim was tried.
+trim was tried. On the present RTL the beam geometry measures 14,190 cells
+at +292 ps (Synthesis document, section Units).
 
 Every wide add has a stage of its own. The adds of 84 bits in the walk of Q
 and in the step of the update term are the widest. The index of the setup
@@ -653,7 +654,9 @@ load select off the move term (current)
 
 Inside ``make synth-unit UNIT=ubf_lane`` the lane measures 12,591 cells
 against 15,466 with the previous engine (worst slack -61 ps against -59 ps,
-in both runs on a path of the apodization).
+in both runs on a path of the apodization). On the present RTL the lane
+measures 10,939 cells at +141 ps, with its worst path in the engine's search
+(Synthesis document, section Units).
 
 The engine's share is 6,000 cells per lane, and the design misses it by about
 150 cells. Of its cells, about 820 are flip-flops in flight, 640 full adders
