@@ -212,6 +212,17 @@ module tb_top;
   real sample_q[$];
   real ser_target_db = 60.0;
   real lowest_ser_db = 999.0;
+  int unsigned ser_blocks = 0;
+
+  function automatic void note_ser(input real ser);
+    if (ser < lowest_ser_db) lowest_ser_db = ser;
+    ser_blocks++;
+  endfunction
+
+  function automatic void print_lowest_ser();
+    if (ser_blocks > 0)
+      $display("case SER: lowest %0.1f dB over %0d blocks", lowest_ser_db, ser_blocks);
+  endfunction
 
   function automatic logic [31:0] header_word(input logic [AXI_ADDR_W-1:0] addr,
                                               input int unsigned word);
@@ -312,7 +323,7 @@ module tb_top;
       return;
     end
     ser = (error == 0.0) ? 999.0 : 10.0 * $log10(signal / error);
-    if (ser < lowest_ser_db) lowest_ser_db = ser;
+    note_ser(ser);
     $display(
         "firing %0d block %h: header matches, SER %0.1f dB over %0d samples, worst error %0.2f",
         block.firing, block.addr, ser, block.count, worst);

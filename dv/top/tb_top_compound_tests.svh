@@ -500,6 +500,7 @@ function automatic void check_compound_block(input int unsigned index);
   end
   if (compared == 0) fail($sformatf("firing %0d: no sample compared", block.firing));
   ser = (error == 0.0) ? 999.0 : 10.0 * $log10(signal / error);
+  note_ser(ser);
   $display("firing %0d block %h: header matches, %0d valid beats, SER %0.1f dB over %0d samples%s, worst error %0.2f",
            block.firing, block.addr, valid, ser, compared,
            alone_used > 0 ? $sformatf(" (%0d past the stored valid count)", alone_used) : "",
@@ -688,6 +689,7 @@ task automatic run_compound(input string dir);
   fd = $fopen({dir, "/before/expected.txt"}, "r");
   if (fd == 0) begin
     run_compound_case(dir, 1'b0);
+    print_lowest_ser();
     return;
   end
   $fclose(fd);
@@ -707,6 +709,7 @@ task automatic run_compound(input string dir);
     $display("trigger of period %0d came %0d cycles after the reset, during the sweep",
              sweep_trigger_period, edge_index - reset_release_cycle);
   end
+  print_lowest_ser();
 endtask
 
 task automatic run_compound_case(input string dir, input bit registers_only);

@@ -499,4 +499,5 @@ task automatic test_random();
     end
   end
   random_abort = 1'b1;
+  print_lowest_ser();
 endtask
