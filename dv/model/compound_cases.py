@@ -111,6 +111,21 @@ def compound_speckle(build):
     return _finish(case, end)
 
 
+def compound_eight_angles(build):
+    """An eight-angle frame of points over speckle, IQ at decimation 4, with a write
+    stall in the third angle and a stall of the whole port in the sixth. Sized for the
+    small build, where a 16-angle frame at this gain would saturate."""
+    settings = base_settings(decimation=2, gain_shift=3)
+    case = _new(build, settings, 70)
+    case.afe_peak = 2000.0
+    frame = Frame(case, settings, steering(8), 120, 256)
+    enable(case)
+    end = _run_frame(case, frame, FIRST_TRIGGER,
+                     ((2, "STALL_WRITES", 1500), (5, "STALL", 600)))
+    case.scatterers = _speckle(71) + _points(build, settings)
+    return _finish(case, end)
+
+
 def compound_rf(build):
     settings = base_settings(rf_mode=1, gain_shift=5)
     case = _new(build, settings, 34)
@@ -409,6 +424,7 @@ def compound_sweep_trigger(build):
 COMPOUND_CASES = {
     "compound_points": compound_points,
     "compound_speckle": compound_speckle,
+    "compound_eight_angles": compound_eight_angles,
     "compound_rf": compound_rf,
     "compound_sizing": compound_sizing,
     "compound_overrun": compound_overrun,

@@ -21,6 +21,7 @@ RANDOM_CASES = {
     "random_2": (2, 2),
     "random_3": (3, 3),
     "random_4": (4, 2),
+    "random_small": (26, 2),
 }
 
 # Largest output the gain is set for, with room for the rounding of the design
