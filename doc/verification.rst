@@ -210,7 +210,9 @@ Each row of ``dv/top/tests.txt`` names a test, its build, its case and its
 plusargs, and runs with ``make top TEST=<name> CONFIG=<build> CASE=<case>
 PLUSARGS=<plusargs>``. A test with a model case compares every line block,
 STATUS and the counters with the model (``+test=case``), and the compounding
-tests do the same each time a header lands (``+test=compound``). A test
+tests do the same each time a header lands (``+test=compound``). Every test
+with a case ends by printing the lowest SER over the blocks it compared
+(``case SER: lowest``), and fails as soon as one block is below 60 dB. A test
 without a case is directed, and its checks are written in the testbench.
 Random AXI readiness (``+aw_ready``, ``+w_ready``, ``+b_valid``, ``+ar_ready``,
 ``+r_valid``) and 1,200 cycles of latency (``+wr_latency``, ``+rd_latency``)
@@ -370,6 +372,11 @@ are set per test in its row. Every test runs on the large build except
    * - ``compound_speckle``
      - The same frame over speckle with more backpressure.
      - Compounding
+   * - ``compound_small``
+     - An eight-angle frame of points over speckle on the small build, IQ at
+       decimation 4, random readiness on both AXI channels, a 1,500-cycle
+       write stall and a 600-cycle stall of the whole port.
+     - Compounding, small build
    * - ``compound_rf``
      - Two angles at +-5 degrees in RF mode.
      - Compounding, RF mode
@@ -448,6 +455,9 @@ are set per test in its row. Every test runs on the large build except
    * - ``random_4``
      - Sequence ``random_4`` of the random test (section Random test).
      - R3, R6
+   * - ``random_small``
+     - Sequence ``random_small`` of the random test on the small build.
+     - R3, R6, small build
    * - ``align_error``
      - Strobes of three channels moved outside the window for 60, 3 and 4
        frames, and a second strobe in one window of two more channels. The
@@ -533,7 +543,9 @@ against the 60 dB target.
 A frame of 16 angles puts 16 coherent lines into a 16-bit sum. Each angle is
 rounded to the output LSB on its own before it is added, so the single-angle
 blocks at the start of a frame limit the gain. The cases set the AFE peak and
-GAIN_SHIFT so that the finished frame reaches about 92 % of full scale.
+GAIN_SHIFT so that the finished frame reaches about 92 % of full scale. The
+eight-angle frame of ``compound_eight_angles`` reaches 78 %, because one step
+less of GAIN_SHIFT would saturate it.
 
 ``dv/model/compound.py`` holds the rules and the extra case files,
 ``dv/model/compound_cases.py`` the cases and ``dv/model/test_pattern.py`` the
@@ -581,7 +593,8 @@ Random test
 
 The random test ``random`` runs whole sequences drawn from a fixed seed. The
 generator ``dv/model/random_cases.py`` draws them, and ``make_case.py`` writes
-them when it is given one of the names ``random_1`` to ``random_4``. A run is
+them when it is given one of the names ``random_1`` to ``random_4`` (large
+build) or ``random_small`` (small build). A run is
 made of segments. Each segment starts after a reset, programs its own settings
 and descriptors, and draws four to six firings. Every segment but the last ends
 with ``rst_n`` in the middle of traffic, and the next one starts on the fresh
@@ -692,18 +705,23 @@ Case                                    Tests
 ======================================  ==================================================
 
 Each seed takes one to one and a half minutes of simulation on the large
-build, after up to two minutes of generation. The four seeds of the test list,
-run with ``scripts/run_tests.sh top random`` (``make top-run`` with the case
-and plusargs of their rows), gave:
+build, after up to two minutes of generation, and ``random_small`` about 11 s
+of simulation after 15 s of generation (CPU time). Its seed was picked among
+eight from the model's summary alone, before any run, because its sequence
+has ``rst_n`` during an accumulating line and a firing whose W + L is 22, one
+below the small build's initialization time. The seeds of the test list, run
+with ``scripts/run_tests.sh top random`` (``make top-run`` with the case and
+plusargs of their rows), gave:
 
-==========  ========  =====  ==================  ==========  ============  =============  ================================  =======
-Seed        Segments  Lines  Cut by ``rst_n``    Lowest SER  Write errors  Read errors    Illegal firings                   Result
-==========  ========  =====  ==================  ==========  ============  =============  ================================  =======
-random_1    2         8      1 dropped           74.6 dB     2             1 capture      N = 0                             pass
-random_2    2         7      1 dropped           68.9 dB     3             1 capture      N = 0, range_step = 299           pass
-random_3    3         13     2 dropped           63.2 dB     3             none           n0 = 16,200                       pass
-random_4    2         7      1 dropped           70.9 dB     3             1 capture      sin_theta = -4089                 pass
-==========  ========  =====  ==================  ==========  ============  =============  ================================  =======
+============  ========  =====  ==================  ==========  ============  =============  ================================  =======
+Seed          Segments  Lines  Cut by ``rst_n``    Lowest SER  Write errors  Read errors    Illegal firings                   Result
+============  ========  =====  ==================  ==========  ============  =============  ================================  =======
+random_1      2         8      1 dropped           74.6 dB     2             1 capture      N = 0                             pass
+random_2      2         7      1 dropped           68.9 dB     3             1 capture      N = 0, range_step = 299           pass
+random_3      3         13     2 dropped           63.2 dB     3             none           n0 = 16,200                       pass
+random_4      2         7      1 dropped           70.9 dB     3             1 capture      sin_theta = -4089                 pass
+random_small  2         9      1 dropped           69.6 dB     2             1 capture      W + L = 22                        pass
+============  ========  =====  ==================  ==========  ============  =============  ================================  =======
 
 The lines column counts the blocks that were compared, and write errors count
 the injected ranges. To show that the test can fail, it was run once on a copy
@@ -1083,7 +1101,8 @@ bit-exact twin's figure in the model self-check, and that of every
 compounding test the twin's figure that ``make_case.py`` prints. The
 exception is ``compound_truncated``, whose first line is compared only where
 it was written. The comparison with the twin's ``exact.txt`` bit for bit was
-not repeated on main.
+not repeated on main. The rows of ``compound_small`` and ``random_small`` come
+from their own run with ``scripts/run_tests.sh top``, not from that run.
 
 ==============================  ======  =======  ================  ============================================
 Test                            Build   Blocks   Lowest SER (dB)   Other figures
@@ -1123,6 +1142,7 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ``odd_length``                  large   1        78.8
 ``compound_points``             large   16       66.9
 ``compound_speckle``            large   16       65.9
+``compound_small``              small   8        73.5
 ``compound_rf``                 large   2        68.1
 ``compound_sizing``             large   4        64.7              at most 512 beats produced and not yet
                                                                    taken, and 16 writes and 16 reads
@@ -1150,6 +1170,7 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ``random_2``                    large   7        68.9
 ``random_3``                    large   13       63.2
 ``random_4``                    large   7        70.9
+``random_small``                small   9        69.6
 ``pattern_constant``            large   1        83.6
 ``pattern_ramp``                large   1        95.6
 ``pattern_pseudo_random``       large   1        76.1
@@ -1175,7 +1196,8 @@ pipeline in front of the FIFO. It stays below the bound of 641 beats in the
 Output path specification, section Sizing case.
 
 The segments, cuts and error counts of the random tests are in section
-Random test, and this run gave the same lines and SER.
+Random test, and this run gave the same lines and SER. The lowest line of
+``compound_small`` equals the twin's 73.5 dB.
 
 The lowest line of all cases is 63.2 dB, a 120-sample line of ``random_3``
 (worst error 0.78 LSB). Of the directed plain cases the lowest is 64.8 dB, in
