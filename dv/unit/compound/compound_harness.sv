@@ -54,6 +54,19 @@ module compound_harness
     endfunction
   endclass
 
+  typedef struct {
+    int slot;
+    int frame;
+    int angle;
+    bit accumulate;
+    bit frame_end;
+    bit rf_mode;
+    int decimation;
+    int count;
+    int start_depth;
+    logic [31:0] base;
+  } firing_t;
+
   class line_t;
     int id;
     int ctx;
@@ -79,6 +92,60 @@ module compound_harness
     logic [127:0] written[bit [31:0]];
     int write_times[bit [31:0]];
     bit dropped[bit [31:0]];
+
+    // Samples and expected beats of a firing. A class method is compiled
+    // once, where a module function would be inlined at each of its calls.
+    function void fill(firing_t firing, rng_t rng, int index, int style);
+      int bytes_per_depth;
+      logic [7:0] bytes[$];
+      bit full_scale = rng.chance(20);
+
+      id = index;
+      full_frame = firing.frame;
+      context_value = '0;
+      context_value.firing_index = FIRING_INDEX_W'(index);
+      context_value.frame = FRAME_W'(firing.frame);
+      context_value.angle = ANGLE_W'(firing.angle);
+      context_value.accumulate = firing.accumulate;
+      context_value.frame_end = firing.frame_end;
+      context_value.sample_count = COUNT_W'(firing.count);
+      context_value.start_depth = DEPTH_W'(firing.start_depth);
+      context_value.line_slot = LINE_SLOT_W'(firing.slot);
+      context_value.settings.rf_mode = firing.rf_mode;
+      context_value.settings.decimation = DECIM_W'(firing.decimation);
+      context_value.settings.output_base = firing.base;
+      context_value.settings.output_stride = Stride;
+      depths = firing.rf_mode ? firing.count :
+          (firing.count + (1 << firing.decimation) - 1) / (1 << firing.decimation);
+      bytes_per_depth = Beams * (firing.rf_mode ? 2 : 4);
+      expected_beats = (depths * bytes_per_depth + 15) / 16;
+      address = firing.base + Stride * firing.slot;
+
+      // Full-scale values now and then, so that sums saturate
+      for (int depth = 0; depth < depths; depth++) begin
+        for (int beam = 0; beam < int'(Beams); beam++) begin
+          logic [31:0] value = rng.next();
+          if (style == 0) value = {{4{value[27]}}, value[27:16], {4{value[11]}}, value[11:0]};
+          if (full_scale && rng.chance(3)) value = rng.chance(50) ? 32'h7F00_7F00 : 32'h8100_8100;
+          if (firing.rf_mode) value[31:16] = '0;
+          samples.push_back(value);
+          bytes.push_back(value[7:0]);
+          bytes.push_back(value[15:8]);
+          if (!firing.rf_mode) begin
+            bytes.push_back(value[23:16]);
+            bytes.push_back(value[31:24]);
+          end
+        end
+      end
+      while (bytes.size() % 16 != 0) bytes.push_back(8'h00);
+      for (int beat = 0; beat < bytes.size() / 16; beat++) begin
+        logic [127:0] value;
+        for (int byte_index = 0; byte_index < 16; byte_index++) begin
+          value[8*byte_index+:8] = bytes[16*beat+byte_index];
+        end
+        beats.push_back(value);
+      end
+    endfunction
   endclass
 
   rng_t source_rng = new(Seed);
@@ -794,79 +861,50 @@ module compound_harness
   // Line source
   // ---------------------------------------------------------------------------
 
-  typedef struct {
-    int slot;
-    int frame;
-    int angle;
-    bit accumulate;
-    bit frame_end;
-    bit rf_mode;
-    int decimation;
-    int count;
-    int start_depth;
-    logic [31:0] base;
-  } firing_t;
 
   int sample_style = 0;
 
   function automatic line_t make_line(input firing_t firing);
     line_t line = new();
-    int bytes_per_depth;
-    logic [7:0] bytes[$];
-    bit full_scale = source_rng.chance(20);
-
-    line.id = lines_started;
-    line.full_frame = firing.frame;
-    line.context_value = '0;
-    line.context_value.firing_index = FIRING_INDEX_W'(lines_started);
-    line.context_value.frame = FRAME_W'(firing.frame);
-    line.context_value.angle = ANGLE_W'(firing.angle);
-    line.context_value.accumulate = firing.accumulate;
-    line.context_value.frame_end = firing.frame_end;
-    line.context_value.sample_count = COUNT_W'(firing.count);
-    line.context_value.start_depth = DEPTH_W'(firing.start_depth);
-    line.context_value.line_slot = LINE_SLOT_W'(firing.slot);
-    line.context_value.settings.rf_mode = firing.rf_mode;
-    line.context_value.settings.decimation = DECIM_W'(firing.decimation);
-    line.context_value.settings.output_base = firing.base;
-    line.context_value.settings.output_stride = Stride;
-    line.depths = firing.rf_mode ? firing.count :
-        (firing.count + (1 << firing.decimation) - 1) / (1 << firing.decimation);
-    bytes_per_depth = Beams * (firing.rf_mode ? 2 : 4);
-    line.expected_beats = (line.depths * bytes_per_depth + 15) / 16;
-    line.address = firing.base + Stride * firing.slot;
-
-    // Full-scale values now and then, so that sums saturate
-    for (int depth = 0; depth < line.depths; depth++) begin
-      for (int beam = 0; beam < int'(Beams); beam++) begin
-        logic [31:0] value = source_rng.next();
-        if (sample_style == 0) value = {{4{value[27]}}, value[27:16], {4{value[11]}}, value[11:0]};
-        if (full_scale && source_rng.chance(3)) value = source_rng.chance(50) ? 32'h7F00_7F00 : 32'h8100_8100;
-        if (firing.rf_mode) value[31:16] = '0;
-        line.samples.push_back(value);
-        bytes.push_back(value[7:0]);
-        bytes.push_back(value[15:8]);
-        if (!firing.rf_mode) begin
-          bytes.push_back(value[23:16]);
-          bytes.push_back(value[31:24]);
-        end
-      end
-    end
-    while (bytes.size() % 16 != 0) bytes.push_back(8'h00);
-    for (int beat = 0; beat < bytes.size() / 16; beat++) begin
-      logic [127:0] value;
-      for (int byte_index = 0; byte_index < 16; byte_index++) begin
-        value[8*byte_index+:8] = bytes[16*beat+byte_index];
-      end
-      line.beats.push_back(value);
-    end
+    line.fill(firing, source_rng, lines_started, sample_style);
     lines_started++;
     return line;
   endfunction
 
-  // Waits for a free context, opens the line on it and sends its samples
+
+  // Line sender. The phases hand each line to one process that sends it, and
+  // wait until it is sent. Verilator inlines every task call, and with the
+  // sending code inlined at each of some fifty calls the test body became one
+  // C++ function that took the compiler ten minutes.
+  line_t send_request;
+  int send_sample_gap;
+  int send_window_percent;
+  bit send_synchronized;
+  int sends_requested = 0;
+  int sends_done = 0;
+
   task automatic send_line(input line_t line, input int sample_gap, input int window_percent,
                            input bit synchronized = 0);
+    if (sends_done != sends_requested) fail("two lines sent at once");
+    send_request = line;
+    send_sample_gap = sample_gap;
+    send_window_percent = window_percent;
+    send_synchronized = synchronized;
+    sends_requested++;
+    wait (sends_done == sends_requested);
+  endtask
+
+  initial begin
+    forever begin
+      wait (sends_done != sends_requested);
+      drive_line(send_request, send_sample_gap, send_window_percent, send_synchronized);
+      sends_done++;
+    end
+  end
+
+  // Waits for a free context, opens the line on it and sends its samples
+  task automatic drive_line(input line_t line, input int sample_gap, input int window_percent,
+                            input bit synchronized);
     int ctx;
     int free_list[$];
 
@@ -963,6 +1001,7 @@ module compound_harness
   function automatic firing_t firing(input int slot, input int frame, input int angle,
                                      input bit accumulate, input bit rf_mode, input int decimation,
                                      input int count);
+    /*verilator no_inline_task*/
     firing_t value;
     value.slot = slot;
     value.frame = frame;
