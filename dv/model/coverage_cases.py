@@ -196,6 +196,7 @@ class ContextCase(CompoundCase):
 
     def finish(self, build, outcome, blocks, ring):
         self.skipped = outcome.skipped
+        self.decisions = outcome.decisions
         self.last_firing = outcome.firings[-1].index
         self.frame = outcome.frame
         return super().finish(build, outcome, blocks, ring)
@@ -206,14 +207,29 @@ class ContextCase(CompoundCase):
         with open(out / "bus.txt", "a") as file:
             for hold in self.holds:
                 block = block_address(settings, self.descriptors[hold.index])
-                if hold.aim is None:
-                    file.write(f"HOLD_RESPONSES {block:08x} {hold.end}\n")
-                else:
+                if hold.handshake is not None:
+                    file.write("HOLD_HANDSHAKE {:08x} {} {} {}\n".format(block, *hold.handshake))
+                elif hold.aim is not None:
                     file.write("HOLD_RESPONSES_AIMED {:08x} {} {} {}\n".format(block, *hold.aim))
+                else:
+                    file.write(f"HOLD_RESPONSES {block:08x} {hold.end}\n")
         with open(out / "status.txt", "a") as file:
             file.write(f"EVENTS CONTEXT_FULL {len(self.skipped)}\n")
             file.write(f"READ {REG_LAST_FIRING:04x} {self.last_firing:08x} 000003ff\n")
             file.write(f"READ {REG_STATE:04x} {self.frame << 16:08x} ffff0000\n")
+
+        # The model's outcome of every trigger aimed at by a handshake hold
+        aimed = {hold.handshake[:2] for hold in self.holds if hold.handshake is not None}
+        if not aimed:
+            return
+        with open(out / "verdicts.txt", "w") as file:
+            for decision in self.decisions:
+                if (decision.period, decision.slot) not in aimed:
+                    continue
+                block = block_address(settings, self.descriptors[decision.index])
+                file.write(f"VERDICT {decision.index} {decision.period} {decision.slot} "
+                           f"{decision.verdict} {block:08x} {settings.output_stride:08x} "
+                           f"{decision.status:08x} {decision.last_firing}\n")
 
 
 def block_address(settings, descriptor):
@@ -286,6 +302,59 @@ def context_full(build):
     return _finish(case, period)
 
 
+def context_release(build):
+    """A trigger one cycle ahead of a held header's B handshake is accepted, and one two
+    cycles ahead is skipped with CONTEXT_FULL.
+
+    Each scenario fires four lines and has the testbench hold the B response of the first
+    line's header, so that header and the three behind it keep all four contexts in use. The
+    testbench then raises that response so that its handshake falls exactly in cycle t + 1
+    or t + 2 of the next trigger. A second pulse in the same period would be an overrun, so
+    the two offsets are taken in turn. A trigger well after the skipped one shows that the
+    context was released after all.
+    """
+    settings = base_settings(decimation=0, gain_shift=3)
+    case = ContextCase(build, seed=81)
+    begin(case, settings)
+    rng = np.random.default_rng(82)
+    scatterers = Scatterers.speckle(rng, 2000, (-60.0, 60.0), (90.0, 145.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(3.0, 105.0), (-4.0, 130.0)])
+    transmit = FocusedTransmit(0.0, 120.0, fire=16.0)
+    spacing = PROBE.pitch / 2
+    x0 = beam_line(build, 0.0, spacing)
+
+    def fire(index, period, slot=None):
+        descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 200, 64,
+                                        wait=24, line_slot=index, trigger=period)
+        case.write_descriptor(index, descriptor)
+        if index == 0:
+            enable(case)
+        case.trigger(period, index, transmit, slot)
+        return Firing(index, descriptor, settings, period).last_step_period + 1
+
+    def group(first, period):
+        for index in range(first, first + 4):
+            period = fire(index, period)
+        return period
+
+    # Handshake in cycle t + 1, accepted
+    period = group(0, FIRST_TRIGGER)
+    slot = 7
+    case.holds.append(Hold(0, handshake=(period, slot, 1)))
+    period = fire(4, period, slot)
+
+    # Handshake in cycle t + 2, skipped, and the context is free in a later period
+    period = group(5, period + RELEASE_PERIODS + 2)
+    slot = 12
+    case.holds.append(Hold(5, handshake=(period, slot, 2)))
+    fire(9, period, slot)
+    period = fire(10, period + 32)
+
+    case.scatterers = scatterers
+    return _finish(case, period)
+
+
 class SaturatingCompound(CompoundCase):
     """A compounded frame whose sums must saturate."""
 
@@ -329,5 +398,6 @@ COVERAGE_CASES = {
     "input_saturation": input_saturation,
     "window_error": window_error,
     "context_full": context_full,
+    "context_release": context_release,
     "compound_saturated": compound_saturated,
 }

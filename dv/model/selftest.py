@@ -23,7 +23,8 @@ from formats import (BUILDS, REG_ELEMENT_PITCH, WEIGHT_FRAC, Descriptor,  # noqa
                      Settings, element_pos, element_positions, lane_weight)
 from make_case import attach_physical, generate  # noqa: E402
 from sequencer import (CONTEXTS, INIT_PERIODS, RANGE_STEP_MAX, SIN_THETA_MAX,  # noqa: E402
-                       ContextModel, Hold, RegisterModel, descriptor_error, run_sequencer)
+                       ContextModel, Hold, RegisterModel, context_free, descriptor_error,
+                       run_sequencer)
 import compound  # noqa: E402
 import test_pattern  # noqa: E402
 
@@ -433,6 +434,24 @@ def check_contexts(build):
     except ValueError:
         refused = True
     check(refused, "contexts: a trigger that the design's timing decides is refused")
+
+    # The rule at the port, with the header's B handshake in cycle 0
+    check([context_free(t, 0) for t in (-3, -2, -1, 0, 1)] == [False, False, True, True, True],
+          "contexts: a pulse from cycle -1 on finds the context free, one in cycle -2 does not")
+
+    case = COVERAGE_CASES["context_release"](build)
+    outcome = run_sequencer(build, case.setup, case.timeline, case.holds)
+    verdicts = {d.index: d.verdict for d in outcome.decisions}
+    check([verdicts[4], verdicts[9], verdicts[10]] == ["ACCEPTED", "CONTEXT_FULL", "ACCEPTED"]
+          and [firing.index for firing in outcome.skipped] == [9],
+          "context_release: the trigger in cycle -1 is accepted, the one in cycle -2 skipped")
+
+    # Swapping the two handshake offsets swaps the outcomes
+    swapped = [replace(case.holds[0], handshake=case.holds[0].handshake[:2] + (2,)),
+               replace(case.holds[1], handshake=case.holds[1].handshake[:2] + (1,))]
+    outcome = run_sequencer(build, case.setup, case.timeline, swapped)
+    check([firing.index for firing in outcome.skipped] == [4],
+          "context_release: with the offsets swapped the first trigger is skipped instead")
 
 
 def check_fixed_point_twin():

@@ -17,16 +17,35 @@ SIN_THETA_MAX = 4088
 
 
 @dataclass
+class Decision:
+    """Outcome of one trigger, with STATUS and LAST_FIRING as they stand after it."""
+
+    index: int
+    period: int
+    slot: int
+    verdict: str
+    status: int
+    last_firing: int
+
+
+@dataclass
 class Outcome:
     firings: list = field(default_factory=list)
     status: int = 0
     counts: dict = field(default_factory=dict)
     frame: int = 0
     skipped: list = field(default_factory=list)
+    decisions: list = field(default_factory=list)
 
     def flag(self, name):
         self.status |= 1 << STATUS_BITS[name]
         self.counts[name] = self.counts.get(name, 0) + 1
+
+    def decide(self, index, period, slot, verdict):
+        if verdict != "ACCEPTED":
+            self.flag(verdict)
+        last_firing = self.firings[-1].index if self.firings else 0
+        self.decisions.append(Decision(index, period, slot, verdict, self.status, last_firing))
 
 
 def descriptor_error(build, desc):
@@ -88,8 +107,12 @@ CYCLES_PER_PERIOD = 16
 # Slot of a trigger whose timeline entry gives none, as the testbench drives it
 TRIGGER_SLOT = 4
 
-# The decision on a trigger's context is made in cycle t + 4
-DECISION_CYCLES = 4
+# A pulse on trigger_i finds a line's context free from one cycle before the B handshake
+# of the line's header on
+FREE_AHEAD = 1
+
+# The sequencer sees a context release two cycles after the header's B handshake
+RELEASE_AFTER_HANDSHAKE = 2
 
 # We take a line's header to have its response within this many periods of the line's last
 # step, or of the end of a response hold. The specifications give no such bound, so the model
@@ -97,34 +120,53 @@ DECISION_CYCLES = 4
 RELEASE_PERIODS = 400
 
 
+def trigger_cycle(period, slot):
+    return period * CYCLES_PER_PERIOD + slot
+
+
+def context_free(trigger, handshake):
+    """Whether a trigger pulse in cycle ``trigger`` finds free the context of a line whose
+    header has its B handshake in cycle ``handshake`` (Interface specification, Where
+    requests meet)."""
+    return trigger >= handshake - FREE_AHEAD
+
+
 @dataclass
 class Hold:
-    """The testbench holds B responses from the header AW of the line of firing ``index``.
+    """The testbench holds the B response of the header of the line of firing ``index``.
 
-    With ``end`` the hold ends in that cycle. With ``aim`` = (trigger period, slot,
-    offset) the testbench ends it so that the line's context is released exactly in cycle
-    t + offset of that trigger, and checks that it was. Every later header waits behind the
-    held one, because headers are issued in line order.
+    With ``end`` every response is held from the header AW until that cycle. With ``aim`` =
+    (trigger period, slot, offset) the hold ends so that the sequencer sees the release
+    exactly in cycle t + offset of that trigger. With ``handshake`` = (trigger period, slot,
+    offset) only the header's own response is held, and it is raised so that its B handshake
+    falls exactly in cycle t + offset. The testbench checks every aimed cycle. Every later
+    header waits behind the held one, because headers are issued in line order.
     """
 
     index: int
     end: int = None
     aim: tuple = None
+    handshake: tuple = None
 
-    def release_window(self):
+    def handshake_window(self):
+        """Earliest B handshake of the held header, and the exact cycle where it is known."""
+        if self.handshake is not None:
+            period, slot, offset = self.handshake
+            cycle = trigger_cycle(period, slot) + offset
+            return cycle, cycle
         if self.aim is not None:
             period, slot, offset = self.aim
-            cycle = period * CYCLES_PER_PERIOD + slot + offset
+            cycle = trigger_cycle(period, slot) + offset - RELEASE_AFTER_HANDSHAKE
             return cycle, cycle
         return self.end, None
 
 
 class ContextModel:
-    """The four line contexts, each held from acceptance to the release of its line.
+    """The four line contexts, each held from acceptance to the B handshake of its header.
 
-    The release cycle is known only as a window: never before the end of the line's last
+    The handshake cycle is known only as a window: never before the end of the line's last
     step period, nor before a response hold ends, and at the latest RELEASE_PERIODS later.
-    A release in cycle r is seen by a decision in a later cycle only.
+    A held header keeps every later one waiting, so their windows start after it.
     """
 
     def __init__(self, holds):
@@ -133,17 +175,17 @@ class ContextModel:
         self.held_from = None
         self.index_known = True
 
-    def release_window(self, firing):
+    def handshake_window(self, firing):
         earliest = (firing.last_step_period + 1) * CYCLES_PER_PERIOD
         latest = (firing.last_step_period + RELEASE_PERIODS) * CYCLES_PER_PERIOD
         hold = self.holds.get(firing.index)
         if hold is not None:
-            start, exact = hold.release_window()
+            start, exact = hold.handshake_window()
             earliest = max(earliest, start)
             latest = exact if exact is not None else max(latest, start + RELEASE_PERIODS
                                                           * CYCLES_PER_PERIOD)
             if latest < earliest:
-                raise ValueError(f"firing {firing.index}: the aimed release lies before the "
+                raise ValueError(f"firing {firing.index}: the aimed handshake lies before the "
                                  f"end of its line")
             self.held_from = (start, exact)
         elif self.held_from is not None:
@@ -153,8 +195,9 @@ class ContextModel:
             latest = max(latest, after + RELEASE_PERIODS * CYCLES_PER_PERIOD)
         return earliest, latest
 
-    def reserve(self, firing, decision):
-        """Context taken by the firing at the decision cycle, or None when none is free.
+    def reserve(self, firing, trigger):
+        """Context taken by the firing of the trigger pulse in cycle ``trigger``, or None
+        when none is free.
 
         The outcome depends only on how many contexts are surely held, surely free or
         either. The index is the lowest free context while it is known, and -1 from the
@@ -162,9 +205,9 @@ class ContextModel:
         """
         free, held = [], []
         for k, owner in enumerate(self.owner):
-            if owner is None or owner[1][1] < decision:
+            if owner is None or context_free(trigger, owner[1][1]):
                 free.append(k)
-            elif owner[1][0] >= decision:
+            elif not context_free(trigger, owner[1][0]):
                 held.append(k)
         if len(held) == CONTEXTS:
             return None
@@ -175,7 +218,7 @@ class ContextModel:
         lowest = min(k for k in range(CONTEXTS) if k not in held)
         if lowest not in free:
             self.index_known = False
-        self.owner[free[0]] = (firing, self.release_window(firing))
+        self.owner[free[0]] = (firing, self.handshake_window(firing))
         return free[0] if self.index_known else -1
 
 
@@ -210,28 +253,28 @@ def run_sequencer(build, setup, timeline, holds=()):
         previous_trigger = period
 
         if not registers.enable:
-            outcome.flag("TRIGGER_DISABLED")
+            outcome.decide(index, period, slot, "TRIGGER_DISABLED")
             continue
         if period <= busy_until or repeated:
-            outcome.flag("TRIGGER_OVERRUN")
+            outcome.decide(index, period, slot, "TRIGGER_OVERRUN")
             continue
         if descriptor_error(build, desc):
-            outcome.flag("DESCRIPTOR_ERROR")
+            outcome.decide(index, period, slot, "DESCRIPTOR_ERROR")
             continue
 
         firing = Firing(index=index & 0x3FF, descriptor=desc, settings=None,
                         trigger_period=period, frame=frame)
-        decision = period * CYCLES_PER_PERIOD + slot + DECISION_CYCLES
         # Context index, or -1 where the design's timing decides it
-        firing.context = contexts.reserve(firing, decision)
+        firing.context = contexts.reserve(firing, trigger_cycle(period, slot))
         if firing.context is None:
-            outcome.flag("CONTEXT_FULL")
             outcome.skipped.append(firing)
+            outcome.decide(index, period, slot, "CONTEXT_FULL")
             continue
 
         # The shadow copy is made only for an accepted firing
         firing.settings = registers.accept()
         busy_until = firing.last_step_period
         outcome.firings.append(firing)
+        outcome.decide(index, period, slot, "ACCEPTED")
 
     return outcome
