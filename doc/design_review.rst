@@ -186,8 +186,9 @@ in the rows.
        response. A trigger that finds none free is skipped and reported as
        CONTEXT_FULL.
      - Unit test ``sequencer`` (context reservation and release); top-level
-       test ``context_full`` (three triggers skipped, releases in cycles
-       t + 3 and t + 4 of a trigger).
+       tests ``context_full`` (three triggers skipped, releases in cycles
+       t + 3 and t + 4 of a trigger) and ``context_release`` (pulses in
+       cycles -1 and -2 of the header's B handshake).
    * - S6
      - A descriptor whose delays leave the ring is said both to be rejected at
        acceptance and to run with WINDOW_ERROR, and the rejection has no

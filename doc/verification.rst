@@ -153,19 +153,24 @@ trigger of a later period, and the generator rejects a case with a write less
 than five periods before a trigger. DC_CONTROL is taken from the setup only.
 
 A trigger that passes those rules takes the lowest free of the four line
-contexts in cycle t + 4, or is skipped with CONTEXT_FULL when all four are in
-use. A skipped trigger neither starts a firing nor makes the next trigger an
-overrun, and its ``frame_end`` still counts. A context is freed when its line's
-header has its B response, and the specifications fix that only relative to
-the bus, so the model keeps a window for each release. It cannot come before
-the end of the line's last step period, nor before the testbench lets the
-held responses go, and it is taken to come at the latest 400 periods after
-either. A release in cycle t + 4 is not seen by the decision, one in t + 3 is.
-When the outcome of a trigger would depend on where in its window a release
-falls, the model refuses the case, so every case decides each trigger from
-what the specifications fix. In every case but ``context_full`` the lines are
-far enough apart that all contexts are free, and the outcomes are the same as
-without contexts.
+contexts, or is skipped with CONTEXT_FULL when all four are in use. A skipped
+trigger neither starts a firing nor makes the next trigger an overrun, and its
+``frame_end`` still counts. A context stays in use until its line's header has
+its B handshake on the AXI port. Taking that handshake as cycle 0, a trigger
+pulse in cycle -1 or later finds the context free and one in cycle -2 or
+earlier does not, which is the rule of the Interface specification, section
+Where requests meet. The model applies it to a window of handshake cycles for
+each line. The handshake cannot come before the end of the line's last step
+period, nor before the testbench lets a held response go, and we take it to
+come at the latest 400 periods after either, because the specifications give
+no such bound. Where the testbench pins a handshake to a cycle, or aims the
+release seen by the sequencer two cycles after it (Output path specification,
+step 5 of a line), the window is that one cycle. When the outcome of a
+trigger would depend on where in its window a handshake falls, the model
+refuses the case, so every case decides each trigger from what the
+specifications fix. In every case but ``context_full`` and
+``context_release`` the lines are far enough apart that all contexts are
+free, and the outcomes are the same as without contexts.
 
 Case format
 -----------
@@ -477,6 +482,23 @@ are set per test in its row. Every test runs on the large build except
        number of CONTEXT_FULL events, LAST_FIRING, STATE.FRAME and all
        fourteen lines.
      - Trigger against the line contexts
+   * - ``context_release``
+     - Two groups of four short lines, each with the B response of its first
+       line's header held, so that this header and the three behind it keep
+       all four contexts in use. The memory model then raises that response
+       so that its handshake falls exactly one cycle after the next trigger
+       pulse in the first group and two cycles after it in the second. Two
+       pulses in one period would make the second an overrun, which is why
+       the offsets are taken in turn. The model gives an accepted trigger and
+       a fifth line for the pulse in cycle -1, and CONTEXT_FULL and no line
+       for the pulse in cycle -2. One period after each pulse the testbench
+       reads STATUS.CONTEXT_FULL and LAST_FIRING and compares them with the
+       model's values after that trigger. After the run it checks that each
+       handshake fell in its pinned cycle, that four accepted lines had no
+       header response at each pulse, that the skipped firing's block was
+       never written, and all ten lines, the last of which comes from a
+       trigger 32 periods after the skipped one.
+     - Trigger against the line contexts
    * - ``compound_saturated``
      - Two angles of a bright point, each below full scale, whose sum
        saturates. The saturated sums and the SATURATED flag must match the
@@ -555,10 +577,19 @@ B response from the header AW of that block until the given cycle (counted
 from period 0), and the testbench measures how many cycles later the line
 context is released. ``HOLD_RESPONSES_AIMED <block> <period> <slot>
 <offset>`` ends the hold so that the release falls in cycle t + offset of the
-trigger in that period and slot, and the run fails if it does not. In ``expected.txt`` a block marked ``TRUNCATED`` is
-compared only up to its header's valid count, and an ``A`` line after an
-``S`` line gives the value of that sample at or beyond the block's valid
-count. ``status.txt`` gets ``CAPTURE WRITE|READ <address> <firing>`` lines,
+trigger in that period and slot, and the run fails if it does not.
+``HOLD_HANDSHAKE <block> <period> <slot> <offset>`` holds only the
+B response of that block's header and raises it so that its handshake falls
+in cycle t + offset of the trigger in that period and slot. The bursts ahead
+of it are answered as usual and the ones behind it wait, and the run fails if
+the handshake falls in any other cycle. A case with such holds also has
+``verdicts.txt``, with one line ``VERDICT <index> <period> <slot>
+ACCEPTED|CONTEXT_FULL <block> <stride> <status> <last firing>`` for each
+trigger they aim at, which gives the model's outcome and STATUS and
+LAST_FIRING as they stand after that trigger. In ``expected.txt`` a block
+marked ``TRUNCATED`` is compared only up to its header's valid count, and an
+``A`` line after an ``S`` line gives the value of that sample at or beyond the
+block's valid count. ``status.txt`` gets ``CAPTURE WRITE|READ <address> <firing>`` lines,
 ``EVENTS CONTEXT_FULL <count>`` and ``READ <addr> <value> <mask>``. The
 testbench counts CONTEXT_FULL at the sequencer's event output and the context
 releases at its ``ctx_release_i``, because neither has a register.
@@ -1048,6 +1079,10 @@ any failure. It checks:
   reused, the frame advanced by a skipped trigger, the outcome turned over
   by moving each aimed release by one cycle, and a trigger that only the
   design's timing could decide refused;
+* the rule at the port, a pulse in cycle -1 of the header's B handshake
+  finding the context free and one in cycle -2 not, and on
+  ``context_release`` the accepted and the skipped trigger, which trade
+  outcomes when the two handshake offsets are swapped;
 * that the fixed-point twin reaches 63 dB against the reference on every case;
 * that on every case the programmed delays stay within the 13 * 2^-21 sample
   field budget of the reference, every twin tap is within 1/32 + 2^-17 sample

@@ -18,6 +18,7 @@ module tb_axi_memory
     logic [1:0]               resp;
     logic [MaxBurstBeats-1:0] error_beats;
     longint unsigned          due;
+    longint unsigned          handshake;
   } burst_t;
 
   // An error range lets `skip` bursts that touch it pass, then answers the next
@@ -72,6 +73,17 @@ module tb_axi_memory
 
   // No write response is raised in a cycle before this one
   longint unsigned response_hold_until = 0;
+
+  // The B response of the next single-beat burst at a pinned address is held
+  // until its handshake can fall in the pinned cycle. The bursts ahead of it
+  // are answered as usual, and the ones behind it wait.
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    longint unsigned       handshake;
+    bit                    used;
+  } response_pin_t;
+
+  response_pin_t response_pins[$];
 
   axi_ax_t aw_queue[$];
   axi_w_t w_queue[$];
@@ -144,6 +156,15 @@ module tb_axi_memory
 
   function automatic void hold_responses(input longint unsigned end_cycle);
     response_hold_until = end_cycle;
+  endfunction
+
+  function automatic void pin_response(input logic [AXI_ADDR_W-1:0] addr,
+                                       input longint unsigned handshake);
+    response_pin_t pin;
+    pin.addr = addr;
+    pin.handshake = handshake;
+    pin.used = 1'b0;
+    response_pins.push_back(pin);
   endfunction
 
   function automatic void add_error(input logic [AXI_ADDR_W-1:0] low,
@@ -234,6 +255,14 @@ module tb_axi_memory
       burst.beats = int'(aw.len) + 1;
       burst.resp  = response_for(aw.addr, burst.beats, 1'b0, burst.error_beats);
       burst.due   = cycle_i + write_latency;
+      burst.handshake = 0;
+      foreach (response_pins[i]) begin
+        if (!response_pins[i].used && aw.len == 0 && response_pins[i].addr == aw.addr) begin
+          burst.handshake = response_pins[i].handshake;
+          response_pins[i].used = 1'b1;
+          break;
+        end
+      end
       b_queue.push_back(burst);
     end
   endfunction
@@ -331,7 +360,7 @@ module tb_axi_memory
       end
       if (!(axi_resp_o.b_valid && !axi_req_i.b_ready)) begin
         if (b_queue.size() > 0 && b_queue[0].due <= cycle_i && !stalled() &&
-            cycle_i >= response_hold_until && chance(
+            cycle_i >= response_hold_until && cycle_i + 1 >= b_queue[0].handshake && chance(
                 b_valid_percent
             )) begin
           axi_resp_o.b_valid <= 1'b1;

@@ -91,8 +91,9 @@ endfunction
 // bus.txt: "STALL_WRITES|STALL <period> <cycles>" and
 // "WRITE_ERROR|READ_ERROR <low> <high> <resp> <skip>", for a case across a
 // core reset "RESET_TRIGGER <index>" and "SWEEP_TRIGGER <period>", and the
-// response holds "HOLD_RESPONSES <block> <end cycle>" and
-// "HOLD_RESPONSES_AIMED <block> <trigger period> <slot> <offset>"
+// response holds "HOLD_RESPONSES <block> <end cycle>",
+// "HOLD_RESPONSES_AIMED <block> <trigger period> <slot> <offset>" and
+// "HOLD_HANDSHAKE <block> <trigger period> <slot> <offset>"
 typedef struct {
   longint unsigned period;
   bit all_channels;
@@ -168,6 +169,161 @@ always @(posedge clk) begin
     end
   end
 end
+
+// A handshake hold pins the B handshake of the block's header to cycle
+// t + offset of the trigger in the given period and slot
+typedef struct {
+  logic [AXI_ADDR_W-1:0] addr;
+  longint unsigned trigger_period;
+  int unsigned trigger_slot;
+  int unsigned offset;
+} handshake_hold_t;
+
+handshake_hold_t handshake_holds[$];
+
+// verdicts.txt: the model's outcome of each trigger aimed at by a handshake
+// hold, "VERDICT <index> <period> <slot> <ACCEPTED|CONTEXT_FULL> <block>
+// <stride> <STATUS> <LAST_FIRING>", with the registers as they stand after it
+typedef struct {
+  int unsigned index;
+  longint unsigned period;
+  int unsigned slot;
+  string verdict;
+  logic [AXI_ADDR_W-1:0] block;
+  logic [31:0] stride;
+  logic [31:0] status;
+  logic [31:0] last_firing;
+} verdict_t;
+
+verdict_t verdicts[$];
+int unsigned verdicts_checked = 0;
+
+function automatic void load_verdicts(input string path);
+  int fd;
+  string token;
+  verdicts.delete();
+  verdicts_checked = 0;
+  fd = $fopen(path, "r");
+  if (fd == 0) return;
+  while ($fscanf(
+      fd, "%s", token
+  ) == 1) begin
+    verdict_t verdict;
+    if (token != "VERDICT" ||
+        $fscanf(fd, "%d %d %d %s %h %h %h %d", verdict.index, verdict.period, verdict.slot,
+                verdict.verdict, verdict.block, verdict.stride, verdict.status,
+                verdict.last_firing) != 8)
+      fail($sformatf("%s: bad line after %0d verdicts", path, verdicts.size()));
+    if (verdict.verdict != "ACCEPTED" && verdict.verdict != "CONTEXT_FULL")
+      fail($sformatf("%s: unknown verdict %s", path, verdict.verdict));
+    verdicts.push_back(verdict);
+  end
+  $fclose(fd);
+endfunction
+
+function automatic void pin_header_responses();
+  foreach (handshake_holds[h]) begin
+    longint unsigned handshake;
+    handshake = period_cycle(handshake_holds[h].trigger_period) + handshake_holds[h].trigger_slot
+        + handshake_holds[h].offset;
+    u_memory.pin_response(handshake_holds[h].addr, handshake);
+    $display("hold: B handshake of the header of block %h pinned to cycle %0d", handshake_holds[h]
+             .addr, handshake);
+  end
+endfunction
+
+// One period after each aimed trigger, STATUS.CONTEXT_FULL and LAST_FIRING must
+// give the model's outcome. No later trigger may come before the reads end.
+task automatic check_verdicts();
+  foreach (verdicts[v]) begin
+    longint unsigned pulse;
+    logic [31:0] status;
+    logic [31:0] last_firing;
+    pulse = period_cycle(verdicts[v].period) + verdicts[v].slot;
+    wait_until_cycle(pulse + CYCLES_PER_PERIOD);
+    u_apb.read(REG_STATUS, status);
+    u_apb.read(REG_LAST_FIRING, last_firing);
+    foreach (trigger_cycles[i])
+      if (trigger_cycles[i] > pulse)
+        fail($sformatf("a trigger at cycle %0d came before the reads for the trigger at %0d ended",
+                       trigger_cycles[i], pulse));
+    if (status[ST_CONTEXT_FULL] != verdicts[v].status[ST_CONTEXT_FULL] ||
+        last_firing[9:0] != verdicts[v].last_firing[9:0])
+      fail($sformatf("trigger of firing %0d at cycle %0d: model gives %s (STATUS.CONTEXT_FULL %0d, LAST_FIRING %0d), seen STATUS.CONTEXT_FULL %0d, LAST_FIRING %0d",
+                     verdicts[v].index, pulse, verdicts[v].verdict,
+                     verdicts[v].status[ST_CONTEXT_FULL], verdicts[v].last_firing[9:0],
+                     status[ST_CONTEXT_FULL], last_firing[9:0]));
+    $display("verdict: trigger of firing %0d at cycle %0d gives %s as the model does (STATUS.CONTEXT_FULL %0d, LAST_FIRING %0d)",
+             verdicts[v].index, pulse, verdicts[v].verdict, status[ST_CONTEXT_FULL],
+             last_firing[9:0]);
+    verdicts_checked++;
+  end
+endtask
+
+// First B handshake of a block's header after the given cycle, or 0
+function automatic longint unsigned header_handshake(input logic [AXI_ADDR_W-1:0] addr,
+                                                      input longint unsigned after);
+  foreach (u_memory.writes_done[i])
+    if (u_memory.writes_done[i].addr == addr && u_memory.writes_done[i].beats == 1 &&
+        u_memory.writes_done[i].cycle > after)
+      return u_memory.writes_done[i].cycle;
+  return 0;
+endfunction
+
+// After the drain, every pinned handshake fell in its cycle with four lines in
+// flight at the pulse, a skipped firing's block was never written, and an
+// accepted one's header was
+localparam int unsigned LineContexts = 4;
+
+function automatic void check_handshake_holds();
+  foreach (handshake_holds[h]) begin
+    longint unsigned pulse;
+    longint unsigned handshake;
+    int unsigned in_flight;
+    bit found;
+    pulse = period_cycle(handshake_holds[h].trigger_period) + handshake_holds[h].trigger_slot;
+    found = 1'b0;
+    foreach (trigger_cycles[i]) if (trigger_cycles[i] == pulse) found = 1'b1;
+    if (!found) fail($sformatf("no trigger pulse in cycle %0d", pulse));
+    handshake = header_handshake(handshake_holds[h].addr, 0);
+    if (handshake == 0)
+      fail($sformatf("header of block %h never had its B response", handshake_holds[h].addr));
+    if (handshake != pulse + handshake_holds[h].offset)
+      fail($sformatf("header of block %h had its B handshake in cycle %0d, pinned to %0d",
+                     handshake_holds[h].addr, handshake, pulse + handshake_holds[h].offset));
+
+    // Lines accepted before the pulse whose header had no B response by then
+    in_flight = 0;
+    foreach (blocks[b]) begin
+      longint unsigned answered;
+      if (firing_period[blocks[b].firing] >= handshake_holds[h].trigger_period) continue;
+      answered = header_handshake(blocks[b].addr, period_cycle(firing_period[blocks[b].firing]));
+      if (answered == 0 || answered > pulse) in_flight++;
+    end
+    if (in_flight != LineContexts)
+      fail($sformatf("%0d lines in flight at the pulse in cycle %0d, the case needs %0d",
+                     in_flight, pulse, LineContexts));
+    $display("hold: trigger pulse at cycle %0d with %0d lines in flight, header of block %h B handshake at %0d, so the pulse is in cycle -%0d",
+             pulse, in_flight, handshake_holds[h].addr, handshake, handshake_holds[h].offset);
+  end
+  if (verdicts_checked != verdicts.size())
+    fail($sformatf("%0d of %0d verdicts checked", verdicts_checked, verdicts.size()));
+  foreach (verdicts[v]) begin
+    int unsigned bursts;
+    bursts = 0;
+    foreach (u_memory.writes_done[i])
+      if (u_memory.writes_done[i].addr >= verdicts[v].block &&
+          u_memory.writes_done[i].addr < verdicts[v].block + AXI_ADDR_W'(verdicts[v].stride))
+        bursts++;
+    if (verdicts[v].verdict == "CONTEXT_FULL" && bursts != 0)
+      fail($sformatf("firing %0d was skipped, but %0d bursts were written to its block %h",
+                     verdicts[v].index, bursts, verdicts[v].block));
+    if (verdicts[v].verdict == "ACCEPTED" && u_memory.bursts_done_at(verdicts[v].block) == 0)
+      fail($sformatf("firing %0d was accepted, but its header at %h was never written",
+                     verdicts[v].index, verdicts[v].block));
+    $display("verdict: firing %0d, %0d bursts written to its block", verdicts[v].index, bursts);
+  end
+endfunction
 
 // Every aimed release fell in cycle t + offset of its trigger
 function automatic void check_aimed_releases();
@@ -274,6 +430,7 @@ function automatic void load_bus(input string path);
   bus_stalls.delete();
   line_plans.delete();
   response_holds.delete();
+  handshake_holds.delete();
   if (fd == 0) return;
   while ($fscanf(
       fd, "%s", kind
@@ -302,6 +459,12 @@ function automatic void load_bus(input string path);
         fail($sformatf("%s: bad %s line", path, kind));
       end
       response_holds.push_back(hold);
+    end else if (kind == "HOLD_HANDSHAKE") begin
+      handshake_hold_t hold;
+      if ($fscanf(fd, "%h %d %d %d", hold.addr, hold.trigger_period, hold.trigger_slot,
+                  hold.offset) != 4)
+        fail($sformatf("%s: bad %s line", path, kind));
+      handshake_holds.push_back(hold);
     end else if (kind == "RESET_TRIGGER" || kind == "SWEEP_TRIGGER") begin
       int unsigned value;
       if ($fscanf(fd, "%d", value) != 1) fail($sformatf("%s: bad %s line", path, kind));
@@ -726,6 +889,9 @@ task automatic run_compound_case(input string dir, input bit registers_only);
   load_timeline({dir, "/timeline.txt"});
   load_compound_expected({dir, "/expected.txt"});
   load_bus({dir, "/bus.txt"});
+  load_verdicts({dir, "/verdicts.txt"});
+  if (handshake_holds.size() > 0 && verdicts.size() == 0)
+    fail("handshake holds without the model's verdicts");
   foreach (timeline[i]) begin
     if (timeline[i].is_trigger && !firing_period.exists(timeline[i].value))
       firing_period[timeline[i].value] = timeline[i].period;
@@ -747,6 +913,10 @@ task automatic run_compound_case(input string dir, input bit registers_only);
     $display("case %s: run again after the reset", dir);
   end
   start_case_traffic(dir, registers_only);
+  pin_header_responses();
+  fork
+    check_verdicts();
+  join_none
   check_blocks_in_turn(blocks.size(), headers_seen);
 
   last_period = 0;
@@ -761,6 +931,7 @@ task automatic run_compound_case(input string dir, input bit registers_only);
     fail("AXI transactions outstanding after the drain");
   check_no_stray_writes();
   if (response_holds.size() > 0) check_aimed_releases();
+  check_handshake_holds();
   check_compound_status({dir, "/status.txt"});
   wait_idle(50);
   if ($test$plusargs("before_drain")) check_triggers_before_drain();
