@@ -31,6 +31,8 @@ rtl/output/ubf_flop_fifo.sv
 rtl/output/ubf_output_fifo.sv
 rtl/output/ubf_output_packer.sv
 rtl/output/ubf_output_writer.sv
+rtl/output/ubf_compound_record.sv
+rtl/output/ubf_compound_reader.sv
 rtl/output/ubf_compound.sv
 rtl/output/ubf_axi_master.sv
 rtl/top/ubf_top.sv

@@ -93,6 +93,12 @@ Port                      Dir    Type                       Description
 ``busy_o``                out    1                          A line is open or a command, beat or read is in flight
 ========================  =====  =========================  ==========================================================
 
+The engine is built from three modules. ``ubf_compound_record`` holds the slot
+record with its lookup and clear queues, the sweep and the scrub.
+``ubf_compound_reader`` holds the read issue, the read return, the per-line read
+state and the read buffer. ``ubf_compound`` itself keeps the line table and the
+write path and instantiates the other two, whose ports stay inside it.
+
 ``ubf_axi_master`` (type parameters ``axi_req_t``, ``axi_resp_t``):
 
 ==========================  =====  =========================  ====================================================

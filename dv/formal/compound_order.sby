@@ -11,10 +11,10 @@ smtbmc yices
 # or not the buffer has space. That keeps the write path out of the induction,
 # and the order of reads does not depend on it.
 [script]
-read_slang -D SYNTHESIS -D FORMAL ubf_pkg.sv ubf_ram_1r1w.sv ubf_flop_fifo.sv ubf_compound.sv ubf_formal_compound.sv --top ubf_formal_compound
+read_slang -D SYNTHESIS -D FORMAL ubf_pkg.sv ubf_ram_1r1w.sv ubf_flop_fifo.sv ubf_compound_record.sv ubf_compound_reader.sv ubf_compound.sv ubf_formal_compound.sv --top ubf_formal_compound
 prep -top ubf_formal_compound
 flatten
-cutpoint w:u_dut.buffer_room
+cutpoint w:u_dut.u_reader.buffer_room
 memory_map
 opt_clean
 setundef -anyseq
@@ -24,5 +24,7 @@ opt -fast
 rtl/pkg/ubf_pkg.sv
 rtl/common/ubf_ram_1r1w.sv
 rtl/output/ubf_flop_fifo.sv
+rtl/output/ubf_compound_record.sv
+rtl/output/ubf_compound_reader.sv
 rtl/output/ubf_compound.sv
 dv/formal/ubf_formal_compound.sv

@@ -8,6 +8,8 @@ rtl/lane/ubf_sample_buffer.sv
 rtl/lane/ubf_delay_engine.sv
 rtl/ctrl/ubf_regs.sv
 rtl/output/ubf_flop_fifo.sv
+rtl/output/ubf_compound_record.sv
+rtl/output/ubf_compound_reader.sv
 rtl/output/ubf_compound.sv
 dv/formal/ubf_formal_beam_geometry.sv
 dv/formal/ubf_formal_sample_buffer.sv

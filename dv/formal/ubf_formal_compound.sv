@@ -367,7 +367,7 @@ module ubf_formal_compound
   // The proof ends each burst where the unit's read order expects it, which
   // spares the induction a second record of the lengths. The twin keeps its
   // own record, and the unit checks RLAST against its order in simulation.
-  assign read_burst_done = rd_data_valid && u_dut.return_burst_done;
+  assign read_burst_done = rd_data_valid && u_dut.u_reader.return_burst_done;
 `else
   assign read_burst_done = rd_data_valid && read_beat_q == read_len_q[read_head_q];
 `endif
@@ -431,27 +431,27 @@ module ubf_formal_compound
 
   assign unit_open = u_dut.open_q;
   assign unit_hazard = u_dut.hazard_q;
-  assign unit_issuer_loaded = u_dut.issuer_loaded_q;
-  assign unit_issuer_ctx = u_dut.issuer_ctx_q;
-  assign unit_reads_finished = u_dut.reads_finished_q;
-  assign unit_reads_open = u_dut.reads_open_q;
-  assign unit_return_beat = u_dut.return_beat_q;
-  assign unit_read_push = u_dut.read_issue;
-  assign unit_read_pop = u_dut.return_burst_done;
-  assign unit_pop_ctx = u_dut.return_ctx;
-  assign unit_queue_head = u_dut.u_read_queue.read_pointer_q;
-  assign unit_queue_tail = u_dut.u_read_queue.write_pointer_q;
-  assign unit_queue_count = u_dut.u_read_queue.count_q;
-  assign unit_order_head = u_dut.u_read_order.read_pointer_q;
-  assign unit_order_tail = u_dut.u_read_order.write_pointer_q;
-  assign unit_order_count = u_dut.u_read_order.count_q;
+  assign unit_issuer_loaded = u_dut.u_reader.issuer_loaded_q;
+  assign unit_issuer_ctx = u_dut.u_reader.issuer_ctx_q;
+  assign unit_reads_finished = u_dut.u_reader.reads_finished_q;
+  assign unit_reads_open = u_dut.u_reader.reads_open_q;
+  assign unit_return_beat = u_dut.u_reader.return_beat_q;
+  assign unit_read_push = u_dut.u_reader.read_issue;
+  assign unit_read_pop = u_dut.u_reader.return_burst_done;
+  assign unit_pop_ctx = u_dut.u_reader.return_ctx;
+  assign unit_queue_head = u_dut.u_reader.u_read_queue.read_pointer_q;
+  assign unit_queue_tail = u_dut.u_reader.u_read_queue.write_pointer_q;
+  assign unit_queue_count = u_dut.u_reader.u_read_queue.count_q;
+  assign unit_order_head = u_dut.u_reader.u_read_order.read_pointer_q;
+  assign unit_order_tail = u_dut.u_reader.u_read_order.write_pointer_q;
+  assign unit_order_count = u_dut.u_reader.u_read_order.count_q;
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_queue
-    assign unit_queue[entry] = u_dut.u_read_queue.storage_q[entry];
+    assign unit_queue[entry] = u_dut.u_reader.u_read_queue.storage_q[entry];
   end
 
   for (genvar entry = 0; entry < MaxReads; entry++) begin : g_order
-    assign unit_order[entry] = read_order_t'(u_dut.u_read_order.storage_q[entry]);
+    assign unit_order[entry] = read_order_t'(u_dut.u_reader.u_read_order.storage_q[entry]);
   end
 
   // ---------------------------------------------------------------------------
@@ -677,12 +677,12 @@ module ubf_formal_compound
       shadow_angle_q <= '0;
       shadow_continues_q <= 1'b0;
     end else begin
-      if (u_dut.clear_issue) shadow_valid_q[u_dut.clear_queue_slot[0]] <= 1'b0;
-      if (u_dut.record_issue) begin
+      if (u_dut.u_record.clear_issue) shadow_valid_q[u_dut.u_record.clear_queue_slot[0]] <= 1'b0;
+      if (u_dut.u_record.record_issue) begin
         logic [CONTEXT_INDEX_W-1:0] ctx;
         logic slot;
         logic [ShadowRunW-1:0] run;
-        ctx = u_dut.record_queue_ctx;
+        ctx = u_dut.u_record.record_queue_ctx;
         slot = line_ctx[ctx].line_slot[0];
         run = shadow_run_q + ShadowRunW'(line_ctx[ctx].frame != shadow_frame_q ||
             line_ctx[ctx].frame_gap);
@@ -704,12 +704,14 @@ module ubf_formal_compound
   end
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.record_lookup_q && u_dut.record_matches) record_continued++;
+    if (rst_n && u_dut.u_record.record_lookup_q && u_dut.u_record.record_matches) begin
+      record_continued++;
+    end
   end
 
   record_follows_runs_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.record_lookup_q |-> u_dut.record_matches == shadow_continues_q);
+      u_dut.u_record.record_lookup_q |-> u_dut.u_record.record_matches == shadow_continues_q);
 `endif
 
   // A read that waited for an earlier line of its slot

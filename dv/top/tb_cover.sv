@@ -39,9 +39,9 @@ module tb_cover
   logic header_continues;
   logic [ANGLE_W-1:0] header_angle;
 
-  assign header_returns = tb_top.u_dut.u_compound.return_header;
-  assign header_continues = header_returns && tb_top.u_dut.u_compound.header_matches;
-  assign header_angle = tb_top.u_dut.line_ctx[tb_top.u_dut.u_compound.return_ctx].angle;
+  assign header_returns = tb_top.u_dut.u_compound.u_reader.return_header;
+  assign header_continues = header_returns && tb_top.u_dut.u_compound.u_reader.header_matches;
+  assign header_angle = tb_top.u_dut.line_ctx[tb_top.u_dut.u_compound.u_reader.return_ctx].angle;
 
   // The reset cover points count only resets after the end of the first one,
   // because the state before the power-on reset is random.
@@ -104,7 +104,7 @@ module tb_cover
   // engine takes the beat
   c_read_error_data :
   cover property (@(posedge clk) disable iff (!rst_n)
-      tb_top.u_dut.u_compound.return_data && tb_top.u_dut.rd_data.error);
+      tb_top.u_dut.u_compound.u_reader.return_data && tb_top.u_dut.rd_data.error);
 
   c_read_error_header :
   cover property (@(posedge clk) disable iff (!rst_n) header_returns && tb_top.u_dut.rd_data.error);
@@ -206,8 +206,8 @@ module tb_cover
 
   c_compound_read_held :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !tb_top.u_dut.u_compound.read_queue_empty &&
-      tb_top.u_dut.u_compound.hazard_q[tb_top.u_dut.u_compound.read_queue_ctx] != '0);
+      !tb_top.u_dut.u_compound.u_reader.read_queue_empty &&
+      tb_top.u_dut.u_compound.hazard_q[tb_top.u_dut.u_compound.u_reader.read_queue_ctx] != '0);
 
   // ---------------------------------------------------------------------------
   // Output FIFO and AXI

@@ -1,16 +1,10 @@
 // Compounding engine between the output writer and the AXI master. Plain lines
-// pass through. For an accumulating line we read its header and partial sums
-// ahead into the read buffer, once no write to its line slot from an earlier
-// firing is left, and add them to the writer's beats on their way to AXI. The
-// sums count only if both the stored header and our own record of the slot's
-// last line since reset give the line's frame at the previous angle. The
-// stored header is merged into the new header as that goes out. A header
-// write with an error response takes its line out of the record, so the next
-// angle on the slot starts again from zero. The record keeps a run number
-// rather than the frame, and a scrub in the record's idle cycles empties
-// every entry of an older run, so a wrapped frame number never matches. A
-// line that the sequencer marks with frame_gap starts a run of its own, which
-// covers a frame number that wrapped with no line in between.
+// pass through. For an accumulating line the reader fetches its header and
+// partial sums ahead into the read buffer, and we add them to the writer's
+// beats on their way to AXI and merge the stored header into the new one. The
+// sums count only if both the stored header and the slot record give the
+// line's frame at the previous angle, and a header write with an error
+// response takes its line out of the record.
 module ubf_compound
   import ubf_pkg::*;
 #(
@@ -49,23 +43,15 @@ module ubf_compound
     input  logic                                                 rd_cmd_ready_i,
     output ubf_rd_cmd_t                                          rd_cmd_o,
     input  logic                                                 rd_data_valid_i,
-    // The read tag is only for the AXI master's error capture
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ubf_rd_data_t                                         rd_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output ubf_events_t                                          events_o,
     output logic                                                 busy_o
 );
 
   localparam int unsigned BufferBeats = read_buffer_beats(Cfg);
-  localparam int unsigned BufferAddrW = $clog2(BufferBeats);
   localparam int unsigned BufferCountW = $clog2(BufferBeats + 1);
   localparam int unsigned BeatCountW = LINE_BEATS_W;
-  localparam int unsigned RegionW = LINE_BEATS_W + 1;
   localparam int unsigned BurstBeatsW = 5;
-  localparam int unsigned MaxBurstBeats = 16;
-  localparam int unsigned MaxReads = 16;
-  localparam int unsigned ReadCountW = $clog2(MaxReads + 1);
   localparam int unsigned CommandDepth = 2;
   localparam int unsigned OrderDepth = 4;
   localparam int unsigned OutputDepth = 4;
@@ -76,12 +62,6 @@ module ubf_compound
   localparam int unsigned FlagReadError = 2;
   localparam int unsigned FlagAngleSequence = 4;
   localparam int unsigned FlagSaturated = 5;
-  localparam int unsigned FrameLow = 16;
-  localparam int unsigned AngleLow = 42;
-  localparam int unsigned RecordWords = RecordSlots / 2;
-  localparam int unsigned RecordAddrW = (RecordWords <= 2) ? 1 : $clog2(RecordWords);
-  localparam int unsigned RunW = FRAME_W;
-  localparam int unsigned RecordW = 1 + RunW + ANGLE_W;
 
   typedef struct packed {
     logic [2:0]                 reserved;
@@ -96,19 +76,7 @@ module ubf_compound
     logic [BurstBeatsW-1:0]     beats;
   } order_t;
 
-  typedef struct packed {
-    logic                       header;
-    logic [CONTEXT_INDEX_W-1:0] ctx;
-    logic [3:0]                 len;
-  } read_order_t;
-
   typedef logic signed [OUT_SAMPLE_W-1:0] halfword_t;
-
-  typedef struct packed {
-    logic               valid;
-    logic [RunW-1:0]    run;
-    logic [ANGLE_W-1:0] angle;
-  } record_t;
 
   // Line table
   logic [CONTEXTS-1:0] open_q;
@@ -116,17 +84,6 @@ module ubf_compound
   logic [CONTEXTS-1:0][CONTEXTS-1:0] hazard_q;
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] address_q;
   logic [CONTEXTS-1:0][BeatCountW-1:0] beats_q;
-  logic [CONTEXTS-1:0] header_arrived_q;
-  logic [CONTEXTS-1:0] continues_q;
-  logic [CONTEXTS-1:0] mismatch_q;
-  logic [CONTEXTS-1:0] read_error_q;
-  logic [CONTEXTS-1:0] saturated_q;
-  logic [CONTEXTS-1:0][BeatCountW-1:0] stored_valid_q;
-  logic [CONTEXTS-1:0][FlagsW-1:0] stored_flags_q;
-  logic [CONTEXTS-1:0][BeatCountW-1:0] arrived_q;
-  logic [CONTEXTS-1:0][BufferCountW-1:0] buffered_q;
-  logic [CONTEXTS-1:0][ReadCountW-1:0] reads_open_q;
-  logic [CONTEXTS-1:0] reads_finished_q;
   logic [CONTEXTS-1:0] context_opens;
   logic [CONTEXTS-1:0] context_releases;
   logic [CONTEXTS-1:0] context_ends;
@@ -135,6 +92,7 @@ module ubf_compound
   logic [CONTEXTS-1:0] latest_q;
   logic [CONTEXTS-1:0][CONTEXTS-1:0] predecessor_q;
   logic [CONTEXTS-1:0] predecessor_failed_q;
+  logic [CONTEXTS-1:0] saturated_q;
   // Only the header bit and the context of a tag are looked at here
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t response_tag;
@@ -142,98 +100,26 @@ module ubf_compound
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot record
-  logic record_sweep_q;
-  logic [RecordAddrW-1:0] record_sweep_word_q;
-  logic record_queue_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic record_queue_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CONTEXT_INDEX_W-1:0] record_queue_ctx;
-  logic [CONTEXTS-1:0] record_pending_q;
-  logic [CONTEXTS-1:0] record_continues_q;
-  logic record_issue;
-  logic record_lookup_q;
-  logic [CONTEXT_INDEX_W-1:0] record_ctx_q;
-  logic [RecordAddrW-1:0] record_word_q;
-  logic record_half_q;
-  logic [1:0][RecordW-1:0] record_rdata;
-  record_t record_found;
-  record_t record_new;
-  logic record_matches;
-  logic record_we;
-  logic [RecordAddrW-1:0] record_waddr;
-  logic [1:0][RecordW-1:0] record_wdata;
   logic clear_push;
-  logic clear_queue_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic clear_queue_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LINE_SLOT_W-1:0] clear_queue_slot;
-  logic clear_issue;
-  logic record_clear_q;
-  logic [LINE_SLOT_W-1:0] record_read_slot;
-  logic record_port_free;
-  logic [FRAME_W-1:0] record_frame_q;
-  logic [RunW-1:0] record_run_q;
-  logic [FRAME_W-1:0] lookup_frame;
-  logic lookup_new_run;
-  logic scrub_issue;
-  logic scrub_turn_q;
-  logic scrub_read_q;
-  logic scrub_write_q;
-  logic [RecordAddrW-1:0] scrub_word_q;
-  logic [1:0][RecordW-1:0] scrub_data_q;
-  logic [1:0] scrub_stale_q;
-  record_t [1:0] scrub_found;
+  logic [CONTEXTS-1:0] record_pending;
+  logic [CONTEXTS-1:0] record_continues;
+  logic record_busy;
 
-  // Read issue
-  logic read_queue_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic read_queue_full;
-  logic lines_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CONTEXT_INDEX_W-1:0] read_queue_ctx;
-  logic issuer_loaded_q;
-  logic [CONTEXT_INDEX_W-1:0] issuer_ctx_q;
-  logic [AXI_ADDR_W-1:0] issuer_address_q;
-  logic [RegionW-1:0] issuer_remaining_q;
-  logic issuer_first_q;
-  logic [1:0] issuer_settle_q;
-  logic [8:0] boundary_beats;
-  logic [BurstBeatsW-1:0] burst_cap;
-  logic [BurstBeatsW-1:0] burst_cap_q;
-  logic [BurstBeatsW-1:0] burst_data_beats;
-  logic [BurstBeatsW-1:0] burst_data_beats_q;
-  logic [BufferCountW-1:0] room_limit_q;
-  logic [BufferCountW-1:0] reserved_q;
-  logic buffer_room;
-  logic issuer_load;
-  logic read_issue;
-  logic issuer_last;
-  logic issuer_cancel;
-  logic issuer_finish;
-  logic read_order_full;
-  logic read_order_empty;
-  read_order_t read_order_in;
-  read_order_t read_order_head;
-  tag_t read_tag;
+  // Per-line read state, held in the reader's registers
+  logic [CONTEXTS-1:0] continues_q;
+  logic [CONTEXTS-1:0] mismatch_q;
+  logic [CONTEXTS-1:0] read_error_q;
+  logic [CONTEXTS-1:0][BeatCountW-1:0] stored_valid_q;
+  logic [CONTEXTS-1:0][FlagsW-1:0] stored_flags_q;
+  logic [CONTEXTS-1:0][BufferCountW-1:0] buffered_q;
 
-  // Read return
-  logic [3:0] return_beat_q;
-  logic return_header;
-  logic return_data;
-  logic return_burst_done;
-  logic [CONTEXT_INDEX_W-1:0] return_ctx;
-  logic header_matches;
-  logic line_continues;
-  logic beat_zero;
-  logic [BufferAddrW-1:0] write_pointer_q;
-
-  // Buffer lines, in read order
+  // Read side
   logic [CONTEXT_INDEX_W-1:0] lines_head;
   logic lines_empty;
-  logic lines_push;
   logic lines_pop;
+  logic [AXI_DATA_W-1:0] buffer_rdata;
+  logic angle_sequence;
+  logic reader_busy;
 
   // Write path
   logic command_full;
@@ -249,9 +135,6 @@ module ubf_compound
   logic beat_uses_sums;
   logic launch;
   logic launch_last;
-  logic [CONTEXT_INDEX_W-1:0] skip_ctx;
-  logic [BufferAddrW-1:0] read_pointer_q;
-  logic [AXI_DATA_W-1:0] buffer_rdata;
   logic [OutputCountW-1:0] output_used_q;
   logic output_space;
   logic output_full;
@@ -338,32 +221,8 @@ module ubf_compound
   end
 
   // ---------------------------------------------------------------------------
-  // Slot record: run and angle of the last line on each slot since reset
+  // Slot record
   // ---------------------------------------------------------------------------
-
-  if (RecordSlots < 2 || (RecordSlots & (RecordSlots - 1)) != 0) begin : g_record_slots_check
-    $error("ubf_compound: RecordSlots must be a power of two, at least 2");
-  end
-
-  // Two slots share a RAM word
-  function automatic logic [RecordAddrW-1:0] record_word(input logic [LINE_SLOT_W-1:0] slot);
-    return RecordAddrW'((32'(slot) & (RecordSlots - 1)) >> 1);
-  endfunction
-
-  // Every line queues for the record in line order, plain lines too
-  ubf_flop_fifo #(
-      .Depth (CONTEXTS),
-      .data_t(logic [CONTEXT_INDEX_W-1:0])
-  ) u_record_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .push_i (line_open_i.valid),
-      .data_i (line_open_i.ctx),
-      .pop_i  (record_issue),
-      .data_o (record_queue_ctx),
-      .empty_o(record_queue_empty),
-      .full_o (record_queue_full)
-  );
 
   // A failed header of the slot's newest line empties the slot's entry. Once
   // a later line of the slot has opened, its lookup writes its own entry,
@@ -371,430 +230,64 @@ module ubf_compound
   // bit instead.
   assign clear_push = |(header_failures & latest_q);
 
-  ubf_flop_fifo #(
-      .Depth (CONTEXTS),
-      .data_t(logic [LINE_SLOT_W-1:0])
-  ) u_clear_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .push_i (clear_push),
-      .data_i (line_ctx_i[response_tag.ctx].line_slot),
-      .pop_i  (clear_issue),
-      .data_o (clear_queue_slot),
-      .empty_o(clear_queue_empty),
-      .full_o (clear_queue_full)
-  );
-
-  // A lookup or a clear reads the slot's word in one cycle and writes the
-  // whole word back in the next, so the RAM never sees a read and a write of
-  // one word together. The write mask stays constant, because a mask net that
-  // reaches every macro of the RAM is far too slow before placement. Clears
-  // go first, so a line that opens once a failed header is answered finds the
-  // entry empty.
-  //
-  // A run is a stretch of lookups with one frame number, and its number is
-  // what an entry keeps. The scrub walks the words in every cycle the port
-  // would otherwise idle and empties the entries of older runs, taking three
-  // cycles a word so that its compare is registered before the write-back.
-  // After each lookup or clear the scrub has the next turn, so a pass of 512
-  // words takes at most 2,560 cycles and sees at most 512 new runs.
-  assign record_port_free = !record_sweep_q && !record_lookup_q && !record_clear_q &&
-      !scrub_read_q && !scrub_write_q;
-  assign scrub_issue = record_port_free &&
-      (scrub_turn_q || (clear_queue_empty && record_queue_empty));
-  assign clear_issue = record_port_free && !scrub_turn_q && !clear_queue_empty;
-  assign record_issue = record_port_free && !scrub_turn_q && clear_queue_empty &&
-      !record_queue_empty;
-  assign record_read_slot = clear_issue ? clear_queue_slot :
-      line_ctx_i[record_queue_ctx].line_slot;
-  assign lookup_frame = line_ctx_i[record_queue_ctx].frame;
-
-  // frame_gap starts a run even when the frame number has come round to
-  // the previous line's value.
-  assign lookup_new_run = lookup_frame != record_frame_q || line_ctx_i[record_queue_ctx].frame_gap;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_sweep_q <= 1'b1;
-      record_sweep_word_q <= '0;
-      record_lookup_q <= 1'b0;
-      record_clear_q <= 1'b0;
-      record_ctx_q <= '0;
-      record_word_q <= '0;
-      record_half_q <= 1'b0;
-      record_pending_q <= '0;
-      record_continues_q <= '0;
-      record_frame_q <= '0;
-      record_run_q <= '0;
-      scrub_turn_q <= 1'b0;
-      scrub_read_q <= 1'b0;
-      scrub_write_q <= 1'b0;
-      scrub_word_q <= '0;
-      scrub_stale_q <= '0;
-    end else begin
-      // Sweep after reset
-      if (record_sweep_q) begin
-        record_sweep_word_q <= record_sweep_word_q + 1'b1;
-        if (32'(record_sweep_word_q) == RecordWords - 1) record_sweep_q <= 1'b0;
-      end
-
-      // Lookup or clear
-      record_lookup_q <= record_issue;
-      record_clear_q <= clear_issue;
-      if (record_issue) record_ctx_q <= record_queue_ctx;
-      if (record_issue || clear_issue) begin
-        record_word_q <= record_word(record_read_slot);
-        record_half_q <= record_read_slot[0];
-      end
-
-      // A lookup with another frame than the one before starts a run
-      if (record_issue) begin
-        record_frame_q <= lookup_frame;
-        if (lookup_new_run) record_run_q <= record_run_q + 1'b1;
-      end
-
-      // Scrub
-      if (record_issue || clear_issue) scrub_turn_q <= 1'b1;
-      if (scrub_issue) begin
-        scrub_turn_q <= 1'b0;
-        record_word_q <= scrub_word_q;
-        if (32'(scrub_word_q) == RecordWords - 1) scrub_word_q <= '0;
-        else scrub_word_q <= scrub_word_q + 1'b1;
-      end
-      scrub_read_q <= scrub_issue;
-      scrub_write_q <= scrub_read_q;
-      if (scrub_read_q) begin
-        for (int half = 0; half < 2; half++) begin
-          scrub_stale_q[half] <= scrub_found[half].valid && scrub_found[half].run != record_run_q;
-        end
-      end
-
-      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        if (record_lookup_q && record_ctx_q == CONTEXT_INDEX_W'(ctx)) begin
-          record_pending_q[ctx] <= 1'b0;
-          record_continues_q[ctx] <= record_matches;
-        end
-        if (context_opens[ctx]) begin
-          record_pending_q[ctx] <= 1'b1;
-          record_continues_q[ctx] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scrub_read_q) scrub_data_q <= record_rdata;
-  end
-
-  assign scrub_found = record_rdata;
-  assign record_found = record_t'(record_rdata[record_half_q]);
-  assign record_new.valid = 1'b1;
-  assign record_new.run = record_run_q;
-  assign record_new.angle = line_ctx_i[record_ctx_q].angle;
-  assign record_matches = record_found.valid && record_found.run == record_new.run &&
-      record_new.angle != '0 && record_found.angle == record_new.angle - 1'b1;
-
-  assign record_we = record_sweep_q || record_lookup_q || record_clear_q ||
-      (scrub_write_q && scrub_stale_q != '0);
-  assign record_waddr = record_sweep_q ? record_sweep_word_q : record_word_q;
-
-  always_comb begin
-    record_wdata = record_rdata;
-    record_wdata[record_half_q] = record_clear_q ? '0 : record_new;
-    if (scrub_write_q) begin
-      for (int half = 0; half < 2; half++) begin
-        record_wdata[half] = scrub_stale_q[half] ? '0 : scrub_data_q[half];
-      end
-    end
-    if (record_sweep_q) record_wdata = '0;
-  end
-
-  ubf_ram_1r1w #(
-      .Depth(RecordWords),
-      .Width(2 * RecordW)
+  ubf_compound_record #(
+      .RecordSlots(RecordSlots)
   ) u_record (
-      .clk    (clk),
-      .we_i   (record_we),
-      .waddr_i(record_waddr),
-      .wdata_i(record_wdata),
-      .wmask_i('1),
-      .re_i   (record_issue || clear_issue || scrub_issue),
-      .raddr_i(scrub_issue ? scrub_word_q : record_word(record_read_slot)),
-      .rdata_o(record_rdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .line_ctx_i  (line_ctx_i),
+      .line_open_i (line_open_i),
+      .opens_i     (context_opens),
+      .clear_i     (clear_push),
+      .clear_slot_i(line_ctx_i[response_tag.ctx].line_slot),
+      .pending_o   (record_pending),
+      .continues_o (record_continues),
+      .busy_o      (record_busy)
   );
 
   // ---------------------------------------------------------------------------
-  // Read issue, one accumulating line at a time in line order
+  // Read side
   // ---------------------------------------------------------------------------
 
-  ubf_flop_fifo #(
-      .Depth (CONTEXTS),
-      .data_t(logic [CONTEXT_INDEX_W-1:0])
-  ) u_read_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .push_i (line_open_i.valid && line_ctx_i[line_open_i.ctx].accumulate),
-      .data_i (line_open_i.ctx),
-      .pop_i  (issuer_finish),
-      .data_o (read_queue_ctx),
-      .empty_o(read_queue_empty),
-      .full_o (read_queue_full)
+  ubf_compound_reader #(
+      .Cfg  (Cfg),
+      .tag_t(tag_t)
+  ) u_reader (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .line_ctx_i          (line_ctx_i),
+      .line_open_i         (line_open_i),
+      .opens_i             (context_opens),
+      .releases_i          (context_releases),
+      .ended_i             (ended_q),
+      .hazard_i            (hazard_q),
+      .address_i           (address_q),
+      .beats_i             (beats_q),
+      .predecessor_failed_i(predecessor_failed_q),
+      .record_pending_i    (record_pending),
+      .record_continues_i  (record_continues),
+      .sums_read_i         (launch && beat_uses_sums),
+      .sums_ctx_i          (order_head.ctx),
+      .lines_pop_i         (lines_pop),
+      .lines_head_o        (lines_head),
+      .lines_empty_o       (lines_empty),
+      .buffer_rdata_o      (buffer_rdata),
+      .buffered_o          (buffered_q),
+      .continues_o         (continues_q),
+      .mismatch_o          (mismatch_q),
+      .read_error_o        (read_error_q),
+      .stored_valid_o      (stored_valid_q),
+      .stored_flags_o      (stored_flags_q),
+      .sums_ready_o        (sums_ready_o),
+      .sums_done_o         (sums_done_o),
+      .rd_cmd_valid_o      (rd_cmd_valid_o),
+      .rd_cmd_ready_i      (rd_cmd_ready_i),
+      .rd_cmd_o            (rd_cmd_o),
+      .rd_data_valid_i     (rd_data_valid_i),
+      .rd_data_i           (rd_data_i),
+      .angle_sequence_o    (angle_sequence),
+      .busy_o              (reader_busy)
   );
-
-  // Burst size and 4 KB room are registered, so the issuer rests two cycles
-  // after each load and burst, as the writer's burst former does. The data
-  // beats of the burst and the reservation limit they leave are registered
-  // once more in that rest, which keeps the subtract out of the path from the
-  // room check through read_issue into reserved_q.
-  assign boundary_beats = 9'd256 - {1'b0, issuer_address_q[11:4]};
-
-  always_comb begin
-    burst_cap = BurstBeatsW'(MaxBurstBeats);
-    if (boundary_beats < 9'(burst_cap)) burst_cap = BurstBeatsW'(boundary_beats);
-    if (issuer_remaining_q < RegionW'(burst_cap)) burst_cap = BurstBeatsW'(issuer_remaining_q);
-  end
-
-  assign burst_data_beats = burst_cap_q - BurstBeatsW'(issuer_first_q);
-  assign buffer_room = reserved_q <= room_limit_q;
-
-  assign issuer_load = !issuer_loaded_q && !read_queue_empty && hazard_q[read_queue_ctx] == '0 &&
-      !record_pending_q[read_queue_ctx];
-  assign issuer_cancel = issuer_loaded_q && issuer_settle_q == '0 && !issuer_first_q &&
-      ended_q[issuer_ctx_q];
-  assign read_issue = issuer_loaded_q && issuer_settle_q == '0 && !issuer_cancel &&
-      !rd_cmd_valid_o && !read_order_full && buffer_room;
-  assign issuer_last = read_issue && RegionW'(burst_cap_q) == issuer_remaining_q;
-  assign issuer_finish = issuer_last || issuer_cancel;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issuer_loaded_q <= 1'b0;
-      issuer_ctx_q <= '0;
-      issuer_address_q <= '0;
-      issuer_remaining_q <= '0;
-      issuer_first_q <= 1'b0;
-      issuer_settle_q <= '0;
-      burst_cap_q <= '0;
-      burst_data_beats_q <= '0;
-      room_limit_q <= '0;
-    end else begin
-      burst_cap_q <= burst_cap;
-      burst_data_beats_q <= burst_data_beats;
-      room_limit_q <= BufferCountW'(BufferBeats) - BufferCountW'(burst_data_beats);
-      if (issuer_load || read_issue) issuer_settle_q <= 2'd2;
-      else if (issuer_settle_q != '0) issuer_settle_q <= issuer_settle_q - 1'b1;
-
-      if (issuer_load) begin
-        issuer_loaded_q <= 1'b1;
-        issuer_ctx_q <= read_queue_ctx;
-        issuer_address_q <= address_q[read_queue_ctx];
-        issuer_remaining_q <= RegionW'(beats_q[read_queue_ctx]) + 1'b1;
-        issuer_first_q <= 1'b1;
-      end else if (issuer_finish) begin
-        issuer_loaded_q <= 1'b0;
-      end else if (read_issue) begin
-        issuer_address_q <= issuer_address_q + AXI_ADDR_W'({burst_cap_q, 4'b0});
-        issuer_remaining_q <= issuer_remaining_q - RegionW'(burst_cap_q);
-        issuer_first_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    read_tag = '0;
-    read_tag.header = issuer_first_q;
-    read_tag.ctx = issuer_ctx_q;
-    read_tag.firing_index = line_ctx_i[issuer_ctx_q].firing_index;
-    read_order_in.header = issuer_first_q;
-    read_order_in.ctx = issuer_ctx_q;
-    read_order_in.len = 4'(burst_cap_q - 1'b1);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_cmd_valid_o <= 1'b0;
-      rd_cmd_o <= '0;
-    end else begin
-      if (read_issue) begin
-        rd_cmd_valid_o <= 1'b1;
-        rd_cmd_o.addr <= issuer_address_q;
-        rd_cmd_o.len <= 4'(burst_cap_q - 1'b1);
-        rd_cmd_o.tag <= WR_TAG_W'(read_tag);
-      end else if (rd_cmd_ready_i) begin
-        rd_cmd_valid_o <= 1'b0;
-      end
-    end
-  end
-
-  // Bursts in flight, for the beat count and the line of each R beat
-  ubf_flop_fifo #(
-      .Depth (MaxReads),
-      .data_t(read_order_t)
-  ) u_read_order (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .push_i (read_issue),
-      .data_i (read_order_in),
-      .pop_i  (return_burst_done),
-      .data_o (read_order_head),
-      .empty_o(read_order_empty),
-      .full_o (read_order_full)
-  );
-
-  // Lines in the read buffer, in the order of their reads
-  assign lines_push = read_issue && issuer_first_q;
-
-  ubf_flop_fifo #(
-      .Depth (CONTEXTS),
-      .data_t(logic [CONTEXT_INDEX_W-1:0])
-  ) u_buffer_lines (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .push_i (lines_push),
-      .data_i (issuer_ctx_q),
-      .pop_i  (lines_pop),
-      .data_o (lines_head),
-      .empty_o(lines_empty),
-      .full_o (lines_full)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Read return
-  // ---------------------------------------------------------------------------
-
-  assign return_ctx = read_order_head.ctx;
-  assign return_header = rd_data_valid_i && read_order_head.header && return_beat_q == '0;
-  assign return_data = rd_data_valid_i && !return_header;
-  assign return_burst_done = rd_data_valid_i && return_beat_q == read_order_head.len;
-
-  // The stored header continues the frame when it is the same frame at the
-  // previous angle. An accumulating angle 0 never continues.
-  assign header_matches = !rd_data_i.error &&
-      rd_data_i.data[FrameLow+:FRAME_W] == line_ctx_i[return_ctx].frame &&
-      line_ctx_i[return_ctx].angle != '0 &&
-      rd_data_i.data[AngleLow+:ANGLE_W] == line_ctx_i[return_ctx].angle - 1'b1;
-
-  assign line_continues = header_matches && record_continues_q[return_ctx] &&
-      !predecessor_failed_q[return_ctx];
-
-  assign beat_zero = rd_data_i.error || !continues_q[return_ctx] ||
-      arrived_q[return_ctx] >= stored_valid_q[return_ctx];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_beat_q <= '0;
-      write_pointer_q <= '0;
-    end else begin
-      if (rd_data_valid_i) return_beat_q <= return_burst_done ? '0 : return_beat_q + 1'b1;
-      if (return_data) write_pointer_q <= write_pointer_q + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Per-line read state
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      header_arrived_q <= '0;
-      continues_q <= '0;
-      mismatch_q <= '0;
-      read_error_q <= '0;
-      saturated_q <= '0;
-      stored_valid_q <= '0;
-      stored_flags_q <= '0;
-      arrived_q <= '0;
-      buffered_q <= '0;
-      reads_open_q <= '0;
-      reads_finished_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        logic returns;
-        logic issues;
-        logic pops;
-        logic skips;
-        returns = return_ctx == CONTEXT_INDEX_W'(ctx);
-        issues = issuer_ctx_q == CONTEXT_INDEX_W'(ctx);
-        pops = launch && beat_uses_sums && order_head.ctx == CONTEXT_INDEX_W'(ctx);
-        skips = lines_pop && skip_ctx == CONTEXT_INDEX_W'(ctx);
-
-        // Header check
-        if (return_header && returns) begin
-          header_arrived_q[ctx] <= 1'b1;
-          continues_q[ctx] <= line_continues;
-          mismatch_q[ctx] <= !rd_data_i.error && !line_continues;
-          stored_valid_q[ctx] <= rd_data_i.data[BeatCountW-1:0];
-          stored_flags_q[ctx] <= rd_data_i.data[FlagsLow+:FlagsW];
-        end
-        if (rd_data_valid_i && returns && rd_data_i.error) read_error_q[ctx] <= 1'b1;
-
-        // Buffer accounting
-        if (return_data && returns) arrived_q[ctx] <= arrived_q[ctx] + 1'b1;
-        if (skips) buffered_q[ctx] <= '0;
-        else buffered_q[ctx] <= buffered_q[ctx] + BufferCountW'(return_data && returns) -
-            BufferCountW'(pops);
-        reads_open_q[ctx] <= reads_open_q[ctx] + ReadCountW'(read_issue && issues) -
-            ReadCountW'(return_burst_done && returns);
-        if (issuer_finish && issues) reads_finished_q[ctx] <= 1'b1;
-
-        if (stage_valid_q && stage_sums_q && stage_ctx_q == CONTEXT_INDEX_W'(ctx) &&
-            halfword_saturated != '0) begin
-          saturated_q[ctx] <= 1'b1;
-        end
-
-        // A new line starts clean, and so does a released context
-        if (context_opens[ctx] || context_releases[ctx]) begin
-          header_arrived_q[ctx] <= 1'b0;
-          continues_q[ctx] <= 1'b0;
-          mismatch_q[ctx] <= 1'b0;
-          read_error_q[ctx] <= 1'b0;
-          saturated_q[ctx] <= 1'b0;
-          arrived_q[ctx] <= '0;
-          reads_finished_q[ctx] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      sums_done_o[ctx] = header_arrived_q[ctx] && reads_finished_q[ctx] &&
-          reads_open_q[ctx] == '0;
-      // Once every read is in, a beat past the expected length adds zero
-      sums_ready_o[ctx] = sums_done_o[ctx] ? '1 : arrived_q[ctx];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read buffer
-  // ---------------------------------------------------------------------------
-
-  ubf_ram_1r1w #(
-      .Depth(BufferBeats),
-      .Width(AXI_DATA_W)
-  ) u_buffer (
-      .clk    (clk),
-      .we_i   (return_data),
-      .waddr_i(write_pointer_q),
-      .wdata_i(beat_zero ? '0 : rd_data_i.data),
-      .wmask_i({AXI_DATA_W{1'b1}}),
-      .re_i   (launch && beat_uses_sums),
-      .raddr_i(read_pointer_q),
-      .rdata_o(buffer_rdata)
-  );
-
-  // Entries are reserved at AR and freed when read or skipped
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved_q <= '0;
-      read_pointer_q <= '0;
-    end else begin
-      reserved_q <= reserved_q + (read_issue ? BufferCountW'(burst_data_beats_q) : '0) -
-          BufferCountW'(launch && beat_uses_sums) - (lines_pop ? buffered_q[skip_ctx] : '0);
-      if (lines_pop) read_pointer_q <= read_pointer_q + BufferAddrW'(buffered_q[skip_ctx]);
-      else if (launch && beat_uses_sums) read_pointer_q <= read_pointer_q + 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Write commands
@@ -807,7 +300,7 @@ module ubf_compound
   // A header waits for its line's record, so no context is released with
   // its record lookup still queued
   assign wr_cmd_ready_o = !command_full && !order_full &&
-      !(command_tag.header && record_pending_q[command_tag.ctx]);
+      !(command_tag.header && record_pending[command_tag.ctx]);
 
   ubf_flop_fifo #(
       .Depth (CommandDepth),
@@ -851,7 +344,6 @@ module ubf_compound
       (beat_header ? lines_head == order_head.ctx : lines_head != order_head.ctx);
   assign beat_uses_sums = beat_accumulate && !beat_header && buffered_q[order_head.ctx] != '0;
   assign lines_pop = beat_skip;
-  assign skip_ctx = lines_head;
 
   // A beat takes its output entry when it is launched
   assign output_space = (32'(output_used_q) < OutputDepth);
@@ -907,6 +399,21 @@ module ubf_compound
     end
   end
 
+  // Saturation in a line's sums, flagged in its header
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saturated_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (stage_valid_q && stage_sums_q && stage_ctx_q == CONTEXT_INDEX_W'(ctx) &&
+            halfword_saturated != '0) begin
+          saturated_q[ctx] <= 1'b1;
+        end
+        if (context_opens[ctx] || context_releases[ctx]) saturated_q[ctx] <= 1'b0;
+      end
+    end
+  end
+
   // Header merge: the smaller valid length and the stored flags when the line
   // continues, and this line's compounding flags
   assign own_valid = stage_data_q[BeatCountW-1:0];
@@ -958,16 +465,12 @@ module ubf_compound
       events_o <= '0;
     end else begin
       events_o <= '0;
-      events_o.angle_sequence <= return_header && !rd_data_i.error && !line_continues;
+      events_o.angle_sequence <= angle_sequence;
     end
   end
 
-  // The scrub never stops, so it does not count as busy
-  assign busy_o = record_sweep_q || !record_queue_empty || record_lookup_q ||
-      !clear_queue_empty || record_clear_q ||
-      |open_q || !read_queue_empty || issuer_loaded_q || rd_cmd_valid_o ||
-      !read_order_empty || rd_data_valid_i || !command_empty || !order_empty || stage_valid_q ||
-      !output_empty;
+  assign busy_o = record_busy || |open_q || reader_busy || rd_data_valid_i || !command_empty ||
+      !order_empty || stage_valid_q || !output_empty;
 
 `ifndef SYNTHESIS
   // Handshakes towards the AXI master and from the writer
@@ -983,12 +486,6 @@ module ubf_compound
       wr_data_o
   ));
 
-  read_command_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
-      rd_cmd_o
-  ));
-
   command_in_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_cmd_valid_i && !wr_cmd_ready_o |=> wr_cmd_valid_i && $stable(
@@ -1001,49 +498,11 @@ module ubf_compound
       wr_data_i
   ));
 
-  // Reads
-  read_inside_4k :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_issue |-> {1'b0, issuer_address_q[11:4]} + 9'(burst_cap_q) <= 9'd256);
-
-  read_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> burst_cap_q != '0);
-
-  read_after_hazard :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_issue |-> hazard_q[issuer_ctx_q] == '0);
-
-  read_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid_i |-> !read_order_empty);
-
-  read_last_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_data_valid_i |-> rd_data_i.last == return_burst_done);
-
-  reserved_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved_q) <= BufferBeats);
-
-  burst_beats_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_issue |-> burst_data_beats_q == burst_data_beats &&
-      32'(room_limit_q) == BufferBeats - 32'(burst_data_beats));
-
-  // Sums are in the buffer before their beat, and a skipped line has no read left
+  // Sums are in the buffer before their beat
   sums_before_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       launch && beat_accumulate && !beat_header |->
       buffered_q[order_head.ctx] != '0 || sums_done_o[order_head.ctx]);
-
-  skip_after_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lines_pop |-> reads_open_q[skip_ctx] == '0 && reads_finished_q[skip_ctx]);
-
-  read_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      line_open_i.valid && line_ctx_i[line_open_i.ctx].accumulate |-> !read_queue_full);
-
-  lines_room :
-  assert property (@(posedge clk) disable iff (!rst_n) lines_push |-> !lines_full);
 
   output_never_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q |-> !output_full);
@@ -1053,85 +512,18 @@ module ubf_compound
       line_open_i.valid |-> !open_q[line_open_i.ctx]);
 
   // Record
-  record_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) line_open_i.valid |-> !record_queue_full);
-
-  record_read_after_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) record_issue |-> !record_sweep_q);
-
-  clear_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_push |-> !clear_queue_full);
-
   one_latest_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_open_i.valid |-> $onehot0(same_slot & latest_q));
 
-  read_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_issue |-> !record_pending_q[issuer_ctx_q]);
-
   header_after_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_cmd_valid_i && wr_cmd_ready_o && command_tag.header |->
-      !record_pending_q[command_tag.ctx]);
+      !record_pending[command_tag.ctx]);
 
   release_after_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_resp_valid_i && response_tag.header |-> !record_pending_q[response_tag.ctx]);
-
-  // Scrub. The record is settled once a whole pass has run since the last new
-  // run, and from then on it holds entries of the current run only.
-  logic scrub_armed_q;
-  logic record_settled_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_armed_q <= 1'b0;
-      record_settled_q <= 1'b1;
-    end else begin
-      if (scrub_issue && scrub_word_q == '0) scrub_armed_q <= 1'b1;
-      if (scrub_write_q && 32'(record_word_q) == RecordWords - 1 && scrub_armed_q) begin
-        record_settled_q <= 1'b1;
-      end
-      if (record_issue && lookup_new_run) begin
-        scrub_armed_q <= 1'b0;
-        record_settled_q <= 1'b0;
-      end
-    end
-  end
-
-  // A line after a frame gap never shares a run with the line before it
-  frame_gap_new_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_issue && line_ctx_i[record_queue_ctx].frame_gap |=>
-      record_run_q == $past(
-      record_run_q
-  ) + 1'b1);
-
-  same_frame_same_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_issue && !line_ctx_i[record_queue_ctx].frame_gap && lookup_frame == record_frame_q |=>
-      $stable(
-      record_run_q
-  ));
-
-  one_record_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({record_issue, clear_issue, scrub_issue}));
-
-  record_run_recent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_lookup_q && record_found.valid |->
-      32'(RunW'(record_run_q - record_found.run)) <= RecordWords);
-
-  record_current_when_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_lookup_q && record_found.valid && record_settled_q |->
-      record_found.run == record_run_q);
-
-  scrub_clean_when_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_write_q && record_settled_q |-> scrub_stale_q == '0);
+      wr_resp_valid_i && response_tag.header |-> !record_pending[response_tag.ctx]);
 `endif
 
 endmodule

@@ -421,8 +421,8 @@ module compound_harness
     if (measuring_sizing && int'(u_writer.u_fifo.count_q) > sizing_peak_fifo) begin
       sizing_peak_fifo = int'(u_writer.u_fifo.count_q);
     end
-    if (rst_n && u_compound.issuer_loaded_q && u_compound.issuer_settle_q == '0 &&
-        !u_compound.issuer_cancel && !u_compound.buffer_room) begin
+    if (rst_n && u_compound.u_reader.issuer_loaded_q && u_compound.u_reader.issuer_settle_q == '0 &&
+        !u_compound.u_reader.issuer_cancel && !u_compound.u_reader.buffer_room) begin
       buffer_full_cycles++;
     end
   end
@@ -1234,7 +1234,7 @@ module compound_harness
       begin
         // Wait until the line is in its read-add-write
         int waited = 0;
-        while (!(u_compound.reads_open_q != '0 && u_compound.stage_valid_q &&
+        while (!(u_compound.u_reader.reads_open_q != '0 && u_compound.stage_valid_q &&
                  u_compound.stage_sums_q) && waited < 100000) begin
           @(posedge clk);
           waited++;
