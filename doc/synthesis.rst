@@ -298,6 +298,13 @@ time limits, so every before and after pair was taken in one sitting.
      - Run number in the record in place of the frame, the record's scrub,
        the ``frame_gap`` run rule (12,346 with the run number alone, 12,210
        with ``frame_gap``), and the burst beats of the read issuer registered
+   * - ``ubf_compound``
+     - 12,282
+     - 12,656
+     - 37,000 with the writer and AXI master
+     - 383
+     - Split into ``ubf_compound_record`` and ``ubf_compound_reader`` with the
+       same logic (436 ps of slack before the split)
    * - ``ubf_sequencer``
      - 24,393
      - 24,833
@@ -325,12 +332,16 @@ time limits, so every before and after pair was taken in one sitting.
 
 The apodization misses its share by 58 cells, the interpolator by 21 and the
 delay engine by 148. The delay initialization and the beam geometry together
-take 34,424 cells of their 45,000, and the three output units 36,363 of their
+take 34,424 cells of their 45,000, and the three output units 36,737 of their
 37,000 (the writer and AXI master as measured before the record's run
 number). About 29 of the sequencer's 440 added cells are the new count (21
 flip-flops and 8 half adders). The rest, like the compounding engine's 136
 fewer cells between its run-number and ``frame_gap`` runs, is the mapping
-moving from run to run. The beam geometry's worst path alone (``setup_count_q`` to
+moving from run to run. The cells that the split of the compounding engine
+adds are not, because a second pair of runs gave the same figures. The flow
+keeps the record and the reader as modules of their own and maps the logic on
+either side of their ports apart, so the engine gains 374 cells and loses
+53 ps of slack with the same 1,768 flip-flops. The beam geometry's worst path alone (``setup_count_q`` to
 ``term_q``, -69 ps) lies in the setup of the delay broadcast and is timed
 again in the whole design (section Timing).
 
