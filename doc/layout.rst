@@ -196,7 +196,7 @@ Unit                      Cells   Status
 ``ubf_register_block``    18,468  Not run (``ubf_apb_bridge`` with ``ubf_regs``)
 ``ubf_beam_geometry``     14,190  Not run
 ``ubf_output_writer``     13,038  Started, stopped in global routing for lack of time
-``ubf_compound``          12,282  Started twice, stopped in clock-tree synthesis and in
+``ubf_compound``          12,656  Started twice, stopped in clock-tree synthesis and in
                                   global routing when the runs were cut off
 ========================  ======  =========================================================
 

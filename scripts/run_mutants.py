@@ -11,8 +11,8 @@ from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
 WORK = Path(os.environ.get("BUILD", "build")) / "mutants"
-# Wall-clock limit of one build and run. The compounding unit test alone took 28 minutes to
-# build at low priority on a loaded eight-core machine, so the limit leaves room for that.
+# Wall-clock limit of one build and run. It holds with room to spare for the longest unit
+# test build at low priority on two loaded cores.
 TIMEOUT = 3600
 
 
