@@ -26,6 +26,12 @@ VERILATOR_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-sty
 	-j $(SIM_JOBS) -MAKEFLAGS OPT_FAST=$(SIM_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_CXX_OPT)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
+# Verilator's objects go through ccache where it is installed, so a mutant's build
+# recompiles only the files that its one-line change touches
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
 # Line, branch and cover-point coverage of rtl/. Testbench code is left out of the
 # instrumentation, but its cover properties are kept.
 VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS)

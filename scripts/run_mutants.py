@@ -116,21 +116,24 @@ def main():
     jobs = max(1, int(os.environ.get("MUTANT_JOBS", len(os.sched_getaffinity(0)))))
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # Baselines and mutants share one pool with no barrier between them, and the
-    # tests with the most rows go first, so the last jobs to start are short ones.
+    # Each test's clean build goes first and fills the object cache, and its mutants start
+    # as soon as it has passed, so a mutant compiles only what its one-line change touches.
+    # The tests with the most rows go first.
+    os.environ.setdefault("CCACHE_DIR", str((WORK / "ccache").resolve()))
     failures = 0
     share = collections.Counter(row["test"] for row in rows)
     tests = sorted(share, key=lambda test: (-share[test], test))
-    rows = sorted(rows, key=lambda row: tests.index(row["test"]))
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        baselines = {test: pool.submit(baseline, test) for test in tests}
-        verdicts = [(row, pool.submit(mutant, row)) for row in rows]
-        clean = {test: future.result()[1] for test, future in baselines.items()}
-        for test, passed in sorted(clean.items()):
-            if not passed:
+        baselines = [pool.submit(baseline, test) for test in tests]
+        verdicts = []
+        for future in concurrent.futures.as_completed(baselines):
+            test, passed = future.result()
+            if passed:
+                verdicts += [pool.submit(mutant, row) for row in rows if row["test"] == test]
+            else:
                 print(f"ERROR  unit test {test} fails without a mutant, so its mutants cannot be judged")
                 failures += 1
-        results = [future.result() for row, future in verdicts if clean[row["test"]]]
+        results = sorted((future.result() for future in verdicts), key=lambda result: result[0]["id"])
 
     waived = 0
     for row, verdict in results:
