@@ -25,12 +25,12 @@ the repository root and fails if any of them does not pass. Paths in the
 ``[files]`` section are relative to the repository root, because the installed
 sby resolves them from the working directory and not from the ``.sby`` file.
 
-The compounding order and output path proofs carry a time limit of 1,200 s of
-wall-clock time (``timeout`` in the ``[options]`` of their ``.sby``). A proof
-that reaches it ends as TIMEOUT, and a proof that ends undecided ends as
-UNKNOWN. ``make formal`` passes a proof only when sby returns zero and its log
-ends in ``DONE (PASS``, so both count as failures. The other proof files carry
-no limit of their own.
+The compounding order proof carries a time limit of 1,200 s and the output path
+proof one of 3,600 s of wall-clock time (``timeout`` in the ``[options]`` of
+their ``.sby``). A proof that reaches it ends as TIMEOUT, and a proof that ends
+undecided ends as UNKNOWN. ``make formal`` passes a proof only when sby returns
+zero and its log ends in ``DONE (PASS``, so both count as failures. The other
+proof files carry no limit of their own.
 
 Yosys reads the RTL with ``read_slang -D SYNTHESIS -D FORMAL``. Defining
 SYNTHESIS is needed because Yosys accepts only immediate assertions and a
@@ -312,20 +312,42 @@ path specification. The shortest trace in which one line is written in full,
 header included, and the path is idle again is 23 cycles, so the bound covers
 one short line end to end but not two lines in the FIFO at once.
 
-An unbounded proof was tried and not reached. Run as it is, abc pdr proved
-one of the five properties within three minutes and had not decided the
-other four when it was stopped after five. A deeper bound is out of reach
-too. The smtbmc run takes 150 to 210 s for 24 cycles, with each further cycle
-costing 1.5 to 2 times the one before, and abc bmc3 reached 17 cycles in
-51 s, growing about 2.5 times a cycle. A second line in the FIFO needs its
-own samples, packing and header on top of the first line's 23 cycles.
+The run time grows steeply with the bound, and most of it goes into the last
+few cycles. In a bitwuzla run on one loaded core, step 23 alone took about 80 s
+of 278 s, and each step took 1 to 1.7 times as long as the one before. The
+solver runs on one core, so a second core does not shorten the proof. When the
+CI jobs shared two cores, the proof reached step 23 at its earlier limit of
+1,200 s and failed. Its limit is now 3,600 s. Alone on two cores the proof
+takes 186 s (173 s of CPU time), and the table below gives its times, including
+one beside two busy jobs (``yes``) of the same priority on the same two cores.
 
-An induction needs helpers that place the marker in exactly one of the
-packer, the FIFO RAM, the RAM's read register, the beat buffer and the AXI
-master's W queue, with no other valid entry holding it. It also needs the
-FIFO's fill against the beats that the burst former still owes, which ties
-the writer's per-line counts to the life of each context, and a mark for
-header beats. Those helpers are not written yet.
+The limit does not cover a proof starved of CPU. Beside two busy jobs of
+higher priority (``nice`` 0 against 10) the proof got about 5 % of a core and
+had reached step 16 after 173 s when it was stopped, which puts its end near
+the limit. A deeper bound, enough for a second line in the FIFO with its own
+samples, packing and header, is out of reach for the same reason.
+
+Of the engines we compared on the same 24 cycles, smtbmc with bitwuzla is by
+far the fastest. On one core each, with the machine loaded (load average 20 to
+30 on 8 cores), bitwuzla passed in 278 s, while yices and boolector had reached
+step 21 when they were stopped at 1,200 s. Running ``flatten``, ``wreduce``,
+``memory_map`` and ``opt`` before the solver gave 255 s, which is within the
+spread of the loaded machine, so the script was left as it was. An earlier
+abc bmc3 run reached 17 cycles in 51 s and grew about 2.5 times a cycle.
+
+An unbounded proof was tried again and not reached. abc pdr, on one core, had
+not decided the properties after 40 minutes. We also wrote the helpers that an
+induction needs. The marker is counted over every place that can hold it (the
+packer's assembly, its output beat, the live FIFO entries, the RAM's read
+register, the beat buffer and the AXI master's W queue). The beats that the
+order queue will still read are bounded by the FIFO's fill, and each context
+is followed from its open at the harness through the line queue and its
+header's way through the command, outstanding and response registers to its
+release. The base case of a k-induction of depth 2 passed, but the induction
+step had not finished after 20 minutes with yices, nor after 6 minutes with
+boolector or bitwuzla. With the structural helpers alone, without the marker
+count, it had not finished after 3 minutes either. These helpers are not part
+of the harness.
 
 Delay state
 -----------
@@ -397,10 +419,13 @@ the next slot was run in bmc mode, and ``ram_ports_of_pass`` failed at cycle
 Results
 -------
 
-The table gives the results of one ``make formal`` run from the repository
-root, with wall-clock times on the shared build machine while it was heavily
-loaded (load average about 25 on 8 cores). Every proof ran on the proof
-build. The twins are the concurrent SVA forms run in Verilator.
+The table gives wall-clock times on two cores of the shared build machine
+(cores 0 and 1, pinned with ``taskset``), each proof once run alone with sby
+and once within one ``make formal BUILD=build FORMAL_JOBS=2`` run from the
+repository root, which runs two proofs at a time. Layouts and other builds
+kept the rest of the machine busy (load average 16 to 31 on 8 cores). Every
+proof passed in both runs and ran on the proof build. The twins are the
+concurrent SVA forms run in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -408,68 +433,70 @@ build. The twins are the concurrent SVA forms run in Verilator.
    * - Property
      - Harness
      - Mode
-     - Time
+     - Time alone, in ``make formal``
      - Concurrent twin (Verilator)
    * - Every channel-beam pair served exactly once per sample period
      - ``ubf_formal_beam_geometry`` (``beam_geometry.sby``, abc pdr)
      - proved, unbounded
-     - 57 s
+     - 11 s, 16 s
      - ``g_slot_twin``, ``pairs_once_sva``, ``tag_fields_sva`` (``make formal-sim``)
    * - A buffer read never overtakes the write pointer nor reaches an overwritten sample
      - ``ubf_formal_sample_buffer`` (``sample_buffer.sby``, smtbmc yices)
      - proved, k-induction 20
-     - 117 s
+     - 18 s, 33 s
      - ``valid_tap_in_ring_sva``, ``write_of_newest_frame_sva``, ``read_of_tap_words_sva``,
        ``taps_from_read_words_sva``, ``ram_read_write_apart_sva`` (``make formal-sim``)
    * - A valid tap returns the watched sample
      - ``ubf_formal_sample_buffer`` (``sample_buffer_data.sby``, smtbmc yices)
      - proved, k-induction 20
-     - 294 s
+     - 79 s, 180 s
      - ``watch_held_in_ram_sva``, ``valid_tap_data_sva`` (``make formal-sim``)
    * - No output word lost or duplicated under backpressure
      - ``ubf_formal_output_path`` (``output_path.sby``, smtbmc bitwuzla)
-     - bounded, 24 cycles, limit 1,200 s
-     - 146 s (131 s of solver time), in a run of this proof alone
+     - bounded, 24 cycles, limit 3,600 s
+     - 186 s, 331 s, and 544 s beside two busy jobs of the same priority on the
+       same two cores
      - ``marker_once``, ``marker_caused``, ``marker_delivered``, ``aw_stable``, ``w_stable``
        (``make unit UNIT=output_formal``)
    * - The accumulators cannot overflow
      - ``channel_sum_formal`` (``channel_sum.sby``, abc pdr)
      - proved, unbounded
-     - 6 s
+     - 2 s, 2 s
      - ``accumulator_no_overflow`` in ``ubf_channel_sum`` (``make unit UNIT=channel_sum``)
    * - Shadow registers change only at firing boundaries
      - ``ubf_formal_regs`` (``regs.sby``, smtbmc yices)
      - proved, k-induction 4
-     - 62 s
+     - 11 s, 21 s
      - ``shadow_only_after_accept_sva``, ``shadow_only_on_commit_sva``,
        ``commit_pending_requested_sva`` (``make formal-sim``)
    * - SHADOW_COMMIT pending as specified
      - ``ubf_formal_regs`` (``shadow_commit.sby``, smtbmc yices)
      - proved, k-induction 6
-     - 63 s
+     - 9 s, 19 s
      - ``commit_pending_matches_sva``, ``access_linked_sva`` (``make formal-sim``)
    * - The delay state read for a slot is its write-back of one period earlier or its load
      - ``ubf_formal_delay_state`` (``delay_state.sby``, smtbmc yices)
      - proved, k-induction 14
-     - 141 s
+     - 47 s, 102 s
      - ``ram_ports_of_pass_sva``, ``load_replaces_write_back_sva``,
        ``read_one_period_after_write_sva``, ``state_read_is_last_write_sva``,
        ``product_read_is_last_write_sva`` (``make formal-sim``)
    * - A delay pass without a step or load keeps the state
      - ``ubf_formal_delay_state`` (``delay_idle.sby``, smtbmc yices)
      - proved, k-induction 14
-     - 312 s
+     - 28 s, 58 s
      - ``idle_pass_keeps_state_sva`` (``make formal-sim``)
    * - A compounding read never passes a write of an earlier line to its slot
      - ``ubf_formal_compound`` (``compound_order.sby``, smtbmc yices)
      - proved, k-induction 2, limit 1,200 s
-     - 74 s (67 s of solver time), in a run of this proof alone
+     - 61 s, 186 s
      - ``read_never_passes_write_sva``, ``read_only_accumulating_sva``, ``lines_link_sva``,
        ``read_queue_link_sva``, ``read_order_link_sva``, ``runs_link_sva``,
        ``read_command_link_sva`` (``make formal-sim``)
 
-The whole ``make formal`` run took 7 minutes 18 s of wall-clock time with every
-proof in parallel.
+The whole ``make formal`` run took 8 minutes 32 s of wall-clock time on the
+two cores. Run alone one after another, the proofs take 7 minutes 32 s, of which
+the output path takes 186 s.
 
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
 every 5,000, and fails if fewer than its minimum number of tag windows, valid

@@ -1,8 +1,10 @@
 # Output path on the proof build: no output word is lost or duplicated (bounded, 24 cycles)
+# The run takes 3 to 9 minutes on two cores and far longer when other jobs
+# take most of them, so the limit is an hour.
 [options]
 mode bmc
 depth 24
-timeout 1200
+timeout 3600
 
 [engines]
 smtbmc bitwuzla

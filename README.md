@@ -141,8 +141,11 @@ read never overtakes the write pointer nor reaches an overwritten sample
 (k-induction), the delay engine's state ownership, and a compounding read of
 a line never passes its outstanding write (k-induction with helper
 invariants). Bounded: no output word is lost or duplicated under backpressure
-(24 cycles). The document Formal proofs lists every proof with its mode, depth
-and run time.
+(24 cycles, with a limit of 3,600 s). On two cores (cores 0 and 1 of the shared
+machine) `make formal BUILD=build FORMAL_JOBS=2` took 8 min 32 s, of which the
+bounded proof took 331 s. That proof alone took 186 s, and 544 s beside two
+busy jobs on the same two cores. The document Formal proofs lists every proof
+with its mode, depth and run time.
 
 ## Known issues
 
