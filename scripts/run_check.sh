@@ -7,11 +7,13 @@ cores=$(nproc)
 mkdir -p "$build"
 
 # The tests and their coverage hold the longest chain (the two top-level builds, then
-# the top-level runs), so the mutants and the other checks run beside them at a lower
-# priority. The proofs get half the jobs to keep the peak memory down.
+# the top-level runs), so the mutants run beside them at a lower priority. The proofs
+# keep the tests' priority and start first, because their wall-clock limits must hold
+# on two cores, where a lower priority starves the solver. They get half the jobs to
+# keep the peak memory down.
 nice -n 10 make BUILD="$build" mutants > "$build/check_mutants.log" 2>&1 &
 mutants=$!
-nice -n 10 make -k BUILD="$build" lint elab formal formal-sim FORMAL_JOBS=$(((cores + 1) / 2)) \
+make -k BUILD="$build" formal lint elab formal-sim FORMAL_JOBS=$(((cores + 1) / 2)) \
   > "$build/check_other.log" 2>&1 &
 checks=$!
 
