@@ -164,9 +164,11 @@ clean:
 
 FORMAL_JOBS ?= $(shell nproc)
 
+# The long proofs carry a time limit of their own, and they start first
+
 formal:
 	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/failed
-	@proofs=$$(ls dv/formal/*.sby 2>/dev/null); \
+	@proofs=$$(grep -l '^timeout' dv/formal/*.sby; grep -L '^timeout' dv/formal/*.sby); \
 	if [ -z "$$proofs" ]; then echo "formal: no proof files found"; exit 1; fi; \
 	printf '%s\n' $$proofs | xargs -P $(FORMAL_JOBS) -I{} sh -c \
 		'name=$$(basename {} .sby); \
