@@ -616,29 +616,34 @@ module tb_top;
     $display("test %s, %0d channels, %0d beams", test_name, Channels, Beams);
     power_on_reset();
 
+    // Every test is called inside a fork of its own. Verilator inlines each task into
+    // its caller, but compiles a fork branch as a function of its own, so the tests do
+    // not add up to one C++ function that gcc takes many minutes over. The branch starts
+    // at once and its join resumes this block directly, so the cycles are exactly those
+    // of a plain call.
     case (test_name)
       "case": begin
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
-        run_case(case_dir);
+        fork run_case(case_dir); join
       end
       "compound": begin
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
-        run_compound(case_dir);
+        fork run_compound(case_dir); join
       end
-      "register_map": test_register_map();
-      "reset_core_mid_burst": test_reset_core_mid_burst();
-      "quiesce_idle": test_quiesce_idle();
-      "reset_apb_mid_access": test_reset_apb_mid_access();
-      "trigger_overrun": test_trigger_overrun();
-      "axi_write_error": test_axi_write_error();
-      "fifo_overflow": test_fifo_overflow();
-      "throughput": test_throughput();
-      "random": test_random();
+      "register_map": fork test_register_map(); join
+      "reset_core_mid_burst": fork test_reset_core_mid_burst(); join
+      "quiesce_idle": fork test_quiesce_idle(); join
+      "reset_apb_mid_access": fork test_reset_apb_mid_access(); join
+      "trigger_overrun": fork test_trigger_overrun(); join
+      "axi_write_error": fork test_axi_write_error(); join
+      "fifo_overflow": fork test_fifo_overflow(); join
+      "throughput": fork test_throughput(); join
+      "random": fork test_random(); join
       "case_registers": begin
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
-        test_case_registers(case_dir);
+        fork test_case_registers(case_dir); join
       end
-      "descriptor_access_waits": test_descriptor_access_waits();
+      "descriptor_access_waits": fork test_descriptor_access_waits(); join
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -684,22 +684,23 @@ endfunction
 // A compounded model case. +reset_line=N resets the core in the read-add-write
 // of line N and then runs the whole case again from its setup. A case with a
 // before/ folder runs that case first, then resets the core between the two.
+// Each run is forked to keep it a C++ function of its own, as in the test selection.
 task automatic run_compound(input string dir);
   int fd;
   fd = $fopen({dir, "/before/expected.txt"}, "r");
   if (fd == 0) begin
-    run_compound_case(dir, 1'b0);
+    fork run_compound_case(dir, 1'b0); join
     print_lowest_ser();
     return;
   end
   $fclose(fd);
   $display("case %s: run before the core reset", dir);
-  run_compound_case({dir, "/before"}, 1'b0);
+  fork run_compound_case({dir, "/before"}, 1'b0); join
   load_reset_plan({dir, "/bus.txt"});
   apply_setup_part({dir, "/setup.txt"}, 1'b1);
   reset_between_runs();
   $display("case %s: run after the core reset", dir);
-  run_compound_case(dir, 1'b1);
+  fork run_compound_case(dir, 1'b1); join
   if (sweep_trigger_set) begin
     longint unsigned edge_index;
     edge_index = period_cycle(sweep_trigger_period) + 4;
