@@ -16,10 +16,12 @@ COVERAGE ?= 1
 COVERAGE_DIR := $(BUILD)/coverage
 
 # The C++ of a model is compiled at -O1 in twice as many pieces as there are jobs.
-# The test body of the top-level testbench, with every task inlined, is one C++
-# function of about 5 MB that takes minutes in gcc at any level above -O0, so its
-# piece should hold little else. Never add -march=native: gcc 12 miscompiles the
-# models under it on some hosts.
+# Verilator inlines every module task into its caller, so the top-level testbench
+# calls each test in a fork, whose branch is compiled as a function of its own. The
+# largest test function is then about 10,000 lines, where one coroutine of 88,000
+# lines took gcc many minutes. The test functions still share one piece, which is
+# the longest. Never add -march=native: gcc 12 miscompiles the models under it on
+# some hosts.
 SIM_CXX_OPT ?= -O1
 VERILATOR_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --output-split 20000 --output-groups $$(($(SIM_JOBS) * 2)) \
