@@ -236,6 +236,40 @@ def block_address(settings, descriptor):
     return (settings.output_base + descriptor.line_slot * settings.output_stride) & 0xFFFF_FFF0
 
 
+class ContextScene:
+    """Focused lines of 64 steps over speckle and two points, one line slot per firing."""
+
+    def __init__(self, build, seed, points):
+        self.settings = base_settings(decimation=0, gain_shift=3)
+        self.case = ContextCase(build, seed=seed)
+        begin(self.case, self.settings)
+        rng = np.random.default_rng(seed + 1)
+        scatterers = Scatterers.speckle(rng, 2000, (-60.0, 60.0), (90.0, 145.0))
+        scatterers.amplitude *= 0.3
+        self.case.scatterers = scatterers + Scatterers.points(points)
+        self.transmit = FocusedTransmit(0.0, 120.0, fire=16.0)
+        self.spacing = PROBE.pitch / 2
+        self.x0 = beam_line(build, 0.0, self.spacing)
+        self.build = build
+
+    def fire(self, index, period, slot=None, frame_end=0):
+        """Fires one line and returns the period after its last step."""
+        descriptor = focused_descriptor(self.build, self.settings, self.transmit, self.x0,
+                                        self.spacing, 200, 64, wait=24, line_slot=index,
+                                        trigger=period, frame_end=frame_end)
+        self.case.write_descriptor(index, descriptor)
+        if index == 0:
+            enable(self.case)
+        self.case.trigger(period, index, self.transmit, slot)
+        return Firing(index, descriptor, self.settings, period).last_step_period + 1
+
+    def group(self, first, period):
+        """Fires four lines back to back, which take every context."""
+        for index in range(first, first + 4):
+            period = self.fire(index, period)
+        return period
+
+
 def context_full(build):
     """Three triggers skipped with CONTEXT_FULL, two of them in a row and one on the cycle
     in which a context is released, and two accepted on a context released just in time.
@@ -247,31 +281,8 @@ def context_full(build):
     exactly in cycle t + 4 of a trigger, which must not see it, or t + 3, which must.
     Each group starts once the model knows every earlier context to be free.
     """
-    settings = base_settings(decimation=0, gain_shift=3)
-    case = ContextCase(build, seed=77)
-    begin(case, settings)
-    rng = np.random.default_rng(78)
-    scatterers = Scatterers.speckle(rng, 2000, (-60.0, 60.0), (90.0, 145.0))
-    scatterers.amplitude *= 0.3
-    scatterers += Scatterers.points([(0.0, 110.0), (-6.0, 125.0)])
-    transmit = FocusedTransmit(0.0, 120.0, fire=16.0)
-    spacing = PROBE.pitch / 2
-    x0 = beam_line(build, 0.0, spacing)
-
-    def fire(index, period, slot=None, frame_end=0):
-        descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 200, 64,
-                                        wait=24, line_slot=index, trigger=period,
-                                        frame_end=frame_end)
-        case.write_descriptor(index, descriptor)
-        if index == 0:
-            enable(case)
-        case.trigger(period, index, transmit, slot)
-        return Firing(index, descriptor, settings, period).last_step_period + 1
-
-    def group(first, period):
-        for index in range(first, first + 4):
-            period = fire(index, period)
-        return period
+    scene = ContextScene(build, 77, [(0.0, 110.0), (-6.0, 125.0)])
+    case = scene.case
 
     def quiet(period):
         """First period in which the model holds every earlier context free."""
@@ -279,26 +290,25 @@ def context_full(build):
 
     # Two triggers in a row find the contexts full. The first ends a frame, so the
     # later lines carry frame 1.
-    period = group(0, FIRST_TRIGGER)
-    fire(4, period, frame_end=1)
-    fire(5, period + 1)
+    period = scene.group(0, FIRST_TRIGGER)
+    scene.fire(4, period, frame_end=1)
+    scene.fire(5, period + 1)
     hold_end = period + 10
     case.holds.append(Hold(0, end=hold_end * CYCLES_PER_PERIOD))
 
     # The release in cycle t + 4 is not seen, and the next trigger takes that context
-    period = group(6, quiet(hold_end))
+    period = scene.group(6, quiet(hold_end))
     skipped_slot = 9
-    fire(10, period, skipped_slot)
+    scene.fire(10, period, skipped_slot)
     case.holds.append(Hold(6, aim=(period, skipped_slot, 4)))
-    period = fire(11, period + 1)
+    period = scene.fire(11, period + 1)
 
     # The release in cycle t + 3 is seen
-    period = group(12, quiet(period))
+    period = scene.group(12, quiet(period))
     accepted_slot = 14
     case.holds.append(Hold(12, aim=(period, accepted_slot, 3)))
-    period = fire(16, period, accepted_slot)
+    period = scene.fire(16, period, accepted_slot)
 
-    case.scatterers = scatterers
     return _finish(case, period)
 
 
@@ -313,45 +323,22 @@ def context_release(build):
     the two offsets are taken in turn. A trigger well after the skipped one shows that the
     context was released after all.
     """
-    settings = base_settings(decimation=0, gain_shift=3)
-    case = ContextCase(build, seed=81)
-    begin(case, settings)
-    rng = np.random.default_rng(82)
-    scatterers = Scatterers.speckle(rng, 2000, (-60.0, 60.0), (90.0, 145.0))
-    scatterers.amplitude *= 0.3
-    scatterers += Scatterers.points([(3.0, 105.0), (-4.0, 130.0)])
-    transmit = FocusedTransmit(0.0, 120.0, fire=16.0)
-    spacing = PROBE.pitch / 2
-    x0 = beam_line(build, 0.0, spacing)
-
-    def fire(index, period, slot=None):
-        descriptor = focused_descriptor(build, settings, transmit, x0, spacing, 200, 64,
-                                        wait=24, line_slot=index, trigger=period)
-        case.write_descriptor(index, descriptor)
-        if index == 0:
-            enable(case)
-        case.trigger(period, index, transmit, slot)
-        return Firing(index, descriptor, settings, period).last_step_period + 1
-
-    def group(first, period):
-        for index in range(first, first + 4):
-            period = fire(index, period)
-        return period
+    scene = ContextScene(build, 81, [(3.0, 105.0), (-4.0, 130.0)])
+    case = scene.case
 
     # Handshake in cycle t + 1, accepted
-    period = group(0, FIRST_TRIGGER)
+    period = scene.group(0, FIRST_TRIGGER)
     slot = 7
     case.holds.append(Hold(0, handshake=(period, slot, 1)))
-    period = fire(4, period, slot)
+    period = scene.fire(4, period, slot)
 
     # Handshake in cycle t + 2, skipped, and the context is free in a later period
-    period = group(5, period + RELEASE_PERIODS + 2)
+    period = scene.group(5, period + RELEASE_PERIODS + 2)
     slot = 12
     case.holds.append(Hold(5, handshake=(period, slot, 2)))
-    fire(9, period, slot)
-    period = fire(10, period + 32)
+    scene.fire(9, period, slot)
+    period = scene.fire(10, period + 32)
 
-    case.scatterers = scatterers
     return _finish(case, period)
 
 
