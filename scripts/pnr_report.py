@@ -82,7 +82,7 @@ def stage_times(logs):
         if stage is None:
             raise ReportError(f"log of no stage: {log}")
         text = log.read_text()
-        times = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+\.\d+)\[h:\]min:sec\..*"
+        times = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
                            r"Peak memory: (\d+)KB\.$", text, re.M)
         if not times:
             raise ReportError(f"no elapsed time in {log}")
