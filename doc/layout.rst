@@ -142,10 +142,18 @@ Unit                   Cells     Macros  WC setup  WC hold  BC setup  BC hold  D
 ``ubf_beam_geometry``  14,190    0       77.4      53.5      804.2     20.9     0    0         pass
 ``ubf_channel_sum``    7,025     0       478.1     57.0     1,126.0   24.4     0    0         pass
 ``ubf_lane``           10,939    6       141.5     60.5     791.9     4.4      0    0         pass
+``ubf_output_writer``  13,105    12      133.2     74.3      855.5     -15.7    0    0         fail
 =====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
 
-Slack is in picoseconds. Every unit in the table meets every pass criterion at
-both corners, with no timing exception of its own. The AXI master was run
+Slack is in picoseconds. Every unit in the table but the output writer meets
+every pass criterion at both corners, with no timing exception of its own.
+The output writer fails hold at BC by 15.7 ps, from ``u_fifo.read_address_q``
+through the RAM wrapper's read-enable decode to ``ren_in`` of one of the
+FIFO's twelve ``fakeregfile_128x64``. The clock reaches that macro's ``rclk``
+about 100 ps after the flip-flop's ``CLK`` (228 against 127 ps of insertion
+delay), and the macro asks for 50 ps of hold, so the path needs more delay
+than the hold repair gave it. The writer's setup and its WC hold pass. We
+have not run it again, so the fix is still open (README, Known issues). The AXI master was run
 before the port delays were given their reference flip-flop and before the
 router skipped its second pin access, and it has not been run again. The
 lane and the channel sum were run with the reference flip-flop but still with
@@ -168,6 +176,7 @@ Unit                   Synth+fp  Place  CTS  Grt  Drt  Finish  Total  Peak GB
 ``ubf_beam_geometry``  2         7      2    18   67   3       99     4.9
 ``ubf_channel_sum``    3         9      3    12   42   2       70     3.3
 ``ubf_lane``           6         14     3    10   50   3       86     4.3
+``ubf_output_writer``  6         6      2    12   108  3       137    6.6
 =====================  ========  =====  ===  ===  ===  ======  =====  =======
 
 Detailed routing takes most of every run. In ``ubf_channel_sum`` (a 57 x 57 um
@@ -197,7 +206,6 @@ Unit                      Cells   Status
 ``ubf_sequencer``         24,833  Not run
 ``ubf_delay_init``        20,935  Not run
 ``ubf_register_block``    18,468  Not run (``ubf_apb_bridge`` with ``ubf_regs``)
-``ubf_output_writer``     13,038  Started, stopped in global routing for lack of time
 ``ubf_compound``          12,656  Started twice, stopped in clock-tree synthesis and in
                                   global routing when the runs were cut off
 ========================  ======  =========================================================
