@@ -135,15 +135,16 @@ two or three at a time with two threads each, on a machine whose load average
 stayed between 10 and 30 on eight cores. The tables are the output of ``make pnr``
 for those units (``scripts/pnr_report.py`` over each run's reports):
 
-=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
-Unit                   Cells     Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
-=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
-``ubf_axi_master``     11,043    0       414.7     27.6     899.3     35.7     0    0         pass
-``ubf_beam_geometry``  14,190    0       77.4      53.5      804.2     20.9     0    0         pass
-``ubf_channel_sum``    7,025     0       478.1     57.0     1,126.0   24.4     0    0         pass
-``ubf_lane``           10,939    6       141.5     60.5     791.9     4.4      0    0         pass
-``ubf_output_writer``  13,105    12      133.2     74.3      855.5     -15.7    0    0         fail
-=====================  ========  ======  ========  =======  ========  =======  ===  ========  ======
+======================  ======  ======  ========  =======  ========  =======  ===  ========  ======
+Unit                    Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
+======================  ======  ======  ========  =======  ========  =======  ===  ========  ======
+``ubf_axi_master``      11,043  0       414.7     27.6     899.3     35.7     0    0         pass
+``ubf_beam_geometry``   14,190  0       77.4      53.5     804.2     20.9     0    0         pass
+``ubf_channel_sum``     7,025   0       478.1     57.0     1,126.0   24.4     0    0         pass
+``ubf_lane``            10,939  6       141.5     60.5     791.9     4.4      0    0         pass
+``ubf_output_writer``   13,105  12      133.2     74.3     855.5     -15.7    0    0         fail
+``ubf_register_block``  18,468  0       436.8     66.1     900.4     24.7     0    0         pass
+======================  ======  ======  ========  =======  ========  =======  ===  ========  ======
 
 Slack is in picoseconds. Every unit in the table but the output writer meets
 every pass criterion at both corners, with no timing exception of its own.
@@ -158,8 +159,11 @@ before the port delays were given their reference flip-flop and before the
 router skipped its second pin access, and it has not been run again. The
 lane and the channel sum were run with the reference flip-flop but still with
 the second pin access. The beam geometry is the first unit through the whole
-flow without it. Its worst setup path at WC runs from ``result_cycle`` to
-``term_q``, the 84-bit term add (+77.4 ps).
+flow without it, and the output writer and the register block followed. The
+beam geometry's worst setup path at WC runs from ``result_cycle`` to
+``term_q``, the 84-bit term add (+77.4 ps). The register block's runs from the
+port ``accept_i`` to the lane settings of the shadow set (+436.8 ps), and its
+``pclk`` side is timed at 1,667 ps like ``clk`` (section Constraints).
 
 The lane is the unit that repeats 64 times. It is an 80 x 80 um block with two
 ``fakeregfile_128x64`` (sample rings) and four ``fakeregfile_32x46`` (pair
@@ -169,15 +173,16 @@ worst hold path at BC runs from ``u_delay_engine/write_term_q`` to the write
 data of the pair state RAM (+4.4 ps). That RAM's library asks for 50 ps of
 hold, and clock-tree synthesis inserted 116 hold buffers for it.
 
-=====================  ========  =====  ===  ===  ===  ======  =====  =======
-Unit                   Synth+fp  Place  CTS  Grt  Drt  Finish  Total  Peak GB
-=====================  ========  =====  ===  ===  ===  ======  =====  =======
-``ubf_axi_master``     1         7      3    28   81   2       122    4.7
-``ubf_beam_geometry``  2         7      2    18   67   3       99     4.9
-``ubf_channel_sum``    3         9      3    12   42   2       70     3.3
-``ubf_lane``           6         14     3    10   50   3       86     4.3
-``ubf_output_writer``  6         6      2    12   108  3       137    6.6
-=====================  ========  =====  ===  ===  ===  ======  =====  =======
+======================  ========  =====  ===  ===  ===  ======  =====  =======
+Unit                    Synth+fp  Place  CTS  Grt  Drt  Finish  Total  Peak GB
+======================  ========  =====  ===  ===  ===  ======  =====  =======
+``ubf_axi_master``      1         7      3    28   81   2       122    4.7
+``ubf_beam_geometry``   2         7      2    18   67   3       99     4.9
+``ubf_channel_sum``     3         9      3    12   42   2       70     3.3
+``ubf_lane``            6         14     3    10   50   3       86     4.3
+``ubf_output_writer``   6         6      2    12   108  3       137    6.6
+``ubf_register_block``  3         8      2    15   117  3       148    7.1
+======================  ========  =====  ===  ===  ===  ======  =====  =======
 
 Detailed routing takes most of every run. In ``ubf_channel_sum`` (a 57 x 57 um
 block at 46 % utilization) it spent 11 minutes on the repeated pin access,
@@ -205,7 +210,6 @@ Unit                      Cells   Status
 ``ubf_iq_demod``          30,126  Not run
 ``ubf_sequencer``         24,833  Not run
 ``ubf_delay_init``        20,935  Not run
-``ubf_register_block``    18,468  Not run (``ubf_apb_bridge`` with ``ubf_regs``)
 ``ubf_compound``          12,656  Started twice, stopped in clock-tree synthesis and in
                                   global routing when the runs were cut off
 ========================  ======  =========================================================
