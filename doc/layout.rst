@@ -198,8 +198,9 @@ spent 9 minutes on the repeat, then 21, 14, 4 and 2 minutes on passes with
 Units not laid out
 ------------------
 
-Two layouts at a time was what the shared machine allowed, and each takes one
-to two hours, so the units below have not been through the flow yet. Their
+Three layouts at a time was what the shared machine allowed, because each
+detailed router holds 5 to 7 GB, and each takes one and a half to two and a
+half hours, so the units below have not been through the flow yet. Their
 cells are those of the unit synthesis in the Synthesis document.
 
 ========================  ======  =========================================================
@@ -207,11 +208,12 @@ Unit                      Cells   Status
 ========================  ======  =========================================================
 ``ubf_ingress``           24,851  Started, stopped in clock-tree synthesis when its run
                                   was cut off
-``ubf_iq_demod``          30,126  Not run
+``ubf_iq_demod``          30,156  Not run
 ``ubf_sequencer``         24,833  Not run
 ``ubf_delay_init``        20,935  Not run
-``ubf_compound``          12,656  Started twice, stopped in clock-tree synthesis and in
-                                  global routing when the runs were cut off
+``ubf_compound``          12,656  Started three times, stopped in clock-tree synthesis and
+                                  in global routing when the runs were cut off, and at the
+                                  start of detailed routing when memory ran short
 ========================  ======  =========================================================
 
 Known limits
