@@ -1044,14 +1044,14 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 ``make coverage`` was run after a full ``make test`` in a clean clone of main,
-the run that CI makes, over the data of every unit test and every row of
-``dv/top/tests.txt``:
+within ``bash .ci/run`` pinned to two cores, over the data of every unit test
+and every row of ``dv/top/tests.txt``:
 
 ==========================  ==============  ===============================
 Figure                      Target          Measured
 ==========================  ==============  ===============================
-Lines of ``rtl/``           90 %            99.2 % (2,896 of 2,919)
-Branches of ``rtl/``        90 %            99.7 % (1,360 of 1,364)
+Lines of ``rtl/``           90 %            99.2 % (2,899 of 2,922)
+Branches of ``rtl/``        90 %            99.7 % (1,364 of 1,368)
 Cover points hit            all 46          46
 ==========================  ==============  ===============================
 
@@ -1127,17 +1127,16 @@ The table gives the lowest line of each case.
 Results on the RTL
 ------------------
 
-The tests in the table below were run by ``make test`` in a clean clone of
-main, the run that CI makes, on one simulation binary per build, and every one
-passed. Every
-header, STATUS, the four counters and, in the compounding tests, the error
-capture registers matched. The lowest SER of every plain case equals the
-bit-exact twin's figure in the model self-check, and that of every
-compounding test the twin's figure that ``make_case.py`` prints. The
-exception is ``compound_truncated``, whose first line is compared only where
-it was written. The comparison with the twin's ``exact.txt`` bit for bit was
-not repeated on main. The rows of ``compound_small`` and ``random_small`` come
-from their own run with ``scripts/run_tests.sh top``, not from that run.
+The tests in the table below were run by ``make test`` within ``bash .ci/run``
+in a clean clone of main pinned to two cores, on one simulation binary per
+build, and every one passed. Every header, STATUS, the four counters and, in
+the compounding tests, the error capture registers matched. In an earlier run
+the lowest SER of every plain case was compared with the bit-exact twin's
+figure in the model self-check, and that of every compounding test with the
+twin's figure that ``make_case.py`` prints, and they were equal except for
+``compound_truncated``, whose first line is compared only where it was
+written. Neither comparison, nor the one with the twin's ``exact.txt`` bit for
+bit, was repeated on this run.
 
 ==============================  ======  =======  ================  ============================================
 Test                            Build   Blocks   Lowest SER (dB)   Other figures
@@ -1220,6 +1219,7 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ``input_saturation``            large   1        73.1
 ``window_error``                large   1        64.8
 ``context_full``                large   14       69.7
+``context_release``             large   10       71.2
 ``compound_saturated``          large   2        84.3
 ``descriptor_access_waits``     large
 ==============================  ======  =======  ================  ============================================
