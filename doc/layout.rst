@@ -5,7 +5,7 @@ We lay out Unau-BF one unit at a time with the stock OpenROAD flow scripts
 for ASAP7. Each unit is synthesized with the recipe of the Synthesis document,
 then floorplanned, placed, clock-tree synthesized, routed and extracted as a
 block of its own, with its ports as pins on the block edge. The whole design
-is not laid out, because the large build has 882,888 standard cells and 424
+is not laid out, because the large build has 886,245 standard cells and 424
 RAM macros (``make synth SYNTH_BUILD=large``) and the flow needs about an
 hour for 30,000 cells and 18 GB for 60,000.
 
@@ -343,5 +343,5 @@ The data lines check every data beat of two lines exactly, but they cover
 RF and IQ output of the test pattern only. AFE samples other than zero, DC
 removal, the dead-element mask, compounding reads, AXI error responses and
 backpressure are not exercised at gate level, and the shipped builds
-(356,786 and 882,888 standard cells by ``make synth SYNTH_BUILD=small`` and
+(356,786 and 886,245 standard cells by ``make synth SYNTH_BUILD=small`` and
 ``SYNTH_BUILD=large``) are not simulated as netlists.

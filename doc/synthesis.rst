@@ -97,29 +97,32 @@ the netlist.
 The design total in ``synth_stat.txt`` counts every module once per instance,
 so the lane's cells are counted 64 times, and ``scripts/synth_cells.py``
 prints that total without the RAM macros. Both builds were run with ``make
-synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>`` on the
-present RTL:
+synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``:
 
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    882,888          424     +187              0           28 min, two threads
+Large    886,245          424     +112              0           14 min, two threads
 Small    356,786          163     +118              0           28 min, two threads
 =======  ===============  ======  ================  ==========  ==============================
 
-In the large build the lane has 10,871 standard cells, so the 64 lanes make
-695,744 of the total and the rest of the block 187,144. The largest parts of
-the rest are the IQ demodulator with its filter (27,225), the ingress
-(23,310), the sequencer (20,681), the register file (18,299), the delay
-initialization (14,109 with its two multipliers at 6,838 more), the
-compounding engine (11,649), the AXI master (11,055), the output writer
-(10,276) and the beam geometry (8,823 with 5,314 in its two multipliers).
+The large build was run after the compounding engine was split into three
+modules, the small build before. In the large build the lane has 10,913
+standard cells, so the 64 lanes make 698,432 of the total and the rest of the
+block 187,813. The largest parts of the rest are the IQ demodulator with its
+filter (27,252), the ingress (23,310), the sequencer (20,681), the register
+file (18,299), the delay initialization (14,109 with its two multipliers at
+6,838 more), the compounding engine (12,240 in its three modules), the AXI
+master (11,055), the output writer (10,334) and the beam geometry (8,823 with
+5,314 in its two multipliers).
 The lane register groups take 1,298 cells each, 10,384 for all eight. They
 grew by 556 cells each, because they now hold the frame samples from one
 frame to the next (the ingress drives them for one cycle only) and carry the
 delayed broadcast copies of the centred delay search.
 
-The large build is within its 900,000 cells, with 17,112 to spare.
+The large build is within its 900,000 cells, with 13,755 to spare. The run
+before the split gave 882,888 cells at +187 ps, so the split and the mapping's
+run-to-run spread cost 3,357 cells.
 
 Lane distribution
 ~~~~~~~~~~~~~~~~~
@@ -164,14 +167,14 @@ register data pins inside it (lane 0 stands for all lanes):
 ======================  ==========  ==========================================================================
 Unit                    Slack (ps)  Worst path
 ======================  ==========  ==========================================================================
-``ubf_ingress``         187         ``u_timebase.time_o`` to ``u_pattern/remainder_q``
+``ubf_ingress``         112         ``u_timebase.time_o`` to ``u_pattern/remainder_q``
 ``ubf_iq_demod``        209         ``coef_q`` to ``u_filter/part_q``
-``ubf_lane``            223         ``u_delay_engine.search_term_q`` to ``u_delay_engine.search_term_q``
+``ubf_lane``            184         ``u_delay_engine.search_z_nonneg_q`` to ``u_delay_engine.search_term_q``
 ``ubf_delay_init``      232         ``result_step`` to ``channel_step_q``
 ``ubf_beam_geometry``   278         ``result_cycle`` to ``term_beam_q``
-``ubf_output_writer``   325         ``u_line_queue.read_pointer_q`` to ``sent_beats_q``
-``ubf_compound``        415         ``reserved_q`` to ``reserved_q``
-``ubf_sequencer``       470         ``u_timebase.time_o`` to ``countdown_q``
+``ubf_output_writer``   350         ``u_packer/beat_ctx_o`` to ``pending_beats_q``
+``ubf_compound``        405         ``u_reader/u_buffer_lines.read_pointer_q`` to ``u_reader/reserved_q``
+``ubf_sequencer``       471         ``u_timebase.time_o`` to ``countdown_q``
 ``ubf_axi_master``      532         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
 ``ubf_register_block``  624         ``u_apb_bridge.reg_req_o`` to ``u_regs/line_live_q``
 ``ubf_channel_sum``     656         ``partial_tag_q`` to ``acc_q``
@@ -184,10 +187,10 @@ that failed by 15 ps in an earlier run, from the timebase to the test
 pattern's impulse flag, went through the last step of the pattern's
 bit-serial divider and a compare of its result with zero. The flag is now set
 from two equality compares on the divider's last partial remainder, and the
-ingress's worst path (+187 ps) ends in the divider itself. The compounding
+ingress's worst path (+112 ps) ends in the divider itself. The compounding
 engine's path from ``issuer_first_q`` to ``reserved_q``, which had 4 to 51 ps
 in earlier runs and failed by 12 ps in one small-build run, is gone with the
-registered burst beats, and the unit's worst path now has 415 ps. The APB
+registered burst beats, and the unit's worst path now has 405 ps. The APB
 bridge sits inside ``ubf_register_block`` and is timed with it.
 
 The small build's worst paths are the ingress (+118 ps, the same divider

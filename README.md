@@ -54,7 +54,8 @@ for formal proofs) wrap the one top level `ubf_top`.
 
 The tools are those of the rtl-flow machine image: Verilator 5.052, slang,
 Yosys with read_slang, SymbiYosys with yices, bitwuzla and ABC, and Python 3
-with NumPy. The test command is
+with NumPy, and ccache from Debian's packages, which `.ci/run` installs where
+it is missing. The test command is
 
 ```
 make check
@@ -77,9 +78,18 @@ A single unit test runs with `make unit UNIT=name`, and a single top-level
 test with `make top TEST=name CONFIG=large CASE=case PLUSARGS=...` as its row
 in `dv/top/tests.txt` gives it. Tests that are known to fail are listed with
 their reason in `dv/known_issues.txt`. They still run and are reported as
-expected failures. `bash .ci/run`, which runs `make check` on a clean clone,
-took 30 minutes on an eight-core machine with 162 CPU-minutes, while two
-synthesis runs shared the machine.
+expected failures. Every job count follows the cores that `nproc` reports,
+so an affinity mask limits the jobs too.
+
+`bash .ci/run`, which runs `make check`, was timed on a clean clone of main
+with an empty HOME:
+
+| Cores | Wall time | Conditions |
+|---|---|---|
+| two (`taskset -c 0,1`) | 64.9 min | layouts ran on four of the other six cores |
+| eight | EIGHT_CORE_TIME | EIGHT_CORE_CONDITIONS |
+
+Both runs passed every target.
 
 Outside CI, `make synth SYNTH_BUILD=large` synthesizes a build with the stock
 OpenROAD flow in `$FLOW_HOME` and prints its standard-cell count without the
@@ -124,13 +134,16 @@ model (Layout).
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ compounding, eight beams, 2 us write and read latency | 300 MB/s written and read, no lost sample | 300.0 MB/s written per stepping period, reads in step, no lost sample | `make top TEST=compound_throughput CONFIG=large CASE=compound_throughput PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 882,888, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
-| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +187.2 ps, small build +117.8 ps, both on the ingress's test-pattern divider, no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 886,245, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
+| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +112.4 ps, small build +117.8 ps (before the compounding engine's split into three modules), both on the ingress's test-pattern divider, no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines, 99.7 % of branches, 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
 | Layout of `ubf_axi_master` (11,043 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +414.7 / +899.3 ps, hold +27.6 / +35.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_axi_master` |
 | Layout of `ubf_lane` (10,939 cells, 6 RAM macros) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +141.5 / +791.9 ps, hold +60.5 / +4.4 ps (WC / BC) | `make pnr PNR_UNITS=ubf_lane` |
 | Layout of `ubf_channel_sum` (7,025 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +478.1 / +1,126.0 ps, hold +57.0 / +24.4 ps (WC / BC) | `make pnr PNR_UNITS=ubf_channel_sum` |
+| Layout of `ubf_beam_geometry` (14,190 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +77.4 / +804.2 ps, hold +53.5 / +20.9 ps (WC / BC) | `make pnr PNR_UNITS=ubf_beam_geometry` |
+| Layout of `ubf_register_block` (18,468 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +436.8 / +900.4 ps, hold +66.1 / +24.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_register_block` |
+| Layout of `ubf_output_writer` (13,105 cells, 12 RAM macros) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +133.2 / +855.5 ps, hold +74.3 / **-15.7** ps (WC / BC): fails hold at BC (Known issues) | `make pnr PNR_UNITS=ubf_output_writer` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; register map, disabled trigger, one firing and RF and IQ data lines pass; 21 of 21 AXI write beats equal to the RTL run, 16 of 16 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 The proofs of `make formal` run on the proof build (4 channels, 2 beams,
@@ -143,8 +156,9 @@ a line never passes its outstanding write (k-induction with helper
 invariants). Bounded: no output word is lost or duplicated under backpressure
 (24 cycles, with a limit of 3,600 s). On two cores (cores 0 and 1 of the shared
 machine) `make formal BUILD=build FORMAL_JOBS=2` took 8 min 32 s, of which the
-bounded proof took 331 s. That proof alone took 186 s, and 544 s beside two
-busy jobs on the same two cores. The document Formal proofs lists every proof
+bounded proof took 331 s. That proof alone took 186 s, 544 s beside two
+busy jobs on the same two cores, and 428 s within `bash .ci/run` pinned to two
+cores. The document Formal proofs lists every proof
 with its mode, depth and run time.
 
 ## Known issues
@@ -154,22 +168,27 @@ with its mode, depth and run time.
   the apodization 1,858 against 1,800 and the interpolator 1,821 against
   1,800. The whole large build is within the 900,000-cell target (Measured
   results).
-- Layout: `ubf_axi_master`, `ubf_lane` and `ubf_channel_sum` pass `make pnr`
-  (the AXI master with the port delays of the ideal clock edge, the other two
-  with port delays from the clock pin of one of the unit's own flip-flops,
-  Layout, section Constraints). The ingress, the compounding engine, the
-  output writer, the IQ demodulator, the sequencer, the delay initialization,
-  the register block and the beam geometry have not been laid out (the first
-  three were started and stopped before routing ended). Every unit is under
-  40,000 cells, so all are laid out whole. A layout takes one to two hours on
-  the shared machine.
+- Layout: `ubf_axi_master`, `ubf_lane`, `ubf_channel_sum`, `ubf_beam_geometry`
+  and `ubf_register_block` pass `make pnr` (the AXI master with the port
+  delays of the ideal clock edge, the others with port delays from the clock
+  pin of one of the unit's own flip-flops, Layout, section Constraints).
+  `ubf_output_writer` routes with no DRC violation but fails hold at BC by
+  15.7 ps, from the FIFO's read address register to the read enable of one
+  of its RAM macros, whose clock pin sees about 100 ps more insertion delay
+  than the flip-flops, and it has not been run again. The ingress, the
+  compounding engine, the IQ demodulator, the sequencer and the delay
+  initialization have not been laid out (the ingress and the compounding
+  engine were started and stopped before routing ended). Every unit is under
+  40,000 cells, so all are laid out whole. A layout takes one and a half to
+  two and a half hours on the shared machine, and three at a time fill its
+  memory.
 - The gate-level test of `make gls` runs the proof build only (a shipped
   build takes too long in Icarus). Its data lines use the test pattern in RF
   and IQ mode, so AFE samples, DC removal, the dead-element mask, compounding
   reads, AXI errors and backpressure are not run on the netlist.
 - The proof of no output loss is bounded at 24 cycles, which covers one line
-  end to end but not two lines in the FIFO at once.
-- CI time on two cores was not measured. The run on eight cores used 162
-  CPU-minutes, so a two-core machine needs at least 81 minutes. A run pinned
-  to two cores on the shared machine was stopped after 45 minutes, still in
-  the unit tests, because layouts and synthesis were using the other cores.
+  end to end but not two lines in the FIFO at once. Induction with helper
+  invariants was tried and its step did not finish in 20 minutes, and
+  `abc pdr` stayed undecided after 40 minutes (Formal proofs). The bounded
+  proof keeps bitwuzla, the fastest of the engines tried, with a limit of
+  3,600 s, and `make check` starts it first at the tests' priority.
