@@ -78,8 +78,9 @@ A single unit test runs with `make unit UNIT=name`, and a single top-level
 test with `make top TEST=name CONFIG=large CASE=case PLUSARGS=...` as its row
 in `dv/top/tests.txt` gives it. Tests that are known to fail are listed with
 their reason in `dv/known_issues.txt`. They still run and are reported as
-expected failures. Every job count follows the cores that `nproc` reports,
-so an affinity mask limits the jobs too.
+expected failures. The parallel jobs of `make check` are sized from the
+cores that `nproc` reports, which under an affinity mask are the cores that
+the mask allows.
 
 `bash .ci/run`, which runs `make check`, was timed on a clean clone of main
 with an empty HOME:
@@ -87,7 +88,7 @@ with an empty HOME:
 | Cores | Wall time | Conditions |
 |---|---|---|
 | two (`taskset -c 0,1`) | 64.9 min | layouts ran on four of the other six cores |
-| eight | EIGHT_CORE_TIME | EIGHT_CORE_CONDITIONS |
+| eight | 24.3 min | a whole-design synthesis ran at the lowest priority for its first 14 minutes |
 
 Both runs passed every target.
 
