@@ -167,7 +167,6 @@ clean:
 FORMAL_JOBS ?= $(shell nproc)
 
 # The long proofs carry a time limit of their own, and they start first
-
 formal:
 	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/failed
 	@proofs=$$(grep -l '^timeout' dv/formal/*.sby; grep -L '^timeout' dv/formal/*.sby); \
