@@ -17,6 +17,13 @@ UBF_MACROS += fakeram7_256x256
 export ADDITIONAL_LEFS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UBF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# Hold repair after clock-tree synthesis and after global routing aims 30 ps
+# above zero. Both repairs time the wires from global routing, and the wires of
+# the detailed router are longer: the output writer's FIFO closed hold at
+# +0.03 ps after global routing and ended at -15.7 ps at BC after detailed
+# routing, on the read address into a RAM macro.
+export HOLD_SLACK_MARGIN = 30
+
 # The router's stock arguments, plus -no_pin_access. Global routing has already
 # computed pin access and stored the access points in the database, and the
 # router would otherwise compute them again (10 minutes for 9,000 cells).
