@@ -289,7 +289,7 @@ in the rows.
        is the figure that counts.
      - ``make synth-unit UNIT=ubf_delay_engine`` gives 6,148 cells and misses
        the share by 148. ``make synth SYNTH_BUILD=large`` gives the whole
-       large build (README, Measured results).
+       large build (Synthesis, section Whole design).
    * - R16
      - A check of the header in memory alone cannot see a line block left
        from before a reset of the block, because the frame number restarts
@@ -385,7 +385,7 @@ in the rows.
        the record's idle cycles clears every entry of an older run at most
        512 runs after it ended (one pass of at most 2,560 cycles), far short
        of the 65,536 runs that would make it match again.
-     - Unit test ``compound`` (phase ``frame_wrap``, which fails on the
+     - Unit test ``compound`` (the frame wrap phase, which fails on the
        engine that kept the frame number, and whose slot 60 sends a line
        with ``frame_gap`` set after 65,536 frames with no line); unit test
        ``sequencer`` (``frame_gap`` after 65,535, 65,536, 65,537 and 131,072
