@@ -120,9 +120,9 @@ The sequencer accepts a trigger when ENABLE is set, no step of the previous
 firing remains, and a line context is free. The sample period in which the
 pulse arrives is the trigger period T. Every period below is counted from T,
 whatever the slot of the pulse. The decision takes seven cycles and is given
-cycle by cycle in the Sequencer specification, section Trigger pipeline. W (capture delay), L (output lag), n0
-(start depth), N (sample count), S (step rate) and dr (range step) come from
-the descriptor.
+cycle by cycle in the Sequencer specification, section Trigger pipeline. W
+(capture delay), L (output lag), n0 (start depth), N (sample count), S (step
+rate) and dr (range step) come from the descriptor.
 
 ================================================================  ===========================
 Event                                                             Sample period
@@ -194,9 +194,10 @@ of two. At j = 1, where it is tightest, the exact term is
 17 x 2^-37 / (dr cos(theta)), so at 4088 (cos(theta) = 0.06247) the h term is
 at most 1.07 x 2^-21. Past abs(sin(theta)) = 1 the squared distance goes
 negative for some pairs, and the initialization would wrap with no
-WINDOW_ERROR, so such descriptors must never reach the delay engines. Taps that leave the ring at run time contribute
-zero and are reported as WINDOW_ERROR. The smallest legal W + L of each build
-is given in the Delay generator specification.
+WINDOW_ERROR, so such descriptors must never reach the delay engines. Taps
+that leave the ring at run time contribute zero and are reported as
+WINDOW_ERROR. The smallest legal W + L of each build is given in the Delay
+generator specification.
 
 Apodization
 -----------
