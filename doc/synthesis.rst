@@ -381,7 +381,7 @@ Unit                        Cells   Slack (ps)  Worst path
 Inside the lane
 ---------------
 
-Inside the whole-design run of the large build the lane has 10,871 cells.
+Inside the whole-design run of the large build the lane has 10,913 cells.
 Its sub-units were last measured alone, each with ``make synth-unit
 UNIT=<module>``, and inside ``make synth-unit UNIT=ubf_lane`` on a lane that
 still had the previous delay engine, which kept the sub-units apart:
