@@ -151,20 +151,20 @@ within 2^-17 sample of it over the longest line of 32,767 steps. The fields that
 stand for physical values are rounded by software, and they take most of the
 budget:
 
-=========================================  ==================================
-Term                                       Bound (sample)
-=========================================  ==================================
-T0 rounded to 2^-20                        2^-20
-dT0 rounded to 2^-23, times b <= 7         7 x 2^-23 < 2^-20
-T1 rounded to 2^-33, times j <= 32,766     < 2^-18
-pitch rounded to 2^-27, times              2^-21
-abs(e - C/2) <= 64 (d changes at most
-as fast as a)
-Sum of the field terms                     13 x 2^-21
-h, accumulated over the line               2 x 2^-21, see below
-Initialization of h                        below 2^-24
-Total                                      below 2^-17
-=========================================  ==================================
+============================================================  ====================
+Term                                                          Bound (sample)
+============================================================  ====================
+T0 rounded to the nearest 2^-19                               2^-20
+dT0 rounded to the nearest 2^-22, times b <= 7                7 x 2^-23 < 2^-20
+T1 rounded to the nearest 2^-32, times j <= 32,766            < 2^-18
+pitch rounded to the nearest 2^-26, times abs(e - C/2) <= 64  2^-21
+Sum of the field terms                                        13 x 2^-21
+h, accumulated over the line                                  2 x 2^-21, see below
+Initialization of h                                           below 2^-24
+Total                                                         below 2^-17
+============================================================  ====================
+
+The pitch term holds because d changes at most as fast as a.
 
 Inside the engine K, floor(Z0), the moves, c, P and its updates are exact,
 and the search decides exactly on the h it holds. The beam geometry keeps
@@ -662,10 +662,10 @@ against 15,466 with the previous engine (worst slack -61 ps against -59 ps,
 in both runs on a path of the apodization). On the present RTL the lane
 measures 10,939 cells at +141 ps in ``make synth-unit UNIT=ubf_lane``, with its
 worst path in the engine's search (Synthesis document, section Units), and
-10,871 cells inside ``make synth SYNTH_BUILD=large``.
+10,913 cells inside ``make synth SYNTH_BUILD=large``.
 
 The engine's share is 6,000 cells per lane, and the design misses it by about
-150 cells. Of its cells, about 820 are flip-flops in flight, 640 full adders
+150 cells. Of its cells, 768 are flip-flops in flight, 640 full adders
 and 650 half adders with one inverter per inverted output, in seven wide
 carry chains (the step, four moves, the correction and the 50-bit add of P)
 and the carry-save layers beside them. The first trial put the update of P
