@@ -289,11 +289,13 @@ each line instead had not finished after nine minutes, and the run form
 stated for all four contexts had not finished after eight. Stated for the
 watched context, the induction closes in under two minutes.
 
-The helpers read these names inside the unit: ``open_q``, ``hazard_q``,
+The helpers read ``open_q`` and ``hazard_q`` of ``ubf_compound`` and these
+names inside its reader ``ubf_compound_reader`` (``u_reader``):
 ``issuer_loaded_q``, ``issuer_ctx_q``, ``reads_finished_q``, ``reads_open_q``,
-``read_issue``, ``return_burst_done``, ``return_ctx`` and ``buffer_room``,
+``return_beat_q``, ``read_issue``, ``return_burst_done`` and ``return_ctx``,
 and the pointers, counts and entries of ``u_read_queue`` and ``u_read_order``.
-They are gathered in one block at the top of the helper section.
+They are gathered in one block at the top of the helper section. The cut
+``buffer_room`` is in the reader too.
 
 As a check that the proof can fail, a copy of the unit whose issuer loads a
 line without looking at its hazard bits was run through the same harness. The
@@ -353,10 +355,11 @@ Delay state
 -----------
 
 Every pair's tap position, midpoint variable and pair term live in the two
-register files of ``ubf_delay_engine``, and each pass reads its slot's words
-and writes them back eleven cycles later. The Delay generator specification,
-section Register file, requires that the state read for a slot is the one
-written back for it one period earlier, or the initialization load.
+register files of ``ubf_delay_engine``. Each pass reads both files at its slot
+and writes the low part of P back in cycle 2 and the rest of the state in
+cycle 8. The Delay generator specification, section Register file, requires
+that the state read for a slot is the one written back for it one period
+earlier, or the initialization load.
 ``delay_state.sby`` proves this on the engine of the proof build.
 
 The harness drives the broadcast as the beam geometry does. Once a free
@@ -372,18 +375,17 @@ records the words written at the register file ports and their age.
 ================================  ==========================================================
 Assertion                         Meaning
 ================================  ==========================================================
-``ram_ports_of_pass``             Both files are read only by passes, at their own slot (the
-                                  state file in the broadcast cycle, the late part of R in
-                                  stage 8), and written only in stage 11 of a pass, at that
-                                  pass's slot.
-``load_replaces_write_back``      A load for the lane writes its tap position, midpoint term
-                                  and pair term into its pair's words.
+``ram_ports_of_pass``             Both files are read only by passes, at their own slot in
+                                  the broadcast cycle, and written only at that pass's slot,
+                                  the low part of P in stage 2 and the rest in stage 8.
+``load_replaces_read``            A load for the lane takes the place of the tap position,
+                                  midpoint term and pair term read in its pass.
 ``read_one_period_after_write``   Every read of the watched pair after its first one follows
-                                  a write-back of that pair, and the write-back came exactly
-                                  one period earlier (five cycles before the read).
+                                  write-backs of that pair to both files, each made by the
+                                  pass one period earlier.
 ``state_read_is_last_write``      The state word read for the watched pair is the last word
                                   written for it.
-``product_read_is_last_write``    Likewise for the late part of R, read in stage 8.
+``pair_read_is_last_write``       Likewise for the low part of P in the other file.
 ``delay_state_linked``            Helper: the engine's pass pipeline matches the harness's,
                                   the watched words in both arrays hold what was last written,
                                   and a pair read but not yet written has its write-back in
@@ -396,14 +398,19 @@ look through the 55-bit search datapath. A first run without the cut (and
 without the in-flight part of the helper) had not finished its induction after
 six minutes.
 
-``delay_idle.sby`` proves one more property of the same harness, with the
-register file read data cut to free values instead.
+``delay_idle.sby`` proves the rule for idle passes on the same harness, with
+the register file read data cut to free values instead.
 
 =============================  ===============================================================
 Assertion                      Meaning
 =============================  ===============================================================
 ``idle_pass_keeps_state``      A pass of the watched pair without a step and without a load
-                               writes back exactly the words it read.
+                               writes back K and h as read, with the offset and the
+                               centre-move flag clear, and the top of P plus the move term.
+``idle_pass_keeps_pair``       The same pass writes back the low part of P plus the move
+                               term.
+``idle_pass_without_move``     The move term is zero when the word read has no offset and no
+                               centre move.
 =============================  ===============================================================
 
 The engine carries the same rule as its own immediate and concurrent
@@ -478,14 +485,15 @@ concurrent SVA forms run in Verilator.
      - ``ubf_formal_delay_state`` (``delay_state.sby``, smtbmc yices)
      - proved, k-induction 14
      - 47 s, 102 s
-     - ``ram_ports_of_pass_sva``, ``load_replaces_write_back_sva``,
+     - ``ram_ports_of_pass_sva``, ``load_replaces_read_sva``,
        ``read_one_period_after_write_sva``, ``state_read_is_last_write_sva``,
-       ``product_read_is_last_write_sva`` (``make formal-sim``)
+       ``pair_read_is_last_write_sva`` (``make formal-sim``)
    * - A delay pass without a step or load keeps the state
      - ``ubf_formal_delay_state`` (``delay_idle.sby``, smtbmc yices)
      - proved, k-induction 14
      - 28 s, 58 s
-     - ``idle_pass_keeps_state_sva`` (``make formal-sim``)
+     - ``idle_pass_keeps_state_sva``, ``idle_pass_keeps_pair_sva``,
+       ``idle_pass_without_move_sva`` (``make formal-sim``)
    * - A compounding read never passes a write of an earlier line to its slot
      - ``ubf_formal_compound`` (``compound_order.sby``, smtbmc yices)
      - proved, k-induction 2, limit 1,200 s
@@ -501,11 +509,12 @@ the output path takes 186 s.
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
 every 5,000, and fails if fewer than its minimum number of tag windows, valid
 taps, shadow changes, watched delay-state reads, idle passes and loads were
-checked, and likewise for compounding reads and reads after a hold. The last
-run checked 1,664 tag windows with a step, 5,540 valid taps (47 of the
-watched sample), 160 shadow changes, 197 compounding reads (157 of them after
-a hold on their slot), 2,478 reads of the watched delay pair, 636 idle passes
-and 842 loads.
+checked, and likewise for compounding reads and reads after a hold. A run of
+``make formal-sim`` on the present RTL checked 1,626 tag windows with a step,
+5,478 valid taps (41 of the watched sample), 145 shadow changes, 271
+compounding reads (211 of them after a hold on their slot), 22 lines
+continued from the slot record and 4 refused after a frame gap, 2,478 reads
+of the watched delay pair, 656 idle passes and 828 loads.
 
 Not covered
 -----------
