@@ -650,28 +650,21 @@ cycles of latency on every B and R and one 2,048-cycle stall of all channels.
 The peak of 483 beats is below the bound of 641 in the section Sizing case.
 
 The SymbiYosys proof ``dv/formal/compound_order.sby`` runs ``ubf_compound``
-of the proof build against a free writer and a free AXI side that keep the
-writer's order (data and headers in line order, a header after its line's
-responses and, for an accumulating line, after ``sums_done_o``, a data burst
-within ``sums_ready_o``). Line slots are one bit wide, so two slots are shared
-by four contexts. The property is that no read command leaves for a line while
-an earlier line of its slot is open, that is, has a write queued or
-outstanding or its header unanswered, and that reads leave only for
-accumulating lines. Data never steers a read, so the proof holds the data at
-zero. It is a bounded proof of 16 cycles, and it passed in 182 s. The shortest
-trace in which a read waits for an earlier line of its slot and then leaves is
-about 12 cycles. The same properties run as concurrent assertions with random
-data in ``make formal-sim``, which counted 250 reads, 196 of them after a hold.
-These figures predate the slot record. With the default record of 1,024 slots
-the 512-cycle sweep holds every read past the bound, so the harness must set
-``RecordSlots`` to 2, which matches its one-bit slots and makes the sweep one
-cycle long. A copy of the harness with that setting passed the 16-cycle bound
-in 29 s. The record lookup adds two cycles before a line's read can leave.
-The proof in its current form (k-induction at depth 2) passes in 78 s with
-the clear queue in place. With the run number and the scrub it passed in
-227 s of wall time (71 s of process time, on a loaded machine). With
-``frame_gap`` driven freely it passes in 105 s of wall time (85 s of process
-time), and ``make formal-sim`` counts 271 reads, 211 of them after a hold.
+of the proof build, with its record and reader, against a free writer and a
+free AXI side that keep the writer's order (data and headers in line order, a
+header after its line's responses and, for an accumulating line, after
+``sums_done_o``, a data burst within ``sums_ready_o``). Line slots are one bit
+wide, so two slots are shared by four contexts. The harness sets
+``RecordSlots`` to 4, a record of two words that covers its one-bit slots and
+keeps the sweep after reset to two cycles instead of 512. The property is
+that no read command leaves for a line while an earlier line of its slot is
+open, that is, has a write queued or outstanding or its header unanswered,
+and that reads leave only for accumulating lines. Data never steers a read, so the proof holds the data at
+zero. It is a k-induction of depth 2 with ``frame_gap`` driven freely, and the
+Formal proofs specification, section Results, gives its run time. The record
+lookup adds two cycles before a line's read can leave. The same properties
+run as concurrent assertions with random data in ``make formal-sim``, which
+counts 271 reads, 211 of them after a hold.
 The proof does not cover the record itself. In ``make formal-sim`` the
 harness also keeps a shadow of the run rule, with runs that never wrap, and
 checks the outcome of every lookup against it whatever the scrub has done to
@@ -750,6 +743,11 @@ path. The scrub's own paths keep more than 800 ps (``scrub_stale_q``
 +1,124 ps, ``record_run_q`` +892 ps, the record's read address +949 ps),
 taken from the same netlist with the constraints of ``make synth-unit``.
 
+The split of the engine into ``ubf_compound``, ``ubf_compound_record`` and
+``ubf_compound_reader``, with the same logic, brings it to 12,656 cells at
++383 ps, and the three units to 36,737 cells of their 37,000 (Synthesis
+document, section Units).
+
 The concurrent assertions in the RTL cover the handshakes between the units
 and towards AXI, the FIFO (no write when full, no read when empty), the line
 table and the 4 KB rule. They are on in every simulation.
@@ -762,11 +760,12 @@ marker value, and every other sample is zero. No header field can hold the
 marker. The properties are that the marker reaches W at most once, never
 before it was given, and exactly once by the time the path is idle unless an
 overflow was reported, and that AW and W are held stable until accepted. It
-is a bounded proof of 24 cycles, and it passed in 213 s. The shortest trace in which a line is
-written in full, header included, and the path is idle again is 23 cycles,
-so the bound covers single short lines end to end but not several lines
-overlapping in the FIFO. The multi-line cases are covered by the unit test
-only. The same properties run as concurrent assertions in Verilator in the
+is a bounded proof of 24 cycles, and the Formal proofs specification, section
+Results, gives its run time. The shortest trace in which a line is written in
+full, header included, and the path is idle again is 23 cycles, so the bound
+covers single short lines end to end but not several lines overlapping in the
+FIFO. The multi-line cases are covered by the unit test only. The same
+properties run as concurrent assertions in Verilator in the
 unit test ``output_formal``, which drives eight copies of the proof harness
 with random stimulus for 30,000 cycles each and requires every marker to be
 delivered.
