@@ -11,9 +11,9 @@ that simulation reaches only by chance. The testbenches and the model are
 written from the specifications alone, and no expected value is taken from
 the design.
 
-``make check`` runs lint, elaboration, ``make test``, ``make formal``,
-``make formal-sim`` and ``make mutants``. ``make test`` runs every unit test,
-the model self-check and every row of ``dv/top/tests.txt``. A test that is
+``make check`` runs lint, elaboration, ``make test``, ``make coverage``,
+``make formal``, ``make formal-sim`` and ``make mutants``. ``make test`` runs
+every unit test, the model self-check and every row of ``dv/top/tests.txt``. A test that is
 known to fail stays in the suite and is listed with its reason in
 ``dv/known_issues.txt``.
 
@@ -40,6 +40,8 @@ File                   Contents
 ``test_pattern.py``    Ingress test pattern and its case
 ``cases.py``           The named cases
 ``compound_cases.py``  The compounding cases
+``coverage_cases.py``  The cases that raise the error events, the line-context
+                       cases and the saturated compounding case
 ``random_cases.py``    The sequences of the random test
 ``make_case.py``       Command line that writes a case directory
 ``selftest.py``        Self-check of the model
@@ -134,7 +136,7 @@ fault.
 The twin and the reference differ in their taps only where the field rounding
 moves a delay across a midpoint between two 1/16 steps. The error budget of the
 Delay generator specification keeps the programmed delay within 13 * 2^-21
-sample of the reference, and over all cases 77 taps in 35 million land on the
+sample of the reference, and over all cases 80 taps in 36 million land on the
 other step, 64 of them in the 8,192-step plane-wave line. The long line also
 shows the largest field error, 2.0 * 2^-21 sample at its last steps.
 
@@ -304,6 +306,11 @@ are set per test in its row. Every test runs on the large build except
        DESCRIPTOR_ERROR, and the same focused line at dr = 3/4 and S = 2/3,
        triggered 20 periods later, matches the model.
      - Descriptor checks
+   * - ``sin_theta_limit``
+     - A descriptor with sin_theta one LSB above 4088 is skipped with
+       DESCRIPTOR_ERROR, and the same line at 4088, which runs almost along
+       the array, matches the model.
+     - V5
    * - ``apodization_bin_edges``
      - A pitch of 8 samples, h_min = 4095/16 samples (so g = 2^-8) and every
        beam on an element put each element of the aperture on a bin edge,
@@ -416,6 +423,23 @@ are set per test in its row. Every test runs on the large build except
      - SLVERR on a header read, so every partial sum of that angle counts as
        zero.
      - AXI errors
+   * - ``compound_stale_header``
+     - After ``rst_n`` with the memory kept, angle 1 finds the header of angle
+       0 of its own frame from before the reset. The empty slot record flags
+       it ANGLE_SEQUENCE with its own samples only, and angle 2 continues it.
+     - R16
+   * - ``compound_ping_pong``
+     - Frames alternate between two buffers. After ``rst_n`` the first angle
+       of frame 1 is lost to an overrun, and angle 1 finds a matching header
+       from before the reset in the second buffer, but the record gives frame
+       0, so the line is flagged.
+     - R16
+   * - ``compound_sweep_trigger``
+     - A trigger in the first cycle after ``rst_n`` with ENABLE clear is
+       ignored. An accumulating trigger accepted during the record sweep
+       finds the header of its first angle from before the reset and is
+       flagged. A whole frame on the same block follows.
+     - R16
    * - ``compound_drain``
      - Three angles on one slot, each accepted before the previous header's
        response.
@@ -862,8 +886,12 @@ Proof                       Property
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, one changed
 RTL line, to a copy of the tree and runs the unit test that the row names,
-which must then fail. A mutant that survives fails the run unless its row is
-waived with a reason, and more than two waivers fail it as well.
+which must then fail. A row marked equivalent names an eqy file instead, and
+passes only when eqy proves the changed RTL equal to the original. A mutant
+that survives fails the run unless its row is waived with a reason, and more
+than two waivers fail it as well. In the eight-core run of ``bash .ci/run``
+on a clean clone of main, ``make mutants`` ran the 30 rows of the table,
+killed 27 and proved the other 3 equivalent, with none waived.
 
 Coverage
 --------
@@ -964,7 +992,7 @@ condition true.
      - AXI port
    * - ``c_read_error_data``, ``c_read_error_header``
      - R beat with an error response on partial sums, and on a stored header
-     - ``u_compound``, ``rd_data``
+     - ``u_compound.u_reader``, ``rd_data``
    * - ``c_angle_sequence``
      - Accumulating line that does not continue its frame (ANGLE_SEQUENCE)
      - ``events``
@@ -1007,13 +1035,13 @@ condition true.
      - ``idle``, ``enable``
    * - ``c_compound_continues``
      - Stored header continues the frame, so the partial sums are used
-     - ``u_compound.header_matches``
+     - ``u_compound.u_reader.header_matches``
    * - ``c_compound_angle_15``
      - The same for angle index 15, the sixteenth angle
-     - ``u_compound.header_matches``, ``line_ctx``
+     - ``u_compound.u_reader.header_matches``, ``line_ctx``
    * - ``c_compound_read_held``
      - Compounding read held behind a write to the same line slot
-     - ``u_compound.hazard_q``
+     - ``u_compound.hazard_q``, ``u_compound.u_reader`` read queue
    * - ``c_fifo_full``
      - Output FIFO full
      - ``u_output_writer.fifo_full``
@@ -1090,8 +1118,9 @@ any failure. It checks:
 * the model's point target against ideal focusing of the noiseless echoes at
   exact delays (41 dB, target 30 dB);
 * that ``start_depth_0``, ``shallow``, ``ring_wrap``, ``init_minimum``,
-  ``skin_on_element``, ``skin_off_element``, ``descriptor_bounds`` and
-  ``plane_wave_30_long`` show their corner;
+  ``skin_on_element``, ``skin_off_element``, ``descriptor_bounds``,
+  ``plane_wave_30_long``, ``range_step_limit``, ``sin_theta_limit`` and
+  ``apodization_bin_edges`` show their corner;
 * the line contexts on ``context_full``: the three skipped triggers, none
   counted as an overrun, the lowest free context taken and a released one
   reused, the frame advanced by a skipped trigger, the outcome turned over
@@ -1106,23 +1135,27 @@ any failure. It checks:
   field budget of the reference, every twin tap is within 1/32 + 2^-17 sample
   of it, and at least 99 % are within 1/32.
 
-==================  =========  ==================  =========
-Case                Twin (dB)  Case                Twin (dB)
-==================  =========  ==================  =========
-point_focused       76.0       ring_wrap           80.0
-speckle_focused     84.4       back_to_back        79.0
-rf_mode             79.1       shadow_commit       80.3
-dc_removal          78.1       init_minimum        77.9
-plane_wave_30       83.3       throughput_rf       81.6
-plane_wave_30_long  79.6       throughput_iq       82.5
-start_depth_0       73.3       small_build         85.0
-shallow             78.6       sparse_rf           71.3
-skin_on_element     74.5       odd_length          78.8
-skin_off_element    76.5       dead_element        76.6
-descriptor_bounds   68.7
-==================  =========  ==================  =========
+=====================  =========  =====================  =========
+Case                   Twin (dB)  Case                   Twin (dB)
+=====================  =========  =====================  =========
+point_focused          76.0       ring_wrap              80.0
+speckle_focused        84.4       back_to_back           79.0
+rf_mode                79.1       shadow_commit          80.3
+dc_removal             78.1       init_minimum           77.9
+plane_wave_30          83.3       throughput_rf          81.6
+plane_wave_30_long     79.6       throughput_iq          82.5
+start_depth_0          73.3       small_build            85.2
+shallow                78.6       sparse_rf              71.3
+skin_on_element        74.5       odd_length             78.8
+skin_off_element       76.5       dead_element           76.6
+descriptor_bounds      69.1       sin_theta_limit        67.4
+range_step_limit       78.5       apodization_bin_edges  70.0
+=====================  =========  =====================  =========
 
-The table gives the lowest line of each case.
+The table gives the lowest line of each case, from a run of the self-check
+on the present tree (``python3 dv/model/selftest.py``, which ``make test``
+runs as ``model_selftest``). It passed in 2 min 43 s. ``small_build`` is given
+on the small build.
 
 Results on the RTL
 ------------------
@@ -1135,8 +1168,11 @@ the lowest SER of every plain case was compared with the bit-exact twin's
 figure in the model self-check, and that of every compounding test with the
 twin's figure that ``make_case.py`` prints, and they were equal except for
 ``compound_truncated``, whose first line is compared only where it was
-written. Neither comparison, nor the one with the twin's ``exact.txt`` bit for
-bit, was repeated on this run.
+written. For this run the plain cases that the self-check also runs (the
+large-build cases and ``small_build``) were compared with the twin table of
+section Model self-check, taken from a later self-check, and every one is
+equal. The compounding comparison and the one with the twin's ``exact.txt``
+bit for bit were not repeated.
 
 ==============================  ======  =======  ================  ============================================
 Test                            Build   Blocks   Lowest SER (dB)   Other figures
