@@ -10,9 +10,9 @@ RAM macros (``make synth SYNTH_BUILD=large``) and the flow needs about an
 hour for 30,000 cells and 18 GB for 60,000.
 
 Every unit of the large build is under 40,000 cells in the unit synthesis of
-the Synthesis document (the largest, the IQ demodulator, has 30,126), so
-every unit is laid out whole at ``Cfg = UBF_LARGE`` and no reduced-size
-harness is needed.
+the Synthesis document, section Units (the largest, the IQ demodulator, has
+30,156), so every unit is laid out whole at ``Cfg = UBF_LARGE`` and no
+reduced-size harness is needed.
 
 Running the flow
 ----------------
@@ -54,14 +54,22 @@ Setting                                     Value
 ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``    the macros of ``UBF_MACROS``
 ``CORE_UTILIZATION``, ``PLACE_DENSITY``     40 %, 0.5
 ``DETAILED_ROUTE_ARGS``                     the flow's own router arguments and ``-no_pin_access``
+``HOLD_SLACK_MARGIN``                       30 ps
 ==========================================  ===============================================================
+
+The hold repairs after clock-tree synthesis and after global routing aim at
+30 ps of hold slack instead of zero, because both time the wires of global
+routing, and detailed routing makes some of them longer. The output writer
+closed hold at +0.03 ps after global routing and ended at -15.7 ps at BC
+after detailed routing. The margin was set after the runs of section
+Results, so none of them used it.
 
 The global route step computes pin access and stores the access points in the
 database, and the detailed router computes them once more unless it is given
-``-no_pin_access``. On ``ubf_channel_sum`` each of the two took 10 minutes of
-a run of about 100. The flag only skips the repeat. We checked that on the
-flow's own ASAP7 ``gcd`` design, where the router with and without it gave the
-same violations after every pass (63, 9, 8 and 0), the same wire length
+``-no_pin_access``. On ``ubf_channel_sum`` each of the two took 10 to 11
+minutes of a 70-minute run. The flag only skips the repeat. We checked that
+on the flow's own ASAP7 ``gcd`` design, where the router with and without it
+gave the same violations after every pass (63, 9, 8 and 0), the same wire length
 (758 um) and the same via count (2,982).
 
 A unit can carry its own settings in ``syn/pnr/<unit>.mk`` and its own
@@ -154,7 +162,7 @@ FIFO's twelve ``fakeregfile_128x64``. The clock reaches that macro's ``rclk``
 about 100 ps after the flip-flop's ``CLK`` (228 against 127 ps of insertion
 delay), and the macro asks for 50 ps of hold, so the path needs more delay
 than the hold repair gave it. The writer's setup and its WC hold pass. We
-have not run it again, so the fix is still open (README, Known issues). The AXI master was run
+have not run it again, so the fix is still open. The AXI master was run
 before the port delays were given their reference flip-flop and before the
 router skipped its second pin access, and it has not been run again. The
 lane and the channel sum were run with the reference flip-flop but still with
@@ -199,9 +207,9 @@ Units not laid out
 ------------------
 
 Three layouts at a time was what the shared machine allowed, because each
-detailed router holds 5 to 7 GB, and each takes one and a half to two and a
-half hours, so the units below have not been through the flow yet. Their
-cells are those of the unit synthesis in the Synthesis document.
+detailed router holds 5 to 7 GB, and the runs above took 70 to 148 minutes
+each, so the units below have not been through the flow yet. Their cells are
+those of the unit synthesis in the Synthesis document.
 
 ========================  ======  =========================================================
 Unit                      Cells   Status
@@ -214,6 +222,8 @@ Unit                      Cells   Status
 ``ubf_compound``          12,656  Started three times, stopped in clock-tree synthesis and
                                   in global routing when the runs were cut off, and at the
                                   start of detailed routing when memory ran short
+``ubf_lane_fanout``       21,393  Not in ``PNR_UNITS``, not run
+``ubf_timebase``          164     Not in ``PNR_UNITS``, not run
 ========================  ======  =========================================================
 
 Known limits
