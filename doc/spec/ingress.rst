@@ -351,7 +351,8 @@ Mutants m25 and m30 of the mutant table                       both caught by ``m
 ============================================================  ==========================================
 
 The other top-level tests and the rest of ``make formal`` and ``make mutants``
-were not run on it.
+were not run in that round. All of them have passed since, in ``make check``
+on the present RTL.
 
 Area
 ----
