@@ -746,7 +746,7 @@ checks the rest:
   without PSLVERR. The lines in flight and the datapath are untouched, so every
   line of the segment is checked exactly.
 
-The six reset cases of the requirements are covered as follows.
+The six reset cases of the requirements are run by these tests.
 
 ======================================  ==================================================
 Case                                    Tests

@@ -764,7 +764,7 @@ is a bounded proof of 24 cycles, and the Formal proofs specification, section
 Results, gives its run time. The shortest trace in which a line is written in
 full, header included, and the path is idle again is 23 cycles, so the bound
 covers single short lines end to end but not several lines overlapping in the
-FIFO. The multi-line cases are covered by the unit test only. The same
+FIFO. The multi-line cases are left to the unit test. The same
 properties run as concurrent assertions in Verilator in the
 unit test ``output_formal``, which drives eight copies of the proof harness
 with random stimulus for 30,000 cycles each and requires every marker to be

@@ -315,7 +315,7 @@ Port                       Dir  Type                     Description
 Verification
 ------------
 
-Two unit tests cover this document. Both are self-checking, build with
+Two unit tests check this document. Both are self-checking, build with
 Verilator 5.052 and pass:
 
 .. code-block:: text
