@@ -10,9 +10,7 @@ then tracks the tap position of its sixteen pairs, the delay rounded once to
 1/16 sample, with additions only.
 
 The delay of channel e and beam b at step j is defined in the Interface
-specification, section Timing of a firing. This document gives the number
-system that computes it, the timing of the three units, and the exact
-apodization terms that the beam geometry broadcasts to the lanes.
+specification, section Timing of a firing.
 
 Number system
 -------------

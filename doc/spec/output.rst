@@ -11,8 +11,7 @@ read-add-write, reading the line's header and partial sums ahead into its
 read buffer. ``ubf_axi_master`` puts the bursts on the AXI write and read
 channels and returns the responses in order. The layout of a line block and
 the compounding rules are given in the Interface specification, sections Line
-block in memory and Compounding. This document says how the three units
-produce them and in what order things happen on the bus.
+block in memory and Compounding.
 
 A line moves through the writer like this:
 
