@@ -808,8 +808,8 @@ test in full.
      - Trigger acceptance, overruns, each rejected descriptor field at its
        limit, step pacing, contexts and frame counting, on the small build.
    * - ``ingress``
-     - Timebase and ingress of the large and proof builds against a cycle
-       model, with skew, stray strobes, DC removal and the test pattern.
+     - Timebase and ingress of the large, small and proof builds against a
+       cycle model, with skew, stray strobes, DC removal and the test pattern.
    * - ``delay_large``
      - Beam geometry, initialization and one delay engine per lane of the
        large build. Every tap against the physical reference and exactly
