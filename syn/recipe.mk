@@ -1,5 +1,5 @@
-# Synthesis recipe shared by the whole-design and the unit configurations. doc/synthesis.rst
-# gives the reason for every setting.
+# Synthesis recipe shared by the whole-design and the unit configurations. The Synthesis
+# document gives the reason for every setting.
 export PLATFORM = asap7
 export VERILOG_DEFINES = -D UBF_ASAP7_MACROS
 
