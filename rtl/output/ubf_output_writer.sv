@@ -213,8 +213,9 @@ module ubf_output_writer
   // Line address and expected length
   // ---------------------------------------------------------------------------
 
-  // The slot times stride product is split into two 32 x 5 partial products
-  // to keep each stage to one multiplier array and one adder.
+  // The slot times stride product is split into two 32 x 5 partial products,
+  // so no stage holds a 32 x 10 multiplier. The line address adds both of them
+  // to the base in the stage after, as one three-operand add.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       address_a_valid_q <= 1'b0;

@@ -1,4 +1,4 @@
-// The proof build of Unau-BF, for lint, synthesis and the top-level tests.
+// The proof build of Unau-BF, for elaboration and the gate-level test.
 module ubf_top_proof
   import ubf_pkg::*;
 (
