@@ -633,6 +633,7 @@ module tb_top;
       "register_map": fork test_register_map(); join
       "reset_core_mid_burst": fork test_reset_core_mid_burst(); join
       "quiesce_idle": fork test_quiesce_idle(); join
+      "idle_short_line": fork test_idle_short_line(); join
       "reset_apb_mid_access": fork test_reset_apb_mid_access(); join
       "trigger_overrun": fork test_trigger_overrun(); join
       "axi_write_error": fork test_axi_write_error(); join

@@ -145,3 +145,58 @@ task automatic test_reset_apb_mid_access();
   enable_with_commit();
   run_clean_line(0, 128);
 endtask
+
+// A line of one sample: its firing stops being busy one period after its step,
+// before the sample has left the lanes. STATE.IDLE must stay clear until the
+// header has its B response.
+task automatic test_idle_short_line();
+  longint unsigned period;
+  longint unsigned busy_cycle;
+  longint unsigned first_idle_cycle;
+  longint unsigned idle_cycles;
+  int unsigned idle_reads;
+  int unsigned reads;
+  bit landed;
+  logic [31:0] state;
+  start_samples();
+  program_settings(1'b0, 0, 32'h6800_0000);
+  write_plain_descriptor(0, 1);
+  enable_with_commit();
+  fire(0, period);
+  while (!u_dut.sequencer_busy) @(posedge clk);
+  busy_cycle = cycle;
+
+  // IDLE as the register file returns it, in every cycle until the header
+  // lands, and STATE read back to back over APB meanwhile
+  landed = 1'b0;
+  idle_cycles = 0;
+  first_idle_cycle = 0;
+  idle_reads = 0;
+  reads = 0;
+  fork
+    begin
+      while (u_memory.bursts_done_at(block_address(0)) == 0) begin
+        if (u_dut.idle) begin
+          if (idle_cycles == 0) first_idle_cycle = cycle;
+          idle_cycles++;
+        end
+        @(posedge clk);
+      end
+      landed = 1'b1;
+    end
+    begin
+      while (!landed) begin
+        u_apb.read(REG_STATE, state);
+        reads++;
+        if (state[STATE_IDLE] && u_memory.bursts_done_at(block_address(0)) == 0) idle_reads++;
+      end
+    end
+  join
+  $display("firing busy from cycle %0d, header landed by cycle %0d, %0d STATE reads", busy_cycle,
+           cycle, reads);
+  if (idle_cycles != 0)
+    fail($sformatf({"STATE.IDLE set for %0d cycles from cycle %0d before the header landed, ",
+                    "and %0d of %0d STATE reads returned it"}, idle_cycles, first_idle_cycle,
+                   idle_reads, reads));
+  check_directed_header(0, 0, 1, directed_beats(1), 6'h0, AllFlags);
+endtask
