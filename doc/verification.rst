@@ -823,6 +823,11 @@ test in full.
    * - ``output_path``
      - Output writer and AXI master of the three builds against a memory
        model, with error responses, 4 KB splits, overflow and reset.
+   * - ``axi_master``
+     - Write bursts through the AXI master against a subordinate with random
+       readiness, then against one that waits for WVALID before it raises
+       AWREADY, as AXI4 allows. The second phase fails on main and is listed
+       in ``dv/known_issues.txt``.
    * - ``output_formal``
      - Eight copies of the output path proof harness with random stimulus, so
        its properties run in Verilator.
