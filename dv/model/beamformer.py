@@ -313,7 +313,8 @@ def demodulate(firing, rf):
 
         def low_pass(u):
             y = np.zeros_like(u)
-            for t, h in enumerate(taps):
+            # Lines shorter than the filter see only its first taps
+            for t, h in enumerate(taps[:len(u)]):
                 y[t:] += h * u[:len(u) - t]
             return y[kept] * gain
 

@@ -1,7 +1,7 @@
 """Coherent compounding of angles in the line blocks, and the bus events of a compounded case."""
 
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -60,6 +60,28 @@ def data_beat(build, rf_mode, shape):
     depth = np.arange(shape[0])[:, None]
     beam = np.arange(shape[1])[None, :]
     return (depth * build.beams + beam) * (2 if rf_mode else 4) // BEAT_BYTES
+
+
+def conform(previous, shape):
+    """A stored line cut or padded to the depths of a line of another length.
+
+    Angles of a frame may differ in N. Depths past the stored line's end lie in the
+    zero padding of its last beat or at or beyond its valid length, so they count as
+    zero either way.
+    """
+    depths = shape[0]
+    if previous.in_phase.shape[0] == depths:
+        return previous
+
+    def fit(values, fill):
+        kept = values[:depths]
+        extra = np.full((depths - kept.shape[0],) + values.shape[1:], fill, dtype=values.dtype)
+        return np.concatenate([kept, extra])
+
+    return replace(previous, in_phase=fit(previous.in_phase, 0),
+                   quadrature=fit(previous.quadrature, 0),
+                   exact=(fit(previous.exact[0], 0), fit(previous.exact[1], 0)),
+                   defined=fit(previous.defined, True))
 
 
 def data_burst(block_address, beat):
@@ -121,6 +143,8 @@ def compound(build, outcome, blocks, ring, faults, stored=None):
         defined = np.ones(beat.shape, dtype=bool)
         block.alone = None
         previous = stored.get(block.address)
+        if previous is not None:
+            previous = conform(previous, in_phase.shape)
         recorded = record.get(desc.line_slot)
         record[desc.line_slot] = (firing.frame, desc.angle)
 

@@ -125,7 +125,7 @@ def exact_demodulate(firing, beam_sum):
 
     def low_pass(u):
         y = np.zeros_like(u)
-        for t, h in enumerate(taps):
+        for t, h in enumerate(taps[:len(u)]):
             y[t:] += h * u[:len(u) - t]
         out = (y[kept] + (1 << (14 + gain))) >> (15 + gain)
         return np.clip(out, OUT_MIN, OUT_MAX)
