@@ -40,6 +40,8 @@ File                   Contents
 ``test_pattern.py``    Ingress test pattern and its case
 ``cases.py``           The named cases
 ``compound_cases.py``  The compounding cases
+``data_cases.py``      Cases of data-path corners: short lines, apodization and
+                       geometry limits, compounding with mixed line lengths
 ``random_cases.py``    The sequences of the random test
 ``make_case.py``       Command line that writes a case directory
 ``selftest.py``        Self-check of the model
@@ -103,7 +105,8 @@ weight is nonzero.
 The weighted samples are summed over the channels. In IQ mode the sum is mixed
 with the table NCO value of the absolute depth index (the 1024-entry sine
 table of the Summation and IQ demodulator specification), filtered by the 16-tap
-symmetric filter from a zero history, and kept at steps ``m * D``. Both modes
+symmetric filter from a zero history, and kept at steps ``m * D``. A line
+shorter than the filter sees only as many taps as it has steps. Both modes
 then divide by ``2^GAIN_SHIFT`` and saturate to 16 bits.
 
 Every value is real, and only the discrete choices are made as the design
@@ -522,6 +525,35 @@ are set per test in its row. Every test runs on the large build except
        must land whole, and every trigger must be counted and advance the
        frame number.
      - Descriptor table against the sequencer
+   * - ``short_lines_small``
+     - Eleven lines of 1 to 40 steps back to back on the small build, at every
+       decimation and in RF mode, with OUTPUT_MODE changed through
+       SHADOW_COMMIT before each. Lines of one step, lines whose last output
+       depth holds a remainder (N = 15 at D = 8, 7 at D = 4, 2 at D = 2) and RF
+       lines with an odd N. The filter puts most of its gain on its end taps,
+       so a line of one step still has an output far above the rounding, and
+       a 40-step IQ line fills the history just before the short ones.
+     - Output depth count, IQ demodulator
+   * - ``apodization_limits_small``
+     - ELEMENT_PITCH at its largest code (0x3FFFFFFF, 16 samples), beams 16
+       pitches apart steered 20 degrees, a rising window with no two equal
+       entries whose ends round to weights 0, 1, 2046 and 2047 (from 0xFFFF),
+       and one dead element in every lane, each inside an aperture.
+     - R17, dead elements, window stream
+   * - ``deep_field_limits_small``
+     - The deepest legal line (n0 + N = 16,384) at dr = 3/4 and S = 2/3 under
+       a plane wave, with beam 0 on the lowest beam origin (-2048) and the last
+       beam at 3,000 samples, whose aperture centre saturates at the top of
+       its Q11.8 range. Every pair is weighted.
+     - Descriptor checks, apodization terms
+   * - ``compound_mixed_lengths_small``
+     - A 16-angle RF frame on one slot whose angles have N from 1 to 201, odd
+       and even, longer and shorter than the stored line, with 1,200 cycles of
+       write and read latency, random readiness on every channel and a
+       2,048-cycle stall of the whole port. Each header must keep the smallest
+       valid length so far, and a longer angle takes its own samples alone
+       past it.
+     - Compounding, S2
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the
@@ -613,6 +645,11 @@ cycle it is offered. Every header field is compared, with the valid count
 where the case fixes it, and STATUS, the four counters and the error capture
 registers are read at the end. The proof ``compound_order.sby`` shows the
 same read order on the proof build.
+
+Angles of one frame may differ in N. The model then cuts or pads the stored
+line to the depths of the new one, and a padded depth counts as zero, because
+it lies either in the zero padding of the stored line's last beat or at or
+beyond the stored valid length.
 
 In ``compound_truncated`` the stall decides the valid length V of the first
 angle, so the testbench takes V from the first header, checks that no beat
@@ -1102,6 +1139,13 @@ any failure. It checks:
   ``context_release`` the accepted and the skipped trigger, which trade
   outcomes when the two handshake offsets are swapped;
 * that the fixed-point twin reaches 63 dB against the reference on every case;
+* that the data cases of ``data_cases.py`` show their corner (every decimation
+  and RF below 16 steps, a 7-step IQ line against a scalar reading of the
+  filter, the largest pitch with a weighted dead element in every lane, the
+  window's rounding corners, n0 + N = 16,384 at dr = 3/4 with the last centre
+  saturated, and the smallest valid length kept by every header of the
+  mixed-length frame), each with its twin at 63 dB or more on the small
+  build;
 * that on every case the programmed delays stay within the 13 * 2^-21 sample
   field budget of the reference, every twin tap is within 1/32 + 2^-17 sample
   of it, and at least 99 % are within 1/32.
@@ -1223,6 +1267,24 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ``compound_saturated``          large   2        84.3
 ``descriptor_access_waits``     large
 ==============================  ======  =======  ================  ============================================
+
+The data-path cases below were run one at a time with ``make top-run`` and
+the case and plusargs of their rows, on the small build of this branch. The
+run time is the wall time of the simulation alone.
+
+================================  ======  ========  ================  ========  ==================
+Test                              Build   Blocks    Lowest SER (dB)   Run time  Result
+================================  ======  ========  ================  ========  ==================
+``short_lines_small``             small   11        84.0              10 s      pass
+``apodization_limits_small``      small   1         78.7              3 s       pass
+``deep_field_limits_small``       small   1         83.1              59 s      pass
+``compound_mixed_lengths_small``  small   12 of 16  25.5              13 s      fails (known issue)
+================================  ======  ========  ================  ========  ==================
+
+Each passing line equals the bit-exact twin's figure. ``compound_mixed_lengths_small``
+stops at angle 11, whose samples all match except depth 81, the half of a beat
+that angle 10 left as padding (``dv/known_issues.txt``). Angles 12 to 15 are
+not compared.
 
 The backlog of ``compound_sizing`` is measured at the ports. The beats of a
 step count as produced in the step's own period, and a beat counts as taken

@@ -13,6 +13,7 @@ from beamformer import dc_removal, load_interp_table  # noqa: E402
 from cases import CASES, pitch_code  # noqa: E402
 from compound_cases import COMPOUND_CASES  # noqa: E402
 from coverage_cases import COVERAGE_CASES  # noqa: E402
+from data_cases import DATA_CASES  # noqa: E402
 from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
 from line_block import line_block  # noqa: E402
@@ -36,7 +37,7 @@ def check_timeline(case):
             raise ValueError(f"write at period {event[0]} is too close to a trigger")
 
 
-ALL_CASES = {**CASES, **COMPOUND_CASES, **PATTERN_CASES, **COVERAGE_CASES}
+ALL_CASES = {**CASES, **COMPOUND_CASES, **PATTERN_CASES, **COVERAGE_CASES, **DATA_CASES}
 
 
 def attach_physical(case, firings):

@@ -26,6 +26,7 @@ from sequencer import (CONTEXTS, INIT_PERIODS, RANGE_STEP_MAX, SIN_THETA_MAX,  #
                        ContextModel, Hold, RegisterModel, context_free, descriptor_error,
                        run_sequencer)
 import compound  # noqa: E402
+import data_cases  # noqa: E402
 import test_pattern  # noqa: E402
 
 # The testbench target is 60 dB, and the twin keeps 3 dB of it for the design's own slips.
@@ -520,6 +521,7 @@ def main():
     check_fixed_point_twin()
     test_pattern.self_check(check)
     compound.self_check(check, generate)
+    data_cases.self_check(check, generate)
     print(f"{len(failures)} failures")
     return 1 if failures else 0
 
