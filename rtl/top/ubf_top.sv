@@ -40,6 +40,7 @@ module ubf_top
   localparam int unsigned BeamSumW = beam_sum_w(Cfg);
   localparam int unsigned GroupLanes = (Lanes < 8) ? Lanes : 8;
   localparam int unsigned LaneGroups = Lanes / GroupLanes;
+  localparam logic [2:0] LastBeam = 3'(Cfg.beams - 1);
 
   // Register access
   ubf_desc_req_t desc_req;
@@ -71,6 +72,9 @@ module ubf_top
   logic compound_busy;
   logic axi_busy;
   logic idle;
+  logic last_step_taken;
+  logic line_end_sample;
+  logic [CONTEXTS-1:0] line_in_flight_q;
   logic [FRAME_W-1:0] frame;
   logic [FIRING_INDEX_W-1:0] last_firing;
 
@@ -459,13 +463,53 @@ module ubf_top
   end
 
   assign events = sequencer_events | lane_events | writer_events | compound_events | axi_events;
-  assign idle = !sequencer_busy && !init_busy && !writer_busy && !compound_busy && !axi_busy;
+
+  // Lines past their last step. The firing stops being busy on the slot-15 edge
+  // that ends its last step's period, the same edge on which the beam geometry
+  // takes that step, but the line's samples still have the lanes, the channel
+  // sum and the IQ demodulator ahead of them. We hold a flag per context from
+  // that edge until the line's last sample reaches the output writer, whose
+  // busy takes over in the next cycle.
+  assign last_step_taken = time_now.running && time_now.slot == SLOT_W'(SLOTS - 1) &&
+      step.step && step.last;
+  assign line_end_sample = out_sample.valid && out_sample.last && out_sample.beam == LastBeam;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_in_flight_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (last_step_taken && step.ctx == CONTEXT_INDEX_W'(ctx)) begin
+          line_in_flight_q[ctx] <= 1'b1;
+        end else if (line_end_sample && out_sample.ctx == CONTEXT_INDEX_W'(ctx)) begin
+          line_in_flight_q[ctx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign idle = !sequencer_busy && !init_busy && !(|line_in_flight_q) && !writer_busy &&
+      !compound_busy && !axi_busy;
 
 `ifndef SYNTHESIS
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_lockstep
     lanes_in_lockstep :
     assert property (@(posedge clk) disable iff (!rst_n) lane_tag[lane] == lane_tag[0]);
   end
+
+  // A context is not reused before the writer releases it, so a line's flag is
+  // clear at its last step and still set when its last sample arrives
+  last_step_on_clear_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_step_taken |-> !line_in_flight_q[step.ctx]);
+
+  line_end_after_last_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_end_sample |-> line_in_flight_q[out_sample.ctx]);
+
+  idle_means_no_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !slot_tag.valid && !lane_tag[0].valid && !beam_tag.valid && !out_sample.valid);
 
   idle_means_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
