@@ -91,10 +91,15 @@ acknowledge handshake and holds PREADY low until the core side answers.
 
 Quiescing before a reset of the block alone
    Software clears ENABLE and waits for STATE.IDLE, which is set once no
-   firing, FIFO entry or outstanding AXI transaction remains. ``rst_n`` can
-   then be asserted without touching the memory system. After the reset
-   STATE.IDLE reads 0 for the 512 cycles of the compounding record sweep
-   (section Compounding).
+   sample of any firing remains between the sequencer and the AXI port. That
+   covers an accepted firing waiting for its steps, the samples of a line in
+   the lanes, the channel sum and the IQ demodulator, FIFO entries and
+   outstanding AXI transactions. A firing stops being busy (STATE.FIRING) at
+   the end of its last step's period, before its last samples reach the
+   output writer, and STATE.IDLE stays clear through that stretch as well.
+   ``rst_n`` can then be asserted without touching the memory system. After
+   the reset STATE.IDLE reads 0 for the 512 cycles of the compounding record
+   sweep (section Compounding).
 
 Every case is specified in full in the Register specification, section
 Resets, and each is tested alone, in mid-traffic, with an access in the first

@@ -354,7 +354,7 @@ are set per test in its row. Every test runs on the large build except
    * - ``idle_short_line``
      - A line of one sample on the small build. STATE.IDLE is watched in
        every cycle and read over APB until the header lands, and it must stay
-       clear. It fails on main and is listed in ``dv/known_issues.txt``.
+       clear.
      - R3
    * - ``reset_apb_mid_access``
      - ``presetn`` alone in the middle of writes, twelve times, each write

@@ -60,6 +60,16 @@ period of the last step is an overrun, and a trigger in the next period can be
 accepted. Rule 2 also makes a second trigger in a period an overrun, even when
 the first was ignored.
 
+``busy_o`` is STATE.FIRING and marks the firing's hold on the trigger path,
+not on the datapath. When it falls, the last step has only just been taken by
+the beam geometry, and its samples still have the lanes, the channel sum and
+the IQ demodulator ahead of them. The top level therefore keeps STATE.IDLE
+clear with a flag per line context, set on the edge where ``busy_o`` falls
+(slot 15 of the last step's period, ``step_o.step`` and ``step_o.last``) and
+cleared when the line's last sample of the last beam reaches the output
+writer, whose own busy takes over from the next cycle. A context is not
+reused before the writer releases it, so one flag per context is enough.
+
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
 
