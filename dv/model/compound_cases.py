@@ -8,7 +8,7 @@ from cases import (FIRST_TRIGGER, PROBE, Scatterers, _finish, base_settings, bea
 from compound import ANGLES, CompoundCase, LineFaults, data_burst
 from echo import PlaneWaveTransmit
 from formats import (BEAT_BYTES, CTRL_ENABLE, CTRL_SHADOW_COMMIT, REG_CTRL, REG_ELEMENT_PITCH,
-                     REG_OUTPUT_BASE, Descriptor)
+                     REG_OUTPUT_BASE, Descriptor, block_address)
 from sequencer import INIT_PERIODS
 
 # Descriptors of a frame start here, one per angle
@@ -241,7 +241,7 @@ def _error_frame(build, seed):
 
 
 def _block_address(settings, slot):
-    return (settings.output_base + slot * settings.output_stride) & 0xFFFF_FFFF
+    return block_address(settings.output_base, settings.output_stride, slot)
 
 
 def compound_write_error(build):

@@ -10,6 +10,7 @@ from cases import (FIRST_TRIGGER, PROBE, Case, FocusedTransmit, Scatterers, _fin
 from compound import FLAG_SATURATED, TWIN_SER_DB, CompoundCase, compound, ser_db
 from compound_cases import Frame, steering
 from formats import SAMPLE_MAX, SAMPLE_MIN, STATUS_BITS
+from formats import block_address as slot_address
 from sequencer import CYCLES_PER_PERIOD, RELEASE_PERIODS, Hold
 
 REG_STATE = 0x014
@@ -233,7 +234,7 @@ class ContextCase(CompoundCase):
 
 
 def block_address(settings, descriptor):
-    return (settings.output_base + descriptor.line_slot * settings.output_stride) & 0xFFFF_FFF0
+    return slot_address(settings.output_base, settings.output_stride, descriptor.line_slot)
 
 
 class ContextScene:

@@ -90,6 +90,9 @@ STATUS_BITS = {
 # Header word 2
 FLAG_WINDOW_ERROR = 1 << 3
 
+# OUTPUT_BASE and OUTPUT_STRIDE keep bits 31:4 only
+BLOCK_ALIGN = 0xFFFF_FFF0
+
 
 def to_fixed(value, frac, width, signed=True):
     """Round a real value to a fixed-point field, raising if it does not fit."""
@@ -263,6 +266,11 @@ def descriptor_address(index, word):
     return REG_DESCRIPTOR + 32 * index + 4 * word
 
 
+def block_address(base, stride, line_slot):
+    """Line block address from the register values as written, modulo 2^32."""
+    return ((base & BLOCK_ALIGN) + line_slot * (stride & BLOCK_ALIGN)) & 0xFFFF_FFFF
+
+
 @dataclass
 class Settings:
     """The shadowed register set that a firing captures at acceptance; zero after reset."""
@@ -303,9 +311,9 @@ class Settings:
     def apply_write(self, address, data):
         """Update the live set for one APB write. Returns False for other registers."""
         if address == REG_OUTPUT_BASE:
-            self.output_base = data
+            self.output_base = data & BLOCK_ALIGN
         elif address == REG_OUTPUT_STRIDE:
-            self.output_stride = data
+            self.output_stride = data & BLOCK_ALIGN
         elif address == REG_OUTPUT_MODE:
             self.rf_mode = data & 1
             self.decimation = (data >> 4) & 3

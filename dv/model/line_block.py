@@ -5,7 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from beamformer import beamform, demodulate, output_count
-from formats import BEAT_BYTES, FLAG_WINDOW_ERROR
+from formats import BEAT_BYTES, FLAG_WINDOW_ERROR, block_address
 
 
 @dataclass
@@ -47,7 +47,7 @@ def line_block(build, firing, samples, table):
 
     mask = [0xFFFF_FFFF, 0x03FF_FFFF, 0xFFFF_F73F, 0x7FFF_3FFF]
 
-    address = (settings.output_base + desc.line_slot * settings.output_stride) & 0xFFFF_FFFF
+    address = block_address(settings.output_base, settings.output_stride, desc.line_slot)
     return LineBlock(firing=firing, address=address, beats=beats, header=header, mask=mask,
                      in_phase=in_phase, quadrature=quadrature,
                      window_error_pairs=summed.window_error_pairs, clipped=clipped)
