@@ -1,4 +1,4 @@
-"""Data-path corner cases: short lines, apodization and depth limits, mixed-length compounding."""
+"""Data-path corner cases: short lines, apodization, gain, depth and address limits, compounding."""
 
 from copy import copy
 from dataclasses import replace
@@ -9,12 +9,13 @@ from beamformer import Firing, delays
 from cases import (FIRST_TRIGGER, PROBE, Case, Scatterers, _finish, base_settings, beam_line,
                    begin, enable, fit_lag, focused_descriptor, grid)
 from compound import ANGLES, CompoundCase
-from compound_cases import FRAME_INDEX, steering
+from compound_cases import FRAME_INDEX, Frame, _points, _run_frame, _speckle, steering
 from echo import (CENTRE_FREQUENCY, SAMPLE_RATE, SPEED_OF_SOUND, FocusedTransmit,
                   PlaneWaveTransmit, Probe)
-from formats import (CTRL_ENABLE, CTRL_SHADOW_COMMIT, DEPTH_MAX, PITCH_FRAC, PITCH_W, POS_FRAC,
-                     POS_W, REG_CTRL, REG_OUTPUT_MODE, SIN_FRAC, SIN_W, WINDOW_ENTRIES,
-                     Descriptor)
+from formats import (CTRL_ENABLE, CTRL_SHADOW_COMMIT, DEPTH_MAX, FILTER_COEFS, PITCH_FRAC, PITCH_W,
+                     POS_FRAC, POS_W, REG_APERTURE_MIN, REG_APERTURE_SLOPE, REG_CTRL,
+                     REG_OUTPUT_MODE, SIN_FRAC, SIN_W, WEIGHT_FRAC, WINDOW_ENTRIES, WINDOW_FRAC,
+                     Descriptor, element_pos)
 from sequencer import RANGE_STEP_MAX
 
 # A filter whose end taps carry most of the gain, so a line of one step still has an output
@@ -246,11 +247,165 @@ def deep_field_limits(build):
     return _finish(case, Firing(0, descriptor, settings, FIRST_TRIGGER).last_step_period)
 
 
+# Bins 30 to 33 hold |u| below 1/16
+CENTRE_BINS = range(30, 34)
+
+
+def centre_window():
+    """Full weight in the four centre bins and small, distinct weights in every other bin.
+
+    The other bins give lane weights 10 to 39 and 40 to 69, so a single element at any
+    place in a narrow aperture stays below full scale at GAIN_SHIFT 0 with the filter
+    at its largest gain.
+    """
+    codes = []
+    for k in range(WINDOW_ENTRIES):
+        if k in CENTRE_BINS:
+            codes.append(0xFFFF)
+        else:
+            weight = 10 + k if k < CENTRE_BINS.start else k + 6
+            codes.append(weight << (WINDOW_FRAC - WEIGHT_FRAC))
+    return codes
+
+
+# (rf_mode, gain_shift, APERTURE_MIN, APERTURE_SLOPE) of each line of gain_aperture_limits
+GAIN_LINES = [
+    (0, 15, 0xFFFF, 0),
+    (0, 0, 0x0000, 0),
+    (0, 0, 0x000F, 400),
+    (1, 0, 0x0001, 0),
+]
+
+
+def gain_aperture_limits(build):
+    """GAIN_SHIFT 15 and 0, and APERTURE_MIN below 16, at the NCO's zero frequency.
+
+    Every channel carries its own DC offset of 1,100 to 1,500 under the echoes, and with
+    NCO_STEP 0 and every filter coefficient at 0x7FFF the I output is the beam sum times
+    almost 16. The first line weights every element through a 4,096-sample aperture, which
+    brings a sum of 64 full-weight channels to about 1,500 LSB at GAIN_SHIFT 15. The other
+    lines have APERTURE_MIN 0, 15 and 1, which the delay generator raises to one sample,
+    so each beam weights the one element that lies 0.1, 0.35, 0.6 or 0.85 samples from its
+    centre. In the third line a small slope lifts the half-width past one sample partway
+    down the line.
+    """
+    base = base_settings(decimation=0, cycles_per_step=0.0)
+    base = replace(base, filter_coef=[0x7FFF] * FILTER_COEFS, window=centre_window())
+    positions = element_pos(build, base.element_pitch)
+    first = build.channels // 2 - 2
+    x0 = (positions[first] + 26) / (1 << POS_FRAC)
+    dx = (positions[first + 2] - positions[first] + 64) / (1 << POS_FRAC)
+    transmit = FocusedTransmit(0.0, 170.0, fire=16.0)
+
+    case = Case(build, seed=48)
+    case.afe_peak = 450.0
+    case.dc_offset = np.random.default_rng(48).integers(1100, 1501, build.channels).astype(float)
+    period = FIRST_TRIGGER
+    previous = None
+    for index, (rf_mode, gain_shift, minimum, slope) in enumerate(GAIN_LINES):
+        settings = replace(_mode(base, rf_mode, 0, gain_shift), aperture_min=minimum,
+                           aperture_slope=slope)
+        descriptor = focused_descriptor(build, settings, transmit, x0, dx, 300, 64,
+                                        line_slot=index, trigger=period)
+        if index == 0:
+            begin(case, settings)
+        case.write_descriptor(index, descriptor)
+        if index == 0:
+            enable(case)
+        else:
+            case.write(REG_OUTPUT_MODE, settings.output_mode(), previous + 8)
+            case.write(REG_APERTURE_MIN, minimum, previous + 12)
+            case.write(REG_APERTURE_SLOPE, slope, previous + 16)
+            case.write(REG_CTRL, CTRL_ENABLE | CTRL_SHADOW_COMMIT, previous + 20)
+            period = max(period, previous + 28)
+        case.trigger(period, index, transmit)
+        previous = period
+        period = Firing(index, descriptor, settings, period).last_step_period + 1
+    rng = np.random.default_rng(49)
+    scatterers = Scatterers.speckle(rng, 2000, (-60.0, 60.0), (130.0, 200.0))
+    scatterers.amplitude *= 0.3
+    case.scatterers = scatterers + Scatterers.points(
+        [(x0 + b * dx, z) for b, z in ((0, 155.0), (1, 165.0), (3, 175.0))])
+    return _finish(case, period)
+
+
+# OUTPUT_BASE and OUTPUT_STRIDE with bits 3:0 set, which the registers drop
+ODD_BASE = 0x2000_0FFF
+ODD_STRIDE = 0x0100_000F
+# Slots whose product with the stride passes 2^32
+WRAP_SLOTS = (1023, 480)
+
+
+def compound_block_addresses(build):
+    """Two four-angle frames, at D = 2 and D = 8, onto blocks whose address wraps.
+
+    OUTPUT_BASE and OUTPUT_STRIDE have bits 3:0 set, and line_slot times the stride
+    passes 2^32 on both slots, so the blocks lie at 0x1F00_0FF0 and 0x0000_0FF0. Each
+    header is the last beat of a 4 KB page, and the first read of every accumulating
+    angle holds the header alone. Only OUTPUT_MODE changes between the frames.
+    """
+    settings = base_settings(decimation=1, gain_shift=3, base=ODD_BASE, stride=ODD_STRIDE)
+    case = CompoundCase(build, seed=50)
+    case.afe_peak = 2000.0
+    begin(case, settings)
+    fine = Frame(case, settings, steering(4), 120, 256, line_slot=WRAP_SLOTS[0])
+    coarse_settings = _mode(settings, 0, 3, settings.gain_shift)
+    coarse = Frame(case, coarse_settings, steering(4, 5.0), 120, 256, line_slot=WRAP_SLOTS[1],
+                   first_index=FRAME_INDEX + 4)
+    enable(case)
+    period = _run_frame(case, fine, FIRST_TRIGGER)
+    case.write(REG_OUTPUT_MODE, coarse_settings.output_mode(), period)
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_SHADOW_COMMIT, period + 4)
+    period = _run_frame(case, coarse, period + 12)
+    case.scatterers = _speckle(51) + _points(build, settings)
+    return _finish(case, period)
+
+
+def element_pitch_limit(build):
+    """The largest ELEMENT_PITCH with the outer beams on the end elements.
+
+    Beam 0 lies on element 0 and the last beam on the last element, so in the large
+    build x_e reaches -1,024 and +1,008 samples inside an aperture, and every beam forms
+    the product of its centre with elements up to 2,032 samples away.
+    """
+    probe = LIMIT_PROBE
+    settings = base_settings(probe=probe, decimation=0, gain_shift=2, f_number=1.0,
+                             aperture_min=24.0)
+    positions = element_pos(build, settings.element_pitch) / (1 << POS_FRAC)
+    x0 = positions[0]
+    dx = grid((positions[-1] - x0) / (build.beams - 1), POS_FRAC, POS_W)
+    transmit = PlaneWaveTransmit(0.0, fire=8.0)
+    descriptor = focused_descriptor(build, settings, transmit, x0, dx, 300, 64)
+
+    rng = np.random.default_rng(52)
+    span = build.channels * probe.pitch / 2 + 40.0
+    scatterers = Scatterers.speckle(rng, 6000, (-span, span), (130.0, 200.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(x0, 160.0), (x0 + (build.beams - 1) * dx, 170.0),
+                                     (x0 + 2 * dx, 165.0)])
+
+    case = Case(build, seed=52, probe=probe)
+    begin(case, settings)
+    case.write_descriptor(0, descriptor)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.scatterers = scatterers
+    # The far pairs of every beam read taps long after the line ends, and the AFE record
+    # must still hold them
+    firing = Firing(0, descriptor, settings, FIRST_TRIGGER)
+    case = _finish(case, firing.last_step_period)
+    case.periods = max(case.periods, int(delays(build, firing).max()) + firing.capture_index + 8)
+    return case
+
+
 DATA_CASES = {
     "short_lines": short_lines,
     "apodization_limits": apodization_limits,
     "compound_mixed_lengths": compound_mixed_lengths,
     "deep_field_limits": deep_field_limits,
+    "gain_aperture_limits": gain_aperture_limits,
+    "compound_block_addresses": compound_block_addresses,
+    "element_pitch_limit": element_pitch_limit,
 }
 
 
@@ -344,3 +499,49 @@ def self_check(check, generate):
           and any(later.beats > earlier.beats for earlier, later in zip(blocks, blocks[1:]))
           and valid[-1] == 1,
           "compound_mixed_lengths: every header keeps the smallest valid length so far")
+
+    # Gain shifts 15 and 0, and APERTURE_MIN below 16 raised to one sample
+    case, outcome, samples, blocks = generate("gain_aperture_limits", "small")
+    shifts = [f.settings.gain_shift for f in outcome.firings]
+    narrow = outcome.firings[1:]
+    floored = all((aperture_terms(build, f)[1][0] == 4095).all()
+                  and (aperture_terms(build, f)[2][0] == 1).all() for f in narrow)
+    single = all(((apodization(build, f) != 0).sum(axis=2) == 1).all() for f in narrow)
+    wide = (apodization(build, outcome.firings[0]) != 0).all()
+    check(shifts == [15, 0, 0, 0] and all(f.settings.aperture_min < 16 for f in narrow)
+          and floored and single and wide,
+          "gain_aperture_limits: GAIN_SHIFT 15 over every element, then APERTURE_MIN 0, 15 "
+          "and 1 held at one sample with one element per beam")
+    check(np.sqrt(np.mean(blocks[0].in_phase ** 2)) > 1000,
+          "gain_aperture_limits: the GAIN_SHIFT 15 line stays above 1,000 LSB")
+    worst = twin_ser(case, blocks, samples)
+    check(worst >= TWIN_SER_DB,
+          f"gain_aperture_limits (small): bit-exact twin at {worst:.1f} dB")
+
+    # Block addresses from misaligned registers, wrapped past 2^32, at the end of a page
+    case, outcome, samples, blocks = generate("compound_block_addresses", "small")
+    raw = {(ODD_BASE + slot * ODD_STRIDE) & 0xFFFF_FFFF for slot in WRAP_SLOTS}
+    addresses = {block.address for block in blocks}
+    check(addresses == {0x1F00_0FF0, 0x0000_0FF0} and not addresses & raw
+          and all(slot * (ODD_STRIDE & ~0xF) >= 1 << 32 for slot in WRAP_SLOTS)
+          and {f.settings.decimation for f in outcome.firings} == {1, 3},
+          "compound_block_addresses: bits 3:0 dropped, slot times stride wrapped, each header "
+          "in the last beat of a page, at D = 2 and D = 8")
+    check(all(block.header[2] & 0x3F == 0 for block in blocks)
+          and [block.header[1] >> 10 & 0xF for block in blocks] == [0, 1, 2, 3] * 2,
+          "compound_block_addresses: both frames continue through every angle")
+
+    # The largest pitch in the large build, end elements inside an aperture
+    large = BUILDS["large"]
+    case, outcome, samples, blocks = generate("element_pitch_limit", "large")
+    firing = outcome.firings[0]
+    positions = element_pos(large, firing.settings.element_pitch)
+    weight = apodization(large, firing)
+    check(positions[0] == -1024 << POS_FRAC and positions[-1] == 1008 << POS_FRAC
+          and (weight[:, 0, 0] != 0).all() and (weight[:, -1, -1] != 0).all(),
+          "element_pitch_limit: x_e from -1,024 to 1,008 samples, end elements weighted")
+    ring = dc_removal(samples, case.dc_shift)
+    in_phase, quadrature = exact_line(large, firing, ring)
+    worst = ser_db(np.concatenate([blocks[0].in_phase.ravel(), blocks[0].quadrature.ravel()]),
+                   np.concatenate([in_phase.ravel(), quadrature.ravel()]))
+    check(worst >= TWIN_SER_DB, f"element_pitch_limit (large): bit-exact twin at {worst:.1f} dB")
