@@ -42,8 +42,9 @@ File                   Contents
 ``compound_cases.py``  The compounding cases
 ``coverage_cases.py``  The cases that raise the error events, the line-context
                        cases and the saturated compounding case
-``data_cases.py``      Cases of data-path corners: short lines, apodization and
-                       geometry limits, compounding with mixed line lengths
+``data_cases.py``      Cases of data-path corners: short lines, apodization, gain
+                       and geometry limits, block addresses, compounding with
+                       mixed line lengths
 ``random_cases.py``    The sequences of the random test
 ``make_case.py``       Command line that writes a case directory
 ``selftest.py``        Self-check of the model
@@ -156,6 +157,9 @@ period T + W + L. The frame number advances after every trigger whose
 descriptor has ``frame_end`` set. A timed write is taken to land before any
 trigger of a later period, and the generator rejects a case with a write less
 than five periods before a trigger. DC_CONTROL is taken from the setup only.
+OUTPUT_BASE and OUTPUT_STRIDE keep bits 31:4 of a write, as the registers do,
+and a line's block lies at ``OUTPUT_BASE + line_slot * OUTPUT_STRIDE`` modulo
+2^32 (Output path specification, section Line framing).
 
 A trigger that passes those rules takes the lowest free of the four line
 contexts, or is skipped with CONTEXT_FULL when all four are in use. A skipped
@@ -583,6 +587,41 @@ are set per test in its row. Every test runs on the large build except
        valid length so far, and a longer angle takes its own samples alone
        past it.
      - Compounding, S2
+   * - ``gain_aperture_limits_small``
+     - Four lines with NCO_STEP 0 and every filter coefficient at 0x7FFF, so
+       that I is the beam sum times almost 16, over a DC offset of 1,100 to
+       1,500 LSB per channel under the echoes. The first line has GAIN_SHIFT
+       15 and weights all 64 elements through a 4,096-sample aperture, which
+       keeps its output near 1,200 LSB. The other three have GAIN_SHIFT 0 (two
+       IQ, one RF) and APERTURE_MIN 0, 15 and 1, which the delay generator
+       raises to one sample, so each beam weights only the element 0.1, 0.35,
+       0.6 or 0.85 samples from its centre, each in its own window bin. In the
+       line with APERTURE_MIN 15 a slope of 400 lifts the half-width past one
+       sample from step 49 of 64 on. GAIN_SHIFT 15 is not run in RF mode,
+       where the largest possible output at that shift is 128 LSB and the
+       output rounding alone keeps the SER near 50 dB.
+     - Output scaling, apodization terms
+   * - ``compound_block_addresses_small``
+     - Two frames of four angles, IQ at D = 2 on line slot 1023 and then at
+       D = 8 on slot 480, with only OUTPUT_MODE changed between them.
+       OUTPUT_BASE is 0x2000_0FFF and OUTPUT_STRIDE 0x0100_000F, whose bits 3:0
+       must be ignored, and line_slot times the stride passes 2^32 on both
+       slots, so the blocks lie at 0x1F00_0FF0 and 0x0000_0FF0. Every header
+       is the last beat before a 4 KB boundary, and the first read of each
+       accumulating angle holds the header alone. The memory answers with no
+       added latency (``+wr_latency=0 +rd_latency=0``).
+     - Line framing, Bursts, Compounding
+   * - ``compound_block_addresses_ready_small``
+     - The same case with 3 cycles of write latency and 5 of read latency and
+       random readiness on every channel.
+     - Line framing, Bursts, Compounding
+   * - ``element_pitch_limit``
+     - ELEMENT_PITCH at its largest code on the large build, with beam 0 on
+       element 0 and beam 7 on element 127, so x_e runs from -1,024 to +1,008
+       samples and the end elements are weighted. Every beam takes the window
+       index of elements up to 2,032 samples from its centre. 64 steps, IQ at
+       D = 1.
+     - Apodization, element positions
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the
@@ -1184,7 +1223,11 @@ any failure. It checks:
   window's rounding corners, n0 + N = 16,384 at dr = 3/4 with the last centre
   saturated, and the smallest valid length kept by every header of the
   mixed-length frame), each with its twin at 63 dB or more on the small
-  build;
+  build. The later cases check GAIN_SHIFT 15 and 0, APERTURE_MIN 0, 15 and 1
+  held at one sample with one weighted element per beam, the block addresses
+  0x1F00_0FF0 and 0x0000_0FF0 with both frames continuing through every angle,
+  and x_e from -1,024 to +1,008 with both end elements weighted on the large
+  build, also each with its twin at 63 dB or more;
 * that on every case the programmed delays stay within the 13 * 2^-21 sample
   field budget of the reference, every twin tap is within 1/32 + 2^-17 sample
   of it, and at least 99 % are within 1/32.
@@ -1315,17 +1358,27 @@ Test                            Build   Blocks   Lowest SER (dB)   Other figures
 ==============================  ======  =======  ================  ============================================
 
 The data-path cases below were run one at a time with ``make top-run`` and
-the case and plusargs of their rows, on the small build of this branch. The
-run time is the wall time of the simulation alone.
+the case and plusargs of their rows, on the small build of this branch, and
+``element_pitch_limit`` on the large build. The run time is the wall time of
+the simulation alone.
 
-================================  ======  ========  ================  ========  ==================
-Test                              Build   Blocks    Lowest SER (dB)   Run time  Result
-================================  ======  ========  ================  ========  ==================
-``short_lines_small``             small   11        84.0              10 s      pass
-``apodization_limits_small``      small   1         78.7              3 s       pass
-``deep_field_limits_small``       small   1         83.1              59 s      pass
-``compound_mixed_lengths_small``  small   12 of 16  25.5              13 s      fails (known issue)
-================================  ======  ========  ================  ========  ==================
+========================================  ======  ========  ================  ========  ==================
+Test                                      Build   Blocks    Lowest SER (dB)   Run time  Result
+========================================  ======  ========  ================  ========  ==================
+``short_lines_small``                     small   11        84.0              10 s      pass
+``apodization_limits_small``              small   1         78.7              3 s       pass
+``deep_field_limits_small``               small   1         83.1              59 s      pass
+``compound_mixed_lengths_small``          small   12 of 16  25.5              13 s      fails (known issue)
+``gain_aperture_limits_small``            small   4         66.4              16 s      pass
+``compound_block_addresses_small``        small   8         72.8              23 s      pass
+``compound_block_addresses_ready_small``  small   8         72.8              26 s      pass
+``element_pitch_limit``                   large   1         72.8              55 s      pass
+========================================  ======  ========  ================  ========  ==================
+
+The lowest line of ``gain_aperture_limits_small`` is the RF line, whose
+outputs reach only about 900 LSB. Both runs of ``compound_block_addresses``
+issued 36 read bursts of 486 beats in all, which is what a header read on its
+own followed by bursts of 16 data beats gives for six accumulating angles.
 
 Each passing line equals the bit-exact twin's figure. ``compound_mixed_lengths_small``
 stops at angle 11, whose samples all match except depth 81, the half of a beat

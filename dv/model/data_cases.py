@@ -283,7 +283,7 @@ def gain_aperture_limits(build):
     Every channel carries its own DC offset of 1,100 to 1,500 under the echoes, and with
     NCO_STEP 0 and every filter coefficient at 0x7FFF the I output is the beam sum times
     almost 16. The first line weights every element through a 4,096-sample aperture, which
-    brings a sum of 64 full-weight channels to about 1,500 LSB at GAIN_SHIFT 15. The other
+    brings a sum of 64 full-weight channels to about 1,200 LSB at GAIN_SHIFT 15. The other
     lines have APERTURE_MIN 0, 15 and 1, which the delay generator raises to one sample,
     so each beam weights the one element that lies 0.1, 0.35, 0.6 or 0.85 samples from its
     centre. In the third line a small slope lifts the half-width past one sample partway
