@@ -1,9 +1,9 @@
 // AXI4 master for the output path's write and read bursts.
 //
-// Commands and beats pass through two-entry queues onto AW, W and AR. A W beat
-// is sent only after the AW of its own burst has been accepted, and at most 16
-// write and 16 read bursts are outstanding. B responses and R beats come back
-// in order with the tag that went out with their burst.
+// Commands and beats pass through two-entry queues onto AW, W and AR. The W
+// beats of a burst go out once its AW is on the bus, without waiting for
+// AWREADY, and at most 16 write and 16 read bursts are outstanding. B responses
+// and R beats come back in order with the tag that went out with their burst.
 module ubf_axi_master
   import ubf_pkg::*;
 #(
@@ -74,12 +74,15 @@ module ubf_axi_master
   outstanding_t outstanding_head;
   logic aw_valid;
   logic aw_done;
+  logic w_on_address;
   logic w_valid;
   logic w_done;
   logic w_burst_done;
+  logic w_burst_early;
   logic b_done;
   logic response_error;
   logic [CreditW-1:0] w_credit_q;
+  logic w_ahead_q;
   logic ready_q;
   logic read_command_empty;
   logic read_command_full;
@@ -140,14 +143,25 @@ module ubf_axi_master
 
   assign wr_data_ready_o = !data_full;
 
-  // Bursts whose AW has been accepted and whose last W beat has not
-  assign w_valid = !data_empty && w_credit_q != '0;
+  // The credit counts bursts whose AW has been accepted and whose last beat has
+  // not. Without credit the head beat belongs to the burst on AW and goes out
+  // before AWREADY, because a subordinate may wait for WVALID first. Once that
+  // whole burst has gone, w_ahead_q holds W until its AW is accepted.
+  assign w_on_address = w_credit_q == '0;
+  assign w_valid = !data_empty && (!w_on_address || (aw_valid && !w_ahead_q));
   assign w_done = w_valid && axi_resp_i.w_ready;
   assign w_burst_done = w_done && data.last;
+  assign w_burst_early = w_burst_done && w_on_address;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) w_credit_q <= '0;
-    else w_credit_q <= w_credit_q + CreditW'(aw_done) - CreditW'(w_burst_done);
+    if (!rst_n) begin
+      w_credit_q <= '0;
+      w_ahead_q  <= 1'b0;
+    end else begin
+      w_credit_q <= w_credit_q + CreditW'(aw_done && !w_ahead_q && !w_burst_early) -
+          CreditW'(w_burst_done && !w_on_address);
+      w_ahead_q <= (w_ahead_q || w_burst_early) && !aw_done;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -346,7 +360,10 @@ module ubf_axi_master
   assert property (@(posedge clk) disable iff (!rst_n) 32'(w_credit_q) <= MaxOutstanding);
 
   no_w_without_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_credit_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_credit_q != '0 || aw_valid);
+
+  ahead_only_on_address :
+  assert property (@(posedge clk) disable iff (!rst_n) w_ahead_q |-> w_on_address && aw_valid);
 
   ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)

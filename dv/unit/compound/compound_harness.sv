@@ -306,6 +306,7 @@ module compound_harness
   int read_error_events = 0;
   int buffer_full_cycles = 0;
   int peak_fifo = 0;
+  int early_beat_count = 0;
   int sizing_peak_fifo = 0;
   int max_reads_outstanding = 0;
   bit measuring_sizing = 0;
@@ -437,6 +438,41 @@ module compound_harness
   logic aw_waiting;
   logic ar_waiting;
   logic w_waiting;
+  logic aw_taken;
+  axi_w_t early_beats[$];
+
+  // One W beat into the oldest accepted burst that still waits for data
+  task automatic take_beat(input axi_w_t beat);
+    bit [31:0] beat_address;
+    beat_address = address_queue[0].address + 16 * address_queue[0].received;
+    if (beat.strb != '1) fail("W strobes not all set");
+    if (!(drop_failed_writes && address_queue[0].error)) memory[beat_address] = beat.data;
+    if (context_busy[address_queue[0].ctx]) begin
+      line_t line;
+      line = open_lines[address_queue[0].ctx];
+      line.written[beat_address] = beat.data;
+      if (drop_failed_writes && address_queue[0].error) line.dropped[beat_address] = 1;
+      if (line.write_times.exists(beat_address)) line.write_times[beat_address]++;
+      else line.write_times[beat_address] = 1;
+    end
+    address_queue[0].received++;
+    if (beat.last != (address_queue[0].received == address_queue[0].beats)) begin
+      fail("WLAST does not match AWLEN");
+    end
+    if (address_queue[0].received == address_queue[0].beats) begin
+      response_t response;
+      int due;
+      due = cycle + int'(memory_rng.range(latency_min, latency_max));
+      if (due < last_due) due = last_due;
+      last_due = due;
+      response.due = due;
+      response.address = address_queue[0].address;
+      response.error = address_queue[0].error;
+      response.firing_index = int'(open_lines[address_queue[0].ctx].context_value.firing_index);
+      response_queue.push_back(response);
+      void'(address_queue.pop_front());
+    end
+  endtask
 
   function automatic bit bad_attributes(input axi_ax_t ax, input logic [3:0] cache);
     return ax.id != '0 || ax.size != 3'd4 || ax.burst != 2'b01 || ax.cache != cache ||
@@ -455,6 +491,7 @@ module compound_harness
     if (!rst_n) begin
       axi_resp <= '0;
       address_queue.delete();
+      early_beats.delete();
       response_queue.delete();
       read_queue.delete();
       outstanding = 0;
@@ -477,7 +514,8 @@ module compound_harness
       w_previous <= axi_req.w;
 
       // Write address
-      if (axi_req.aw_valid && axi_resp.aw_ready) begin
+      aw_taken = axi_req.aw_valid && axi_resp.aw_ready;
+      if (aw_taken) begin
         burst_t burst;
         if (bad_attributes(axi_req.aw, 4'b0011)) fail($sformatf("bad AW %p", axi_req.aw));
         burst.address = axi_req.aw.addr;
@@ -507,6 +545,7 @@ module compound_harness
         address_queue.push_back(burst);
         outstanding++;
         if (outstanding > MaxOutstanding) fail("more than 16 writes outstanding");
+        while (early_beats.size() != 0) take_beat(early_beats.pop_front());
       end
 
       // Read address. The reading line must be the oldest open line of its
@@ -546,40 +585,17 @@ module compound_harness
         if (reads_outstanding > MaxOutstanding) fail("more than 16 reads outstanding");
       end
 
-      // Write data
+      // Write data. A beat may come before the AW handshake of its burst, but
+      // not before that AW is on the bus, and it waits here for the handshake.
       if (axi_req.w_valid && axi_resp.w_ready) begin
-        if (address_queue.size() == 0) begin
+        if (address_queue.size() != 0) begin
+          take_beat(axi_req.w);
+        end else if (!axi_req.aw_valid || aw_taken ||
+                     early_beats.size() > int'(axi_req.aw.len)) begin
           fail("W beat ahead of its AW");
         end else begin
-          bit [31:0] beat_address;
-          beat_address = address_queue[0].address + 16 * address_queue[0].received;
-          if (axi_req.w.strb != '1) fail("W strobes not all set");
-          if (!(drop_failed_writes && address_queue[0].error)) memory[beat_address] = axi_req.w.data;
-          if (context_busy[address_queue[0].ctx]) begin
-            line_t line;
-            line = open_lines[address_queue[0].ctx];
-            line.written[beat_address] = axi_req.w.data;
-            if (drop_failed_writes && address_queue[0].error) line.dropped[beat_address] = 1;
-            if (line.write_times.exists(beat_address)) line.write_times[beat_address]++;
-            else line.write_times[beat_address] = 1;
-          end
-          address_queue[0].received++;
-          if (axi_req.w.last != (address_queue[0].received == address_queue[0].beats)) begin
-            fail("WLAST does not match AWLEN");
-          end
-          if (address_queue[0].received == address_queue[0].beats) begin
-            response_t response;
-            int due;
-            due = cycle + int'(memory_rng.range(latency_min, latency_max));
-            if (due < last_due) due = last_due;
-            last_due = due;
-            response.due = due;
-            response.address = address_queue[0].address;
-            response.error = address_queue[0].error;
-            response.firing_index = int'(open_lines[address_queue[0].ctx].context_value.firing_index);
-            response_queue.push_back(response);
-            void'(address_queue.pop_front());
-          end
+          early_beats.push_back(axi_req.w);
+          early_beat_count++;
         end
       end
 
@@ -1703,6 +1719,7 @@ module compound_harness
     if (lines_in_sweep == 0 || sweeps_checked == 0) fail("record sweep not covered");
     if (refused_after_failed_header < 2) fail("no matching header refused after a failed header");
     if (max_reads_outstanding < 8) fail($sformatf("at most %0d reads outstanding", max_reads_outstanding));
+    if (early_beat_count == 0) fail("no W beat before the AW handshake of its burst");
     for (int mode = 0; mode < 2; mode++) begin
       for (int decimation = 0; decimation < 4; decimation++) begin
         if (modes_seen[mode][decimation] == 0) begin
@@ -1724,6 +1741,7 @@ module compound_harness
              Name, record_mismatches, lines_in_sweep);
     $display("[%s] %0d failed header writes, %0d matching lines refused after one", Name,
              failed_headers, refused_after_failed_header);
+    $display("[%s] %0d W beats before the AW handshake of their burst", Name, early_beat_count);
     failures_o = failures;
     checks_o = lines_checked;
     done_o = 1;

@@ -168,6 +168,7 @@ module output_path_harness
   int max_open = 0;
   int packing_seen[2][4];
   int peak_fifo = 0;
+  int early_beat_count = 0;
   int sizing_peak_fifo = 0;
   bit measuring_sizing = 0;
   line_t open_lines[CONTEXTS];
@@ -242,6 +243,54 @@ module output_path_harness
   axi_w_t w_previous;
   logic aw_waiting;
   logic w_waiting;
+  logic aw_taken;
+  axi_w_t early_beats[$];
+
+  // One W beat into the oldest accepted burst that still waits for data
+  task automatic take_beat(input axi_w_t beat);
+    bit [31:0] beat_address;
+    beat_address = address_queue[0].address + 16 * address_queue[0].received;
+    if (beat.strb != '1) fail("W strobes not all set");
+    memory[beat_address] = beat.data;
+    if (write_count.exists(beat_address)) write_count[beat_address]++;
+    else write_count[beat_address] = 1;
+    address_queue[0].received++;
+    if (beat.last != (address_queue[0].received == address_queue[0].beats)) begin
+      fail("WLAST does not match AWLEN");
+    end
+    if (address_queue[0].received == address_queue[0].beats) begin
+      response_t response;
+      int ctx;
+      int due;
+      ctx = line_of_address(address_queue[0].address);
+      due = cycle + int'(memory_rng.range(latency_min, latency_max));
+      if (due < last_due) due = last_due;
+      last_due = due;
+      response.due = due;
+      response.address = address_queue[0].address;
+      response.error = memory_rng.chance(error_percent);
+      response.firing_index = -1;
+      if (ctx >= 0) begin
+        bit header;
+        header = (address_queue[0].address == open_lines[ctx].address);
+        response.firing_index = int'(open_lines[ctx].context_value.firing_index);
+        if (header && open_lines[ctx].header_error) response.error = 1'b1;
+        if (!header && open_lines[ctx].data_error &&
+            address_queue[0].address == open_lines[ctx].address + 16) begin
+          response.error = 1'b1;
+        end
+        if (response.error && !header) open_lines[ctx].got_write_error = 1'b1;
+        if (response.error) begin
+          if (header) header_errors_sent++;
+          else data_errors_sent++;
+        end
+      end else begin
+        fail($sformatf("burst at %h outside every open line block", address_queue[0].address));
+      end
+      response_queue.push_back(response);
+      void'(address_queue.pop_front());
+    end
+  endtask
 
   always @(posedge clk) begin
     if (checking && (!rst_n || after_reset)) begin
@@ -253,6 +302,7 @@ module output_path_harness
     if (!rst_n) begin
       axi_resp <= '0;
       address_queue.delete();
+      early_beats.delete();
       response_queue.delete();
       outstanding = 0;
       last_due = 0;
@@ -272,7 +322,8 @@ module output_path_harness
       w_previous  <= axi_req.w;
 
       // Write address
-      if (axi_req.aw_valid && axi_resp.aw_ready) begin
+      aw_taken = axi_req.aw_valid && axi_resp.aw_ready;
+      if (aw_taken) begin
         burst_t burst;
         if (axi_req.aw.id != '0 || axi_req.aw.size != 3'd4 || axi_req.aw.burst != 2'b01 ||
             axi_req.aw.cache != 4'b0011 || axi_req.aw.prot != '0 || axi_req.aw.lock ||
@@ -307,56 +358,20 @@ module output_path_harness
         address_queue.push_back(burst);
         outstanding++;
         if (outstanding > MaxOutstanding) fail("more than 16 bursts outstanding");
+        while (early_beats.size() != 0) take_beat(early_beats.pop_front());
       end
 
-      // Write data
+      // Write data. A beat may come before the AW handshake of its burst, but
+      // not before that AW is on the bus, and it waits here for the handshake.
       if (axi_req.w_valid && axi_resp.w_ready) begin
-        if (address_queue.size() == 0) begin
+        if (address_queue.size() != 0) begin
+          take_beat(axi_req.w);
+        end else if (!axi_req.aw_valid || aw_taken ||
+                     early_beats.size() > int'(axi_req.aw.len)) begin
           fail("W beat ahead of its AW");
         end else begin
-          bit [31:0] beat_address;
-          beat_address = address_queue[0].address + 16 * address_queue[0].received;
-          if (axi_req.w.strb != '1) fail("W strobes not all set");
-          memory[beat_address] = axi_req.w.data;
-          if (write_count.exists(beat_address)) write_count[beat_address]++;
-          else write_count[beat_address] = 1;
-          address_queue[0].received++;
-          if (axi_req.w.last != (address_queue[0].received == address_queue[0].beats)) begin
-            fail("WLAST does not match AWLEN");
-          end
-          if (address_queue[0].received == address_queue[0].beats) begin
-            response_t response;
-            int ctx;
-            int due;
-            ctx = line_of_address(address_queue[0].address);
-            due = cycle + int'(memory_rng.range(latency_min, latency_max));
-            if (due < last_due) due = last_due;
-            last_due = due;
-            response.due = due;
-            response.address = address_queue[0].address;
-            response.error = memory_rng.chance(error_percent);
-            response.firing_index = -1;
-            if (ctx >= 0) begin
-              bit header;
-              header = (address_queue[0].address == open_lines[ctx].address);
-              response.firing_index = int'(open_lines[ctx].context_value.firing_index);
-              if (header && open_lines[ctx].header_error) response.error = 1'b1;
-              if (!header && open_lines[ctx].data_error &&
-                  address_queue[0].address == open_lines[ctx].address + 16) begin
-                response.error = 1'b1;
-              end
-              if (response.error && !header) open_lines[ctx].got_write_error = 1'b1;
-              if (response.error) begin
-                if (header) header_errors_sent++;
-                else data_errors_sent++;
-              end
-            end else begin
-              fail($sformatf("burst at %h outside every open line block", address_queue[0].address
-                   ));
-            end
-            response_queue.push_back(response);
-            void'(address_queue.pop_front());
-          end
+          early_beats.push_back(axi_req.w);
+          early_beat_count++;
         end
       end
 
@@ -915,11 +930,13 @@ module output_path_harness
       end
     end
     if (overflow_lines != 3) fail($sformatf("%0d overflowed lines, expected 3", overflow_lines));
+    if (early_beat_count == 0) fail("no W beat before the AW handshake of its burst");
 
     $display(
         "[%s] %0d lines, %0d overflowed, %0d data and %0d header errors, %0d boundary splits, peak FIFO %0d beats, sizing peak %0d beats",
         Name, lines_checked, overflow_lines, data_errors_sent, header_errors_sent, boundary_splits,
         peak_fifo, sizing_peak_fifo);
+    $display("[%s] %0d W beats before the AW handshake of their burst", Name, early_beat_count);
     failures_o = failures;
     done_o = 1;
   end
