@@ -330,10 +330,14 @@ time limits, so every before and after pair was taken in one sitting.
      - unchanged
    * - ``ubf_axi_master``
      - 11,043
-     - 11,043
+     - 11,036
      - see above
-     - 642
-     - unchanged (6,147 with the previous recipe)
+     - 587
+     - W beats of a burst go out once its AW is presented, and one flag holds
+       W back after a burst that went ahead of its AW handshake (+642 ps
+       before). The worst path in both runs is the read error capture's
+       address add, which the change does not touch, so the 55 ps are the
+       mapping's spread. The new ``w_ahead_q`` has +1,136 ps.
 
 The apodization misses its share by 58 cells, the interpolator by 21 and the
 delay engine by 148. The delay initialization and the beam geometry together

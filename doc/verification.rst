@@ -850,8 +850,7 @@ test in full.
    * - ``axi_master``
      - Write bursts through the AXI master against a subordinate with random
        readiness, then against one that waits for WVALID before it raises
-       AWREADY, as AXI4 allows. The second phase fails on main and is listed
-       in ``dv/known_issues.txt``.
+       AWREADY, as AXI4 allows.
    * - ``output_formal``
      - Eight copies of the output path proof harness with random stimulus, so
        its properties run in Verilator.

@@ -478,13 +478,17 @@ BREADY       1                    Low during reset and the cycle after it
 RREADY       1                    Low during reset and the cycle after it
 ===========  ===================  ========================================
 
-Commands and beats pass through two-entry queues. A W beat is sent only after
-the AW of its own burst has been accepted, never in the same cycle, and W
-bursts follow the order of their AWs. At most 16 bursts are outstanding,
-counted from AW acceptance to B. While 16 are outstanding AWVALID stays low,
-and once AWVALID is raised it stays high with a stable payload until AWREADY.
-The same holds for WVALID. After ``rst_n`` ends, no valid is raised in the
-first cycle.
+Commands and beats pass through two-entry queues. The W beats of a burst can
+go out from the cycle in which its AWVALID is raised, without waiting for
+AWREADY, because a subordinate may wait for WVALID before it raises AWREADY
+(AMBA AXI Protocol Specification, section Dependencies between channel
+handshake signals). No W beat is presented before the AW of its own burst,
+and W bursts follow the order of their AWs. When the last beat of a burst is
+taken before its AW, WVALID stays low until the AW handshake. At most 16
+bursts are outstanding, counted from AW acceptance to B. While 16 are
+outstanding AWVALID stays low, and once AWVALID is raised it stays high with a
+stable payload until AWREADY. The same holds for WVALID. After ``rst_n`` ends,
+no valid is raised in the first cycle.
 
 Each B response is matched to the oldest outstanding burst. SLVERR and DECERR
 count as errors. EXOKAY is not expected for these writes and counts as OKAY.
@@ -528,10 +532,13 @@ error injection. Expected blocks come from a model in the testbench built
 from the line layout alone. At every context release it checks the header
 words, that every valid beat was written exactly once with the expected data,
 and that no beat past the valid count was written. The memory model also
-checks the AXI attributes, the 4 KB rule, WLAST against AWLEN, no W ahead of
-its AW, at most 16 outstanding bursts, payload stability, no valid during or
-just after reset, and that a header is never issued before its data
-responses. Every combination of mode and decimation is checked at least once.
+checks the AXI attributes, the 4 KB rule, WLAST against AWLEN, no W beat
+before its burst's AW is presented, at most 16 outstanding bursts, payload
+stability, no valid during or just after reset, and that a header is never
+issued before its data responses. A beat that comes before the AW handshake
+of its burst is held by the model until that handshake, and the test fails
+if no beat came early. Every combination of mode and decimation is checked
+at least once.
 The overflow phase cuts one line while the port is stalled and lets the port
 go again before the line ends (the line must stay cut), then opens a line
 while the FIFO is still full (it keeps zero beats), then runs a clean line.
@@ -544,12 +551,21 @@ Phase and result                                           Large     Small     P
 =========================================================  ========  ========  ========
 Lines checked                                              57        57        51
 Four contexts open at once                                 yes       yes       yes
-Error responses on data bursts                             12        11        10
-Error responses on header bursts                           6         7         8
+Error responses on data bursts                             11        12        8
+Error responses on header bursts                           6         6         7
 Bursts cut at a 4 KB boundary                              24        23        12
+W beats taken before the AW handshake of their burst       7         17        5
 Overflowed lines                                           3         3         3
 Sizing phase peak FIFO occupancy (beats)                   256       134       not run
 =========================================================  ========  ========  ========
+
+The unit test ``axi_master`` drives 24 write bursts of random length through
+the AXI master alone, first against a subordinate with random AW and W
+ready, then against one that raises AWREADY only in the cycle after it sees
+WVALID. Every AW, W beat and response is checked against the planned bursts
+in order, and each phase must finish within 20,000 cycles. In the last run
+the phases took 339 and 236 cycles. It is run with ``make unit
+UNIT=axi_master BUILD=<folder>``.
 
 The unit test ``compound`` runs the writer, the compounding engine and the
 AXI master together in the large and small builds against a memory model
