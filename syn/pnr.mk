@@ -49,17 +49,23 @@ GLS_SYNTH_WORK := $(abspath $(BUILD))/synth_proof
 GLS_NETLIST := $(GLS_SYNTH_WORK)/results/asap7/ubf_proof/base/1_2_yosys.v
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 
-# Beats of the three lines: two data beats and a header, then twice eight and a header
-GLS_BEATS := 21
+# Tests of the testbench, each run in its own folder with +test=<name>, and
+# the AXI write beats each must give: lines (two data beats and a header, then twice
+# eight and a header) and afe (twice four and a header)
+GLS_TESTS := lines afe
+GLS_BEATS_lines := 21
+GLS_BEATS_afe := 10
 
 # The gate-level testbench reports its unknown-value checks as ERROR lines
 gls_verdict = $(call run_verdict,$(1)) && ! grep -q "ERROR" $(1)
 
-.PHONY: gls-rtl gls-synth gls-netlist
+.PHONY: gls-rtl gls-synth gls-netlist gls-compile
 
 gls: gls-rtl gls-synth gls-netlist
-	$(PYTHON) dv/gls/compare_beats.py --beats $(GLS_BEATS) $(GLS_RTL_WORK)/beats.txt $(GLS_WORK)/beats.txt
-	$(PYTHON) dv/gls/model_lines.py $(GLS_WORK)/run.log $(GLS_WORK)/beats.txt
+	$(foreach test,$(GLS_TESTS),$(PYTHON) dv/gls/compare_beats.py --beats $(GLS_BEATS_$(test)) \
+		$(GLS_RTL_WORK)/$(test)/beats.txt $(GLS_WORK)/$(test)/beats.txt && \
+		$(PYTHON) dv/gls/model_lines.py --test $(test) $(GLS_WORK)/$(test)/run.log \
+		$(GLS_WORK)/$(test)/beats.txt && ) true
 
 $(GLS_RTL_WORK)/Vtb_gls: $(wildcard $(RTL_FILES)) rtl/top/ubf_top_proof.sv dv/gls/tb_gls.sv
 	@mkdir -p $(@D)
@@ -67,11 +73,13 @@ $(GLS_RTL_WORK)/Vtb_gls: $(wildcard $(RTL_FILES)) rtl/top/ubf_top_proof.sv dv/gl
 		--top-module tb_gls -Mdir $(@D) -o Vtb_gls > $(@D)/build.log 2>&1 \
 		|| { tail -30 $(@D)/build.log; exit 1; }
 
-gls-rtl: $(GLS_RTL_WORK)/Vtb_gls
-	@rm -f $(GLS_RTL_WORK)/beats.txt
-	cd $(GLS_RTL_WORK) && ./Vtb_gls $(SIM_RUN_FLAGS) > run.log 2>&1; status=$$?; tail -8 run.log; \
-		$(call gls_verdict,run.log)
-	$(PYTHON) dv/gls/model_lines.py $(GLS_RTL_WORK)/run.log $(GLS_RTL_WORK)/beats.txt
+gls-rtl: $(addprefix gls-rtl-,$(GLS_TESTS))
+
+gls-rtl-%: $(GLS_RTL_WORK)/Vtb_gls
+	@mkdir -p $(GLS_RTL_WORK)/$*; rm -f $(GLS_RTL_WORK)/$*/beats.txt
+	cd $(GLS_RTL_WORK)/$* && ../Vtb_gls $(SIM_RUN_FLAGS) +test=$* > run.log 2>&1; status=$$?; \
+		tail -8 run.log; $(call gls_verdict,run.log)
+	$(PYTHON) dv/gls/model_lines.py --test $* $(GLS_RTL_WORK)/$*/run.log $(GLS_RTL_WORK)/$*/beats.txt
 
 gls-synth:
 	@mkdir -p $(GLS_SYNTH_WORK)
@@ -80,12 +88,17 @@ gls-synth:
 		|| { tail -30 $(GLS_SYNTH_WORK)/flow.log; exit 1; }
 	@$(PYTHON) scripts/synth_cells.py $(GLS_SYNTH_WORK)/reports/asap7/ubf_proof/base/synth_stat.txt
 
-gls-netlist:
-	@mkdir -p $(GLS_WORK); rm -f $(GLS_WORK)/beats.txt
+gls-compile:
+	@mkdir -p $(GLS_WORK)
 	@test -n "$(GLS_CELLS)" || { echo "gls: no cell models in $(FLOW_HOME)"; exit 1; }
 	@test -s $(GLS_NETLIST) || { echo "gls: no netlist, run make gls-synth"; exit 1; }
 	$(IVERILOG) -g2012 -s tb_gls -o $(GLS_WORK)/sim dv/gls/tb_gls.sv $(GLS_NETLIST) \
 		$(wildcard dv/macros/*.sv) $(GLS_CELLS) > $(GLS_WORK)/build.log 2>&1 \
 		|| { grep -v "sorry: ifnone" $(GLS_WORK)/build.log | tail -30; exit 1; }
-	cd $(GLS_WORK) && $(VVP) -n sim > run.log 2>&1; status=$$?; tail -12 run.log; \
+
+gls-netlist: $(addprefix gls-netlist-,$(GLS_TESTS))
+
+gls-netlist-%: gls-compile
+	@mkdir -p $(GLS_WORK)/$*; rm -f $(GLS_WORK)/$*/beats.txt
+	cd $(GLS_WORK)/$* && $(VVP) -n ../sim +test=$* > run.log 2>&1; status=$$?; tail -12 run.log; \
 		$(call gls_verdict,run.log)

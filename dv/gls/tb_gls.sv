@@ -28,6 +28,7 @@ module tb_gls;
   localparam logic [15:0] RegTriggerDisabledCount = 16'h01C;
   localparam logic [15:0] RegWindowErrorCount = 16'h024;
   localparam logic [15:0] RegLastFiring = 16'h02C;
+  localparam logic [15:0] RegReadErrorAddr = 16'h038;
   localparam logic [15:0] RegReadErrorFiring = 16'h03C;
   localparam logic [15:0] RegOutputBase = 16'h040;
   localparam logic [15:0] RegOutputStride = 16'h044;
@@ -92,6 +93,7 @@ module tb_gls;
   wire [AxiWW-1:0] w = axi_req[AxiAxW+4+:AxiWW];
   wire w_valid = axi_req[AxiAxW+3];
   wire b_ready = axi_req[AxiAxW+2];
+  wire [AxiAxW-1:0] ar = axi_req[2+:AxiAxW];
   wire ar_valid = axi_req[1];
   wire r_ready = axi_req[0];
   wire [31:0] aw_addr = aw[56:25];
@@ -101,10 +103,23 @@ module tb_gls;
   wire [127:0] w_data = w[144:17];
   wire [15:0] w_strb = w[16:1];
   wire w_last = w[0];
+  wire [31:0] ar_addr = ar[56:25];
+  wire [7:0] ar_len = ar[24:17];
+  wire [2:0] ar_size = ar[16:14];
+  wire [1:0] ar_burst = ar[13:12];
 
-  // AXI write subordinate, always ready, B in burst order. No reads are expected.
+  // AXI response fields, driven by the subordinate below
+  logic aw_ready = 1'b1;
+  logic w_ready = 1'b1;
   logic b_valid = 1'b0;
-  wire [AxiRespW-1:0] axi_resp = {1'b1, 1'b1, 4'h0, 2'b00, b_valid, {AxiRespW - 9{1'b0}}};
+  logic ar_ready = 1'b1;
+  logic r_valid = 1'b0;
+  logic [127:0] r_data = '0;
+  logic [1:0] r_resp = 2'b00;
+  logic r_last = 1'b0;
+  wire [AxiRespW-1:0] axi_resp = {
+    aw_ready, w_ready, 4'h0, 2'b00, b_valid, ar_ready, 4'h0, r_data, r_resp, r_last, r_valid
+  };
 
   logic [Channels*SampleW-1:0] afe_sample = '0;
   logic [Channels-1:0] afe_valid = '0;
@@ -163,6 +178,10 @@ module tb_gls;
            ));
     if (check_known && w_valid === 1'b1 && unknown({w_strb, w_last}))
       fail($sformatf("WSTRB or WLAST unknown: %h %b", w_strb, w_last));
+    if (check_known && ar_valid === 1'b1 && unknown({ar_addr, ar_len, ar_size, ar_burst}))
+      fail($sformatf(
+           "AR fields unknown: addr %h len %h size %b burst %b", ar_addr, ar_len, ar_size, ar_burst
+           ));
   end
 
   always @(posedge pclk) begin
@@ -171,11 +190,67 @@ module tb_gls;
   end
 
   // ---------------------------------------------------------------------------
-  // AXI write subordinate
+  // AXI subordinate
   // ---------------------------------------------------------------------------
 
   localparam int MaxBeats = 64;
   localparam int MaxBursts = 16;
+
+  // Memory behind the port, for the compounding reads
+  localparam logic [31:0] MemoryBase = 32'h0004_0000;
+  localparam int MemoryBeats = 256;
+
+  logic [127:0] memory[MemoryBeats];
+
+  initial for (int beat = 0; beat < MemoryBeats; beat++) memory[beat] = '0;
+
+  function automatic int memory_index(input logic [31:0] addr);
+    if (addr < MemoryBase || addr >= MemoryBase + 32'(16 * MemoryBeats)) return -1;
+    return int'((addr - MemoryBase) >> 4);
+  endfunction
+
+  // With backpressure on, the ready and valid signals follow fixed patterns of the cycle
+  // count, which is the same in both runs. A valid stays up until its handshake.
+  logic backpressure = 1'b0;
+  logic reads_expected = 1'b0;
+  int   ticks = 0;
+
+  always @(negedge clk) begin
+    ticks <= ticks + 1;
+    aw_ready <= !backpressure || ticks % 3 == 2;
+    w_ready <= !backpressure || ticks % 7 == 1 || ticks % 7 == 2 || ticks % 7 == 4;
+    ar_ready <= !backpressure || ticks % 4 == 3;
+  end
+
+  // A valid that meets a low ready must stay up, with its fields unchanged
+  logic aw_waiting = 1'b0;
+  logic w_waiting = 1'b0;
+  logic ar_waiting = 1'b0;
+  logic [AxiAxW-1:0] aw_held;
+  logic [AxiWW-1:0] w_held;
+  logic [AxiAxW-1:0] ar_held;
+  int aw_waits = 0;
+  int w_waits = 0;
+  int ar_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (aw_waiting && (aw_valid !== 1'b1 || aw !== aw_held))
+        fail("AW changed before its handshake");
+      if (w_waiting && (w_valid !== 1'b1 || w !== w_held)) fail("W changed before its handshake");
+      if (ar_waiting && (ar_valid !== 1'b1 || ar !== ar_held))
+        fail("AR changed before its handshake");
+    end
+    aw_waits <= aw_waits + (aw_waiting ? 1 : 0);
+    w_waits <= w_waits + (w_waiting ? 1 : 0);
+    ar_waits <= ar_waits + (ar_waiting ? 1 : 0);
+    aw_waiting <= rst_n === 1'b1 && aw_valid === 1'b1 && !aw_ready;
+    w_waiting <= rst_n === 1'b1 && w_valid === 1'b1 && !w_ready;
+    ar_waiting <= rst_n === 1'b1 && ar_valid === 1'b1 && !ar_ready;
+    aw_held <= aw;
+    w_held <= w;
+    ar_held <= ar;
+  end
 
   logic [31:0] burst_addr[MaxBursts];
   int burst_beats[MaxBursts];
@@ -189,9 +264,13 @@ module tb_gls;
   logic [15:0] beat_strb[MaxBeats];
   int beats = 0;
 
+  wire aw_taken = aw_valid === 1'b1 && aw_ready;
+  wire w_taken = w_valid === 1'b1 && w_ready;
+
   always @(posedge clk) begin
+    logic [31:0] address;
     if (rst_n === 1'b1) begin
-      if (aw_valid === 1'b1) begin
+      if (aw_taken) begin
         if (bursts_opened - bursts_filled >= MaxBursts) fail("too many open bursts");
         if (aw_size !== 3'd4 || aw_burst !== 2'b01) fail("AW is not an INCR burst of 16 bytes");
         burst_addr[bursts_opened%MaxBursts] <= aw_addr;
@@ -199,14 +278,16 @@ module tb_gls;
         bursts_opened <= bursts_opened + 1;
       end
 
-      if (w_valid === 1'b1) begin
+      if (w_taken) begin
         // A beat may come in the cycle of its own AW
-        if (bursts_filled >= bursts_opened + (aw_valid === 1'b1)) fail("W beat ahead of its AW");
+        if (bursts_filled >= bursts_opened + aw_taken) fail("W beat ahead of its AW");
         else if (beats >= MaxBeats) fail("more beats than the test expects");
         else begin
-          beat_addr[beats] <= (bursts_filled < bursts_opened ? burst_addr[bursts_filled%MaxBursts]
-                                                             : aw_addr) + 32'(16 * beats_in_burst);
+          address = (bursts_filled < bursts_opened ? burst_addr[bursts_filled%MaxBursts] : aw_addr)
+              + 32'(16 * beats_in_burst);
+          beat_addr[beats] <= address;
           beat_data[beats] <= w_data;
+          if (memory_index(address) >= 0) memory[memory_index(address)] <= w_data;
           beat_strb[beats] <= w_strb;
           beats <= beats + 1;
           if (w_strb !== 16'hFFFF) fail("W beat without every strobe");
@@ -221,20 +302,84 @@ module tb_gls;
           end
         end
       end
-
-      if (ar_valid === 1'b1) fail("unexpected AXI read");
     end
   end
 
   // One B per filled burst, driven away from the clock edge
+  logic b_taken = 1'b0;
+
   always @(posedge clk) begin
+    b_taken <= b_valid && b_ready === 1'b1;
     if (rst_n !== 1'b1) responses_owed <= 0;
     else
-      responses_owed <= responses_owed + (w_valid === 1'b1 && w_last === 1'b1)
+      responses_owed <= responses_owed + (w_taken && w_last === 1'b1)
           - (b_valid && b_ready === 1'b1);
   end
 
-  always @(negedge clk) b_valid <= (rst_n === 1'b1) && (responses_owed > 0);
+  always @(negedge clk)
+    b_valid <= (rst_n === 1'b1) && (responses_owed > 0)
+        && (!backpressure || (b_valid && !b_taken) || ticks % 5 == 0);
+
+  // Reads in AR order, with SLVERR on the one beat at read_error_addr
+  logic [31:0] read_addr[MaxBursts];
+  int read_beats[MaxBursts];
+  int reads_opened = 0;
+  int reads_done = 0;
+  int beats_in_read = 0;
+  int read_beats_total = 0;
+  logic [31:0] read_error_addr = '1;
+  logic read_error_sent = 1'b0;
+  logic irq_at_read_error = 1'bx;
+  logic r_taken = 1'b0;
+
+  wire [31:0] r_addr = read_addr[reads_done%MaxBursts] + 32'(16 * beats_in_read);
+
+  always @(posedge clk) begin
+    r_taken <= r_valid && r_ready === 1'b1;
+    if (rst_n !== 1'b1) begin
+      reads_opened <= 0;
+      reads_done <= 0;
+      beats_in_read <= 0;
+    end else begin
+      if (ar_valid === 1'b1 && ar_ready) begin
+        if (!reads_expected) fail("unexpected AXI read");
+        if (reads_opened - reads_done >= MaxBursts) fail("too many open reads");
+        if (ar_size !== 3'd4 || ar_burst !== 2'b01) fail("AR is not an INCR burst of 16 bytes");
+        read_addr[reads_opened%MaxBursts] <= ar_addr;
+        read_beats[reads_opened%MaxBursts] <= int'(ar_len) + 1;
+        reads_opened <= reads_opened + 1;
+      end
+
+      if (r_valid && r_ready === 1'b1) begin
+        read_beats_total <= read_beats_total + 1;
+        if (r_resp != 2'b00) begin
+          read_error_sent   <= 1'b1;
+          irq_at_read_error <= irq;
+        end
+        if (r_last) begin
+          beats_in_read <= 0;
+          reads_done <= reads_done + 1;
+        end else begin
+          beats_in_read <= beats_in_read + 1;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && reads_done < reads_opened
+        && (!backpressure || (r_valid && !r_taken) || ticks % 3 != 1)) begin
+      r_valid <= 1'b1;
+      r_data  <= memory_index(r_addr) >= 0 ? memory[memory_index(r_addr)] : '0;
+      r_resp  <= r_addr == read_error_addr && !read_error_sent ? 2'b10 : 2'b00;
+      r_last  <= beats_in_read + 1 == read_beats[reads_done%MaxBursts];
+    end else begin
+      r_valid <= 1'b0;
+      r_data  <= '0;
+      r_resp  <= 2'b00;
+      r_last  <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // APB accesses
@@ -679,6 +824,193 @@ module tb_gls;
                IqDecimation);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // AFE samples, DC removal, a dead element, backpressure and a compounded line
+  // ---------------------------------------------------------------------------
+
+  // The AFE test drives its own samples, which the reference model rebuilds from the
+  // same hash. Strobe n (from 0) carries frame n - 1, because the first strobe lands
+  // in the period before period 0.
+  logic afe_data = 1'b0;
+
+  function automatic logic [SampleW-1:0] afe_value(input int channel, input int frame);
+    logic [31:0] hash;
+    int offset;
+    hash = 32'(frame) * 32'h9E37_79B1 + 32'(channel) * 32'h85EB_CA77;
+    hash = hash ^ (hash >> 15);
+    hash = hash * 32'h2C1B_3C6D;
+    hash = hash ^ (hash >> 12);
+    case (channel)
+      0: offset = 300;
+      1: offset = -250;
+      2: offset = 420;
+      default: offset = 150;
+    endcase
+
+    // Full-scale samples for the saturation counters, early ones before any capture
+    if (channel == 3 && (frame == 6 || frame == 11)) return 12'h7FF;
+    if (channel == 3 && frame == 15) return 12'h800;
+    if (channel == 2 && (frame == 44 || frame == 50)) return 12'h800;
+    return SampleW'(offset + int'(hash[23:8] % 16'd1201) - 600);
+  endfunction
+
+  always @(negedge clk)
+    if (afe_data && afe_running && afe_phase == 0)
+      for (int channel = 0; channel < Channels; channel++)
+        afe_sample[SampleW*channel+:SampleW] <= afe_value(channel, afe_periods - 1);
+
+  localparam logic [31:0] AfeBase = 32'h0004_0000;
+  localparam logic [31:0] AfeStride = 32'h0000_0100;
+  localparam int AfeSlot = 3;
+  localparam int AfeStartDepth = 8;
+  localparam int AfeCount = 16;
+  localparam int AfeCaptureDelay = 2;
+  localparam int AfeOutputLag = 9;
+  localparam int AfeLineBeats = 4;
+  localparam int AfeDcShift = 2;
+  localparam int AfeDeadChannel = 1;
+  localparam int AfeGainShift = 2;
+  localparam int AfeSinTheta = 410;
+  // Data beat of the second angle whose partial sum is answered with SLVERR
+  localparam int AfeErrorBeat = 1;
+  localparam int StatusReadError = 8;
+
+  // Pitch 2 samples, n0 = 8 and dr = T1 = 0.5 keep every tap 3 to 6 samples behind
+  // step j + 1, inside the ring with L = 9.
+  function automatic logic [255:0] afe_descriptor(input int angle, input logic accumulate,
+                                                  input logic frame_end, input int sin_theta);
+    logic [255:0] descriptor;
+    descriptor = '0;
+    descriptor[1*32+:32] = 32'h8000_0000;
+    descriptor[3*32+20+:10] = 10'(AfeSlot);
+    descriptor[3*32+30] = accumulate;
+    descriptor[3*32+31] = frame_end;
+    descriptor[4*32+:20] = 20'd256;
+    descriptor[4*32+20+:9] = 9'd128;
+    descriptor[5*32+:14] = 14'(AfeStartDepth);
+    descriptor[5*32+14+:14] = 14'(sin_theta);
+    descriptor[5*32+28+:4] = 4'(angle);
+    descriptor[6*32+:16] = 16'(AfeCaptureDelay);
+    descriptor[6*32+16+:16] = 16'(AfeOutputLag);
+    descriptor[7*32+:15] = 15'(AfeCount);
+    descriptor[7*32+16+:16] = 16'h8000;
+    return descriptor;
+  endfunction
+
+  task automatic check_afe_line(input string name, input int first, input int index,
+                                input int angle, input logic accumulate, input logic frame_end,
+                                input logic [31:0] flags);
+    logic [31:0] header[4];
+    logic [31:0] block;
+    int last;
+
+    header[0] = 32'(AfeLineBeats);
+    header[1] = 32'(index) | (32'(angle) << 10) | (32'(accumulate) << 14)
+        | (32'(frame_end) << 15) | (32'(AfeSlot) << 16);
+    header[2] = flags | (32'h1 << 8) | (32'(Beams) << 12) | (32'(AfeLineBeats) << 16);
+    header[3] = 32'(AfeStartDepth) | (32'(AfeCount) << 16);
+    block = AfeBase + 32'(AfeSlot) * AfeStride;
+    last = first + AfeLineBeats;
+
+    if (beats <= last) begin
+      fail($sformatf("%s: %0d beats written, expected %0d", name, beats - first, AfeLineBeats + 1));
+      return;
+    end
+    for (int beat = first; beat < last; beat++) begin
+      if (beat_addr[beat] !== block + 32'(16 * (beat - first + 1)))
+        fail($sformatf("%s: data beat %0d at %h", name, beat - first, beat_addr[beat]));
+      if (unknown(beat_data[beat]))
+        fail($sformatf("%s: data beat %0d unknown: %h", name, beat - first, beat_data[beat]));
+    end
+    if (beat_addr[last] !== block ||
+        beat_data[last] !== {header[3], header[2], header[1], header[0]})
+      fail($sformatf(
+           "%s: header %h at %h, expected %h at %h",
+           name,
+           beat_data[last],
+           beat_addr[last],
+           {
+             header[3], header[2], header[1], header[0]
+           },
+           block
+           ));
+    $display("%s: %0d beats at %h, header %h", name, AfeLineBeats + 1, block, beat_data[last]);
+  endtask
+
+  // Angle 0 is a plain line and angle 1 adds onto it, both with the same settings. The
+  // memory answers the read of angle 1's data beat AfeErrorBeat with SLVERR, so that
+  // beat keeps its own samples and the header, STATUS, the capture and irq_o report it.
+  task automatic afe_firings();
+    localparam int FirstIndex = 0;
+    localparam int SecondIndex = 1;
+    logic [31:0] block;
+    int first_period;
+    int waited;
+
+    block = AfeBase + 32'(AfeSlot) * AfeStride;
+    backpressure = 1'b1;
+    reads_expected = 1'b1;
+    read_error_addr = block + 32'(16 * (AfeErrorBeat + 1));
+
+    // The shift must hold from frame 0, so it is written before the first strobe
+    write(RegDcControl, 32'(AfeDcShift));
+    afe_data = 1'b1;
+    afe_running = 1'b1;
+
+    write(RegOutputBase, AfeBase);
+    write(RegOutputStride, AfeStride);
+    write(RegOutputMode, 32'h1 | (32'(AfeGainShift) << 8));
+    write(RegElementPitch, 32'h0800_0000);
+    write(RegApertureMin, 32'h0000_0200);
+    write(RegDeadMask0, 32'h1 << AfeDeadChannel);
+    for (int k = 24; k < 36; k++) write(RegWindow0 + 16'(4 * k), 32'h1800 + 32'(k - 24) * 32'h600);
+    write_descriptor(FirstIndex, afe_descriptor(0, 1'b0, 1'b0, 0));
+    write_descriptor(SecondIndex, afe_descriptor(1, 1'b1, 1'b1, AfeSinTheta));
+    write(RegIrqEnable, 32'h1 << StatusReadError);
+    write(RegCtrl, 32'h3);
+
+    data_trigger("afe_angle0", FirstIndex);
+    first_period = afe_periods;
+    while (afe_periods < first_period + AfeCaptureDelay + AfeOutputLag + AfeCount + 1)
+      @(posedge clk);
+    data_trigger("afe_angle1", SecondIndex);
+
+    waited = 0;
+    while (beats < 2 * (AfeLineBeats + 1) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+
+    if (!read_error_sent) fail("the read of the erroneous beat never came");
+    if (irq_at_read_error !== 1'b0) fail("irq set before the read error");
+    if (irq !== 1'b1) fail("no interrupt for the read error");
+    if (read_beats_total != AfeLineBeats + 1)
+      fail($sformatf("%0d beats read, expected %0d", read_beats_total, AfeLineBeats + 1));
+    if (reads_opened != 1 || read_addr[0] !== block)
+      fail($sformatf("%0d read bursts, the first at %h", reads_opened, read_addr[0]));
+    expect_read(RegStatus, (32'h1 << StatusLineDone) | (32'h1 << StatusReadError));
+    expect_read(RegReadErrorAddr, read_error_addr);
+    expect_read(RegReadErrorFiring, 32'(SecondIndex));
+    expect_read(RegWindowErrorCount, 32'h0);
+    expect_read(RegLastFiring, 32'(SecondIndex));
+    expect_read(RegState, {16'd1, 16'h1 << StateIdle}, 32'hFFFF_0003);
+    expect_read(RegSaturationCount0 + 16'(4 * 2), 32'd2);
+    expect_read(RegSaturationCount0 + 16'(4 * 3), 32'd3);
+
+    write(RegStatus, 32'h1 << StatusReadError);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b0) fail("irq still set after READ_ERROR was cleared");
+    expect_read(RegStatus, 32'h1 << StatusLineDone);
+
+    if (beats != 2 * (AfeLineBeats + 1))
+      fail($sformatf("%0d beats written, expected %0d", beats, 2 * (AfeLineBeats + 1)));
+    check_afe_line("afe_angle0", 0, FirstIndex, 0, 1'b0, 1'b0, 32'h0);
+    check_afe_line("afe_angle1", AfeLineBeats + 1, SecondIndex, 1, 1'b1, 1'b1, 32'h1 << 2);
+    $display("afe_firings: SLVERR on the read at %h reported and cleared", read_error_addr);
+    $display("afe_firings: AW waited %0d cycles, W %0d and AR %0d", aw_waits, w_waits, ar_waits);
+  endtask
+
   // Every beat as index, address, data and strobes, for the comparison of runs
   task automatic dump_beats();
     int file;
@@ -692,12 +1024,21 @@ module tb_gls;
     $fclose(file);
   endtask
 
+  // +test=lines (the default) or +test=afe
   initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "lines";
     reset_from_x();
-    register_map();
-    disabled_trigger();
-    firing();
-    data_firings();
+    if (test == "lines") begin
+      register_map();
+      disabled_trigger();
+      firing();
+      data_firings();
+    end else if (test == "afe") begin
+      afe_firings();
+    end else begin
+      fail($sformatf("no test named %s", test));
+    end
     repeat (10) @(posedge clk);
     dump_beats();
     if (errors == 0) $display("TEST PASSED");
