@@ -117,8 +117,8 @@ def afe_value(channel, frame):
 
 def afe_settings():
     entries = [0] * 64
-    for k in range(24, 36):
-        entries[k] = 0x1800 + (k - 24) * 0x600
+    for k in range(25, 34):
+        entries[k] = 0x1800 + (k - 25) * 0x600
     return Settings(rf_mode=1, gain_shift=2, element_pitch=0x0800_0000, aperture_min=0x200,
                     dead_mask=1 << 1, window=entries)
 

@@ -963,14 +963,15 @@ module tb_gls;
     write(RegElementPitch, 32'h0800_0000);
     write(RegApertureMin, 32'h0000_0200);
     write(RegDeadMask0, 32'h1 << AfeDeadChannel);
-    for (int k = 24; k < 36; k++) write(RegWindow0 + 16'(4 * k), 32'h1800 + 32'(k - 24) * 32'h600);
+    for (int k = 25; k < 34; k++) write(RegWindow0 + 16'(4 * k), 32'h1800 + 32'(k - 25) * 32'h600);
     write_descriptor(FirstIndex, afe_descriptor(0, 1'b0, 1'b0, 0));
-    write_descriptor(SecondIndex, afe_descriptor(1, 1'b1, 1'b1, AfeSinTheta));
     write(RegIrqEnable, 32'h1 << StatusReadError);
     write(RegCtrl, 32'h3);
 
+    // The second descriptor is written while the first line runs
     data_trigger("afe_angle0", FirstIndex);
     first_period = afe_periods;
+    write_descriptor(SecondIndex, afe_descriptor(1, 1'b1, 1'b1, AfeSinTheta));
     while (afe_periods < first_period + AfeCaptureDelay + AfeOutputLag + AfeCount + 1)
       @(posedge clk);
     data_trigger("afe_angle1", SecondIndex);
