@@ -847,7 +847,7 @@ module tb_gls;
       default: offset = 150;
     endcase
 
-    // Full-scale samples for the saturation counters, early ones before any capture
+    // Full-scale samples for the saturation counters
     if (channel == 3 && (frame == 6 || frame == 11)) return 12'h7FF;
     if (channel == 3 && frame == 15) return 12'h800;
     if (channel == 2 && (frame == 44 || frame == 50)) return 12'h800;
@@ -875,8 +875,9 @@ module tb_gls;
   localparam int AfeErrorBeat = 1;
   localparam int StatusReadError = 8;
 
-  // Pitch 2 samples, n0 = 8 and dr = T1 = 0.5 keep every tap 3 to 6 samples behind
-  // step j + 1, inside the ring with L = 9.
+  // Pitch 2 samples, n0 = 8 and dr = T1 = 0.5 put the four taps of step j between
+  // samples j + 2 and j + 8 of the capture, and with L = 9 the ring then holds up to
+  // sample j + 9.
   function automatic logic [255:0] afe_descriptor(input int angle, input logic accumulate,
                                                   input logic frame_end, input int sin_theta);
     logic [255:0] descriptor;
