@@ -62,6 +62,7 @@ gls_verdict = $(call run_verdict,$(1)) && ! grep -q "ERROR" $(1)
 .PHONY: gls-rtl gls-synth gls-netlist gls-compile
 
 gls: gls-rtl gls-synth gls-netlist
+	@test -n "$(strip $(GLS_TESTS))" || { echo "gls: GLS_TESTS names no test"; exit 1; }
 	$(foreach test,$(GLS_TESTS),$(PYTHON) dv/gls/compare_beats.py --beats $(GLS_BEATS_$(test)) \
 		$(GLS_RTL_WORK)/$(test)/beats.txt $(GLS_WORK)/$(test)/beats.txt && \
 		$(PYTHON) dv/gls/model_lines.py --test $(test) $(GLS_WORK)/$(test)/run.log \
