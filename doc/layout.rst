@@ -234,47 +234,56 @@ Gate-level check
 
 ``make gls`` runs one testbench, ``dv/gls/tb_gls.sv``, first on the RTL and
 then on the synthesized netlist of the proof build (``ubf_top_proof``, 4
-channels, 2 beams, 2 lanes), and compares what the two write to memory. Each
-step is a target of its own:
+channels, 2 beams, 2 lanes), and compares what the two write to memory. The
+testbench holds two tests, ``lines`` and ``afe``, and a run picks one with
+``+test=<name>``. ``GLS_TESTS`` lists the tests that the targets run (both by
+default). Each step is a target of its own:
 
-======================  ==========================================================================
-Target                  Step
-======================  ==========================================================================
-``make gls-rtl``        The testbench on the RTL in Verilator, from a random initial state, and
-                        its two data lines against the reference model
-``make gls-synth``      Synthesis of the proof build with ``syn/config.mk``, as ``make synth
-                        SYNTH_BUILD=proof`` does, and the netlist's cell count
-``make gls-netlist``    The testbench on the netlist ``1_2_yosys.v`` in Icarus 13, with the
-                        platform's typical-corner cell models from ``$FLOW_HOME``, our RAM macro
-                        models in ``dv/macros`` and zero cell delays
-======================  ==========================================================================
+=============================  ===================================================================
+Target                         Step
+=============================  ===================================================================
+``make gls-rtl``               Every test on the RTL in Verilator, from a random initial state,
+                               and its data lines against the reference model
+``make gls-synth``             Synthesis of the proof build with ``syn/config.mk``, as ``make
+                               synth SYNTH_BUILD=proof`` does, and the netlist's cell count
+``make gls-netlist``           The netlist ``1_2_yosys.v`` compiled once in Icarus 13 with the
+                               platform's typical-corner cell models from ``$FLOW_HOME``, our
+                               RAM macro models in ``dv/macros`` and zero cell delays, then every
+                               test on it
+``make gls-rtl-<test>``        One test on the RTL
+``make gls-netlist-<test>``    The compilation and one test on the netlist
+=============================  ===================================================================
 
-Both simulations write every AXI write beat (address, data and strobes) to
-``beats.txt``. ``dv/gls/compare_beats.py`` then compares the two files beat
-by beat, and ``dv/gls/model_lines.py`` checks the data beats of the netlist's
-two data lines against the fixed-point twin of the reference model, which
-gives the integers that the specification's roundings produce. The target
-fails on a missing file, a line it cannot parse, a count other than 21 beats
-or any difference. The testbench itself carries its own copies of the port
-layouts and register addresses, because it is written for Icarus.
+Every run writes each AXI write beat (address, data and strobes) to
+``beats.txt`` in a folder named after its test, under ``$(BUILD)/gls_rtl``
+and ``$(BUILD)/gls``. ``dv/gls/compare_beats.py`` then compares the RTL and
+netlist beats of a test one by one, and ``dv/gls/model_lines.py --test
+<name>`` checks the data beats of each run's lines against the fixed-point
+twin of the reference model, which gives the integers that the
+specification's roundings produce. The target fails on a missing file, a line
+it cannot parse, a beat count other than 21 (``lines``) or 10 (``afe``), or
+any difference. The testbench carries its own copies of the port layouts and
+register addresses, because it is written for Icarus.
 
 The simulation starts with every flip-flop and RAM at X, and both resets
 fall before the first clock edge. From the third ``pclk`` edge of the reset
 on, every ``clk`` edge checks that AW and W valid, B and R ready, AR valid
-and ``irq_o`` are 0 or 1, and that the AW fields, WSTRB and WLAST are known
-while their valid is high. Every ``pclk`` edge checks PREADY and PSLVERR. The
-block has no busy or idle pin. Software sees busy and idle as STATE.FIRING
-and STATE.IDLE, so they are checked on every read of STATE in the tests
-below (six reads, one of them during a firing), where an X fails the
-comparison.
+and ``irq_o`` are 0 or 1, and that the AW and AR fields, WSTRB and WLAST are
+known while their valid is high. Every ``pclk`` edge checks PREADY and
+PSLVERR. The block has no busy or idle pin. Software sees busy and idle as
+STATE.FIRING and STATE.IDLE, so they are checked on every read of STATE in
+the tests below (seven reads, one of them during a firing), where an X fails
+the comparison.
 
 ``pclk`` runs at the ``clk`` rate (600 MHz), with every edge 400 ps away from
 a ``clk`` edge. Zero-delay cell models resolve two clocks that rise in the
 same time step in either order, which the RTL does not, so with coincident
 edges a crossing could land one cycle apart in the two runs and move a
 trigger into another sample period. The fast ``pclk`` also shortens the
-netlist run, in which the APB accesses of the register test take a large
-share of the time.
+netlist run, in which the APB accesses take a large share of the time.
+
+The ``lines`` test
+~~~~~~~~~~~~~~~~~~
 
 =====================  ====================================================================
 Test                   Checks
@@ -304,9 +313,8 @@ RF and IQ lines        Two firings of the pseudo-random test pattern, each of 32
                        checked outside it, as above
 =====================  ====================================================================
 
-Every burst must be INCR with 16-byte beats, every strobe set and WLAST on
-the burst's last beat. The AXI subordinate of the testbench accepts every
-request at once and answers each burst with OKAY.
+The AXI subordinate of this test accepts every request at once and answers
+each burst with OKAY, and an AR fails the test.
 
 The data lines need the delays to stay inside the proof build's 32-sample
 ring. The elements sit at -16, -8, 0 and 8 samples (pitch 8), beam 0 on the
@@ -317,31 +325,104 @@ about eight samples to each end of the ring. APERTURE_MIN = 0xFFF gives g =
 entries 29 to 33, which hold distinct weights. The periods of the two
 triggers go from the testbench's log to the model.
 
-Results of the last run:
+The ``afe`` test
+~~~~~~~~~~~~~~~~
+
+This test drives real samples through the ingress and compounds one line
+over two angles, with backpressure on every AXI channel and one read answered
+with SLVERR. It starts after the reset from X and skips the register map, so
+that the netlist run stays short.
+
+=====================  ====================================================================
+Test                   Checks
+=====================  ====================================================================
+Reset from X           As in the ``lines`` test
+AFE samples            DC_CONTROL = 2 is written before the first strobe, so the DC
+                       removal runs from frame 0. Every strobe then carries a sample per
+                       channel from a hash of channel and frame number, between -600 and
+                       +600 around an offset of 300, -250, 420 and 150 for channels 0 to
+                       3. Channel 1 is dead (DEAD_MASK0 = 0x2). Channel 3 has full-scale
+                       samples in frames 6, 11 and 15, and channel 2 in frames 44 and 50,
+                       where the DC correction clips, so SATURATION_COUNT2 and 3 must
+                       read 2 and 3
+Compounded line        Angle 0 (plain) and angle 1 (accumulating, frame end, sin(theta)
+                       = 410/4096) of one RF line in slot 3 with the same settings, each
+                       of 16 steps and 4 data beats, angle 1 triggered two periods after
+                       the last step of angle 0. The memory answers angle 1's read of
+                       data beat 1 with SLVERR. The testbench checks a single read burst
+                       of the header and the four data beats at the block address, both
+                       headers (READ_ERROR in the flags of angle 1 and no other flag),
+                       STATUS (LINE_DONE and READ_ERROR), READ_ERROR_ADDR (the address
+                       of beat 1), READ_ERROR_FIRING, WINDOW_ERROR_COUNT, LAST_FIRING and
+                       STATE.FRAME. With IRQ_ENABLE set to READ_ERROR alone, ``irq_o``
+                       must be low when the failing beat is handed over, high after the
+                       line, and low again once READ_ERROR is cleared
+=====================  ====================================================================
+
+The model expects angle 0's own samples in its line. In angle 1's line it
+expects the sum of both angles, except in beat 1, whose partial sums count as
+zero, so that beat holds angle 1's own samples. The samples go through the
+model's DC removal, which gives the frames that the ring holds.
+
+The subordinate keeps the written beats in a 4 KB memory at 0x0004_0000 and
+answers reads from it. Its ready and valid signals follow fixed patterns of
+the cycle count, which are the same in both runs: AWREADY is high one cycle in
+three, WREADY three in seven and ARREADY one in four, and a new B response
+waits for one cycle in five and a new R beat for two in three. A valid that
+meets a low ready must stay up with its fields unchanged, which every
+``clk`` edge checks for AW, W and AR. In the last run AW waited 5 cycles, W 13
+and AR 1, the same in both runs.
+
+The two lines of this test are short to keep the netlist run short. The
+elements sit at -4, -2, 0 and 2 samples (pitch 2), beam 0 on the axis and
+beam 1 at 1 sample, with T0 = 0, T1 = dr = 0.5, n0 = 8, W = 2 and L = 9. The
+build's smallest W + L is 9 (Delay generator specification, Timing). The four
+taps of every pair at step j then lie between samples j + 2 and j + 8 of the
+capture, and step j reads with sample j + 9 as the newest, so no tap leaves
+the ring. APERTURE_MIN = 0x200 (h = 32 samples) puts the pairs on window
+entries 25 to 33, which are the only ones written, with distinct weights. The
+second descriptor is written while the first line runs.
+
+Results
+~~~~~~~
+
+The last ``make gls`` gave these results:
 
 =======================================  ==================================================  ======================
 Figure                                   Result                                              Target
 =======================================  ==================================================  ======================
-Netlist of the proof build               182,470 standard cells and 17 RAM macros            ``make gls-synth``
-Tests on the netlist                     5 of 5 pass, no control output unknown at a         ``make gls-netlist``
-                                         checked edge
-AXI write beats, netlist against RTL     21 of 21 equal in address, data and strobes         ``make gls``
-Data beats against the reference model   16 of 16 equal, in the RTL run and in the netlist   ``make gls``
-                                         run
-Simulated time                           8.57 us                                             ``make gls-netlist``
-Wall time on the shared machine          synthesis 16.7 minutes, Icarus 0.7 minutes to       ``make gls``
-                                         compile and 19.3 minutes to simulate
+Netlist of the proof build               182,308 standard cells and 17 RAM macros            ``make gls-synth``
+Tests on the netlist                     ``lines`` 5 of 5 and ``afe`` 3 of 3 pass, no        ``make gls-netlist``
+                                         control output unknown at a checked edge
+AXI write beats, netlist against RTL     21 of 21 (``lines``) and 10 of 10 (``afe``) equal   ``make gls``
+                                         in address, data and strobes
+Data beats against the reference model   16 of 16 (``lines``) and 8 of 8 (``afe``) equal,    ``make gls``
+                                         in the RTL run and in the netlist run
+Simulated time                           8.57 us (``lines``) and 2.41 us (``afe``)           ``make gls-netlist``
+Wall time of the synthesis               14.2 minutes                                        ``make gls-synth``
+Wall time of the gate-level check        Icarus 0.8 minutes to compile, 18.5 minutes to      ``make gls``
+                                         simulate ``lines`` and 6.7 minutes ``afe``, 26.1
+                                         minutes in all
 =======================================  ==================================================  ======================
 
-The synthesis time is that of a separate run of the same flow step, because
-the flow found its netlist up to date in the timed ``make gls``. The RTL run
-takes under a second. Its binary was also run by hand with three more random
-initial states (``+verilator+seed+2`` to ``4``), which gave the same 21
-beats. This is not part of ``make gls``.
+The synthesis ran as a separate ``make gls-synth`` before the timed ``make
+gls``, in which the flow found its netlist up to date. Both ran at
+``nice -n 19`` on the shared machine, whose load average rose to 25 on its 8
+cores during the netlist runs, so the wall times are long. The whole ``make
+gls`` took 18.2 minutes of CPU time. The ``afe`` simulation had used 4.3
+minutes of CPU time 31 seconds before it ended, so it needs 4.3 to 4.8
+minutes of one core. The CPU time of the ``lines`` simulation alone was not
+taken.
 
-The data lines check every data beat of two lines exactly, but they cover
-RF and IQ output of the test pattern only. AFE samples other than zero, DC
-removal, the dead-element mask, compounding reads, AXI error responses and
-backpressure are not exercised at gate level, and the shipped builds
-(356,786 and 886,245 standard cells by ``make synth SYNTH_BUILD=small`` and
-``SYNTH_BUILD=large``) are not simulated as netlists.
+The RTL runs take under a second each. Their binary was also run by hand with
+three more random initial states (``+verilator+seed+2`` to ``4``), which gave
+the same beats in both tests. This is not part of ``make gls``.
+
+Several cases still do not run on the netlist: WRITE_ERROR (a B with SLVERR or
+DECERR), DECERR on a read, an error on a header read, ANGLE_SEQUENCE,
+SATURATED, a compounded IQ line, OVERFLOW (the backpressure never fills the
+output FIFO), alignment errors, test patterns other than the pseudo-random
+one, triggers that overrun or find no free context, descriptor errors, window
+errors, and resets in mid-traffic. The shipped builds (356,786 and 886,245
+standard cells by ``make synth SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``)
+are not simulated as netlists.
