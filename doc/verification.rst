@@ -853,6 +853,14 @@ Proof                       Property
 ``channel_sum.sby``         No accumulator of the channel sum can overflow.
 ``output_path.sby``         No output word is lost or duplicated under backpressure
                             (bounded).
+``output_packer.sby``       Every output sample lands once in the beat and halfword of its
+                            place.
+``output_fifo.sby``         The output FIFO returns every beat once, in order and
+                            unchanged.
+``output_writer.sby``       The writer never reads an empty FIFO and passes the marked
+                            beat on once.
+``output_axi_write.sby``    The AXI master sends every beat on W once and in order, and
+                            answers every command in order with its tag.
 ``compound_order.sby``      No compounding read passes a write of an earlier line to its
                             slot.
 ``delay_state.sby``         The delay state read for a slot is its write-back of one

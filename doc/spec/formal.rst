@@ -25,9 +25,10 @@ the repository root and fails if any of them does not pass. Paths in the
 ``[files]`` section are relative to the repository root, because the installed
 sby resolves them from the working directory and not from the ``.sby`` file.
 
-The compounding order proof carries a time limit of 1,200 s and the output path
-proof one of 3,600 s of wall-clock time (``timeout`` in the ``[options]`` of
-their ``.sby``). A proof that reaches it ends as TIMEOUT, and a proof that ends
+The compounding order proof carries a time limit of 1,200 s, the bounded
+output path proof one of 3,600 s, the output writer proof one of 1,800 s and
+the packer, FIFO and AXI master proofs of the output path one of 900 s each,
+all of wall-clock time (``timeout`` in the ``[options]`` of their ``.sby``). A proof that reaches it ends as TIMEOUT, and a proof that ends
 undecided ends as UNKNOWN. ``make formal`` passes a proof only when sby returns
 zero and its log ends in ``DONE (PASS``, so both count as failures. The other
 proof files carry no limit of their own.
@@ -56,7 +57,9 @@ units' own assertions on. It counts the events that the properties check and
 fails if too few of them happen. It is built and run from the repository root by
 ``make formal-sim``. The output path harness runs in Verilator in the unit
 test ``output_formal``, and the accumulator assertion of the channel sum in
-the unit test ``channel_sum``.
+the unit test ``channel_sum``. The four proofs of the output path's pieces
+have no twin. The writer's harness needs the cut points of its ``.sby``, and
+twins of the other three were not written.
 
 Slot coverage
 -------------
@@ -306,9 +309,237 @@ waited for an earlier line of its slot) at cycle 9.
 Output path
 -----------
 
-``output_path.sby`` is still a bounded proof of 24 cycles from reset, with the
-harness ``ubf_formal_output_path`` and the properties described in the Output
-path specification. The shortest trace in which one line is written in full,
+We prove the output path in four pieces, cut where the RTL divides it: the
+packer, the output FIFO, the rest of the writer (line table, burst former,
+header queue and beat sender) and the write side of the AXI master. Each
+piece is a k-induction of depth 2 with smtbmc and yices. A piece assumes of
+its inputs only what a neighbouring piece is proved to deliver, so the four
+proofs compose into one for the whole path, without a bound. The bounded
+proof of the whole path, ``output_path.sby``, is kept as well and is
+described at the end of this section.
+
+All four harnesses use the data of the bounded proof. One sample, or one
+beat, carries the marker 0xA5C3 in one halfword, and everything else is zero.
+No header field can hold the marker, because frame, firing, angle, slot and
+start depth stay zero and every count stays small.
+
+Packer
+~~~~~~
+
+``output_packer.sby`` runs ``ubf_output_packer`` behind the line source of
+the bounded proof: one line at a time on the next released context, one to
+three depths in either mode, and the marked sample anywhere in the line.
+Releases are free, except that a context is released only after its line has
+started at the writer and its last beat has left, which the writer proof
+asserts.
+
+=============================  ===============================================================
+Assertion                      Meaning
+=============================  ===============================================================
+``start_of_line``              The start pulse comes exactly in the cycle after a line's first
+                               sample, with its context, while no line is open at the output and
+                               on a released context.
+``beat_in_line``               Every beat belongs to the line that is open at the output, carries
+                               its context, is the first or second beat of the line and has no
+                               window error.
+``beat_data_in_place``         Every beat holds exactly the samples of its place in the line, so
+                               the marker is in the beat and halfword that its position gives,
+                               and every other halfword is zero.
+``beat_marker_caused``         Beats carry the marker at most as often as it was given.
+``beat_marker_delivered``      Once the line has closed, they have carried it exactly as often.
+``line_link``                  Helper: the packer's place in the beat, the start and output line
+                               of the harness and the watched marker agree with the line source.
+``assembly_link``              Helper: the beat being assembled holds the marker exactly when the
+                               marked sample is in it, and zero otherwise.
+=============================  ===============================================================
+
+Output FIFO
+~~~~~~~~~~~
+
+``output_fifo.sby`` runs ``ubf_output_fifo`` of the proof build (32 beats of
+128 bits in the behavioural RAM) with free writes and reads, except that it
+is never written when full nor read when empty, which the writer proof
+asserts. One beat, chosen freely when it is written, is watched, so the
+assertions hold for every beat.
+
+=============================  ===============================================================
+Assertion                      Meaning
+=============================  ===============================================================
+``flags_follow_fill``          The full and empty flags follow the number of beats written and
+                               not yet read.
+``beat_kept``                  The watched beat stays in the FIFO until it is read.
+``beat_in_order``              It is read after exactly the beats written before it, and the
+                               read returns it unchanged.
+``fifo_link``                  Helper: the count and addresses agree with the harness, and the
+                               RAM word of the watched beat holds it.
+=============================  ===============================================================
+
+Writer
+~~~~~~
+
+``output_writer.sby`` runs ``ubf_output_writer`` with the outputs of its
+packer and its FIFO cut to free values (``cutpoint`` in the ``.sby``), and
+the harness ties them to models of what the two proofs above deliver. The
+packer model opens a line on a released context while no other line is
+open, starts it in the next cycle and then gives it one or two beats, the
+last one marked. Every beat is zero except one, chosen freely, that carries
+the marker in a free halfword. The FIFO model's flags follow its fill, and
+its read data is zero except in the cycle after the read of the marked beat,
+when it is that beat. Both follow from the FIFO proof, because every other
+beat written is zero. The AXI master side takes commands and beats whenever
+it likes and may answer, in any order, any command that it has taken and not
+yet answered. Only the class of the command (header or data, and context)
+is given back, which is all the writer reads. The line source may use any
+released context, not only the next one, so this environment is wider than
+the packer and the AXI master can produce.
+
+=============================  ===============================================================
+Assertion                      Meaning
+=============================  ===============================================================
+``fifo_write_room``            The FIFO is never written when full.
+``fifo_read_held``             The FIFO is never read when empty.
+``release_of_ended_line``      A context is released only after its line has started and its
+                               last beat has left the packer.
+``tag_top_zero``               Every command leaves with tag bits 15:13 zero.
+``data_marker_caused``         The marker leaves towards the AXI master at most once, and only
+                               after it was given.
+``data_marker_delivered``      It has left by the time the writer is idle, unless an overflow was
+                               reported.
+``queues_link``                Helper: the pointers and counts of the five queues agree, and the
+                               beat buffer's credit counts its entries and the beat being read.
+``contexts_link``              Helper: the line table, the line and header queues and the headers
+                               still owed agree with the harness's started lines and releases.
+``beats_link``                 Helper: the beats held in the FIFO are those pending at their
+                               lines plus those still owed by data bursts in the order queue.
+``marker_link``                Helper: once given, the marker is in exactly one place (dropped,
+                               in the FIFO, in the read register, in the beat buffer or gone).
+=============================  ===============================================================
+
+``beats_link`` carries the proof. An issued burst leaves the pending count of
+its line one cycle late, so the helper counts a line's pending beats less the
+burst of the previous cycle, and it needs the rest cycles after a burst to
+hold (``settle_q`` is not zero while ``issued_q`` is set). The helpers read
+these names inside the unit: ``active_q``, ``ended_q``, ``overflow_q``,
+``address_ready_q``, ``valid_beats_q``, ``pending_beats_q``,
+``expected_beats_q``, ``issued_q``, ``issued_beats_q``, ``settle_q``,
+``burst_cap_q``, ``head_loaded_q``, ``beat_index_q``, ``buffer_used_q``, the
+read register, the address pipeline's valid flags, counts and decimation, and
+the pointers, counts and entries of the five queues.
+
+AXI master
+~~~~~~~~~~
+
+``output_axi_write.sby`` runs ``ubf_axi_master`` with its read side idle and
+free commands, beats, AW and W readiness and B responses, with B only for
+bursts whose last W beat has gone, as in the bounded proof. One taken beat
+and one taken command, each chosen freely, are watched.
+
+=============================  ===============================================================
+Assertion                      Meaning
+=============================  ===============================================================
+``w_beat_caused``              No W beat leaves unless a taken beat is waiting.
+``w_beat_in_order``            The watched beat leaves on W after exactly the beats taken before
+                               it, with its data and ``last`` unchanged.
+``w_beat_kept``                It stays in the W queue until it leaves.
+``w_beats_delivered``          No taken beat is left once the master is idle.
+``response_in_order``          The watched command is answered after exactly the commands taken
+                               before it, with its own tag.
+``response_kept``              It stays owed until it is answered.
+``responses_delivered``        Once the master is idle, every command is answered or is being
+                               answered in that cycle.
+``aw_stable``, ``w_stable``    AW and W are held until accepted, as in the bounded proof.
+``data_link``                  Helper: the W queue agrees with the harness's count and holds the
+                               watched beat in its place, and the bursts between AW and B are
+                               the W credit plus the bursts whose last beat has gone.
+``commands_link``              Helper: the commands owed are in the response register, the
+                               outstanding queue and the command queue, and the watched one is
+                               in its place.
+=============================  ===============================================================
+
+How the pieces compose
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every assumption of a piece is an assertion proved of its neighbour. The
+packer's release rule is ``release_of_ended_line`` of the writer. The FIFO's
+two input rules are ``fifo_write_room`` and ``fifo_read_held``. The writer's
+packer model is ``start_of_line``, ``beat_in_line``, ``beat_data_in_place``
+and ``beat_marker_caused``. Its FIFO model is ``flags_follow_fill`` and
+``beat_in_order``, taken for every beat (the watched beat is free) with the
+zero beats that ``beat_data_in_place`` gives. Its response rule follows from
+``response_in_order`` and ``response_kept``: the k-th response carries the tag
+of the k-th command, so every response answers a command of its class that
+was taken and not yet answered. The AXI master's rule on tag bits is
+``tag_top_zero`` of the writer, and its rule on B is the one of the bounded
+proof.
+
+The writer and the packer, and the writer and the FIFO, assume things of
+each other, which is sound here because every signal that crosses a cut is a
+register on one side. The packer's outputs, the FIFO's flags and read data,
+the writer's release and command and the AXI master's response all come from
+registers, so a piece's guarantee in a cycle depends on its neighbour's
+guarantees in earlier cycles only, and the argument goes by induction over
+the cycles. The FIFO's write and read enables are combinational in the
+writer, but they depend on the FIFO only through its flags, which come
+straight from its count register.
+
+We count the marker at each cut. Let S be the marked samples given, B the
+marker halfwords in the packer's beats, D those in the beats the writer hands
+to the AXI master, and W those on AXI W. The packer gives B <= S, and B = S
+once the line has closed. The writer gives D <= B, and D = B once it is idle
+unless an overflow was reported. The AXI master sends on W exactly the beats
+it took, in order, so W <= D, and W = D once it is idle. Hence W <= D <= B <=
+S <= 1, which is ``marker_once`` and ``marker_caused`` of the bounded proof,
+and W = S whenever the whole path is idle without an overflow, which is
+``marker_delivered``. ``aw_stable`` and ``w_stable`` are proved as they stand
+in the AXI master proof. None of this depends on the cycle or on how many
+lines are in flight, so the four proofs cover every property of the bounded
+proof without its bound, including several lines in the FIFO at once.
+``output_path.sby`` is still run. Whether to retire it is left open.
+
+The pieces check more than the bounded proof in places. The packer proof
+places every sample in its beat and halfword, and the FIFO and AXI master
+proofs follow every beat and every command. Inside the writer, the order of
+beats between the FIFO and the AXI master is checked only through the one
+marked beat, which leaves once. The writer proof says nothing about burst
+addresses, the 4 KB rule, the header's contents or the count of open data
+bursts, which the unit test ``output_formal`` and the top-level tests check.
+
+Each piece was run once on a broken copy of its unit, kept outside the
+repository, in bmc mode with the helpers removed. With the W queue of the AXI
+master popped whenever W is valid, ready or not, ``w_stable`` fails at step
+5. With IQ samples advanced by one halfword instead of two in the packer,
+``beat_data_in_place`` fails at step 5. With the FIFO's read address held
+when a write comes in the same cycle, ``beat_in_order`` fails at step 5. With
+a data burst sending one beat more than its command in the writer,
+``fifo_read_held`` fails at step 11. In prove mode, each broken copy fails
+the induction on a helper.
+
+Each proof was run alone at ``nice`` 19 on the loaded machine (load average
+13 to 17 on 8 cores). The packer proof took 16 s, the FIFO proof 6.4 s, the
+writer proof 190 s and the AXI master proof 15 s, of which 2.9 s, 1.6 s, 38 s
+and 2.6 s were CPU time. The CPU time is the steadier figure, because the
+wall-clock time follows the load. Their limits of 900 s and 1,800 s leave a
+wide margin on two loaded cores, but like every limit here they do not cover
+a proof starved of CPU by jobs of higher priority.
+
+Earlier forms that did not work are worth knowing. The AXI master proof
+first counted the marker over the W queue's entries, and its induction step
+had not finished after ten minutes. Following one watched beat instead, it
+closes in seconds. A count of the commands owed per class (header or data,
+and context), summed over the outstanding queue, was tried there too. Its
+step had not finished after five minutes, and a rewritten form did not hold,
+so the writer's rule on responses is taken from the in-order property as
+above. In the writer proof, the FIFO model hands the solver one
+flag and a halfword position instead of 32 words of 128 bits, and the
+packer's assembly and the AXI master's queues are left out, which is what
+the whole-path induction below could not afford.
+
+Bounded proof of the whole path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``output_path.sby`` runs the whole path, packer to AXI W, for 24 cycles from
+reset, with the harness ``ubf_formal_output_path`` and the properties
+described in the Output path specification. The shortest trace in which one line is written in full,
 header included, and the path is idle again is 23 cycles, so the bound covers
 one short line end to end but not two lines in the FIFO at once.
 
@@ -335,8 +566,8 @@ step 21 when they were stopped at 1,200 s. Running ``flatten``, ``wreduce``,
 spread of the loaded machine, so the script was left as it was. An earlier
 abc bmc3 run reached 17 cycles in 51 s and grew about 2.5 times a cycle.
 
-An unbounded proof was tried again and not reached. abc pdr, on one core, had
-not decided the properties after 40 minutes. We also wrote the helpers that an
+An unbounded proof of the whole path in one piece was tried and not reached.
+abc pdr, on one core, had not decided the properties after 40 minutes. We also wrote the helpers that an
 induction needs. The marker is counted over every place that can hold it (the
 packer's assembly, its output beat, the live FIFO entries, the RAM's read
 register, the beat buffer and the AXI master's W queue). The beats that the
@@ -458,6 +689,26 @@ concurrent SVA forms run in Verilator.
        same two cores
      - ``marker_once``, ``marker_caused``, ``marker_delivered``, ``aw_stable``, ``w_stable``
        (``make unit UNIT=output_formal``)
+   * - Every output sample lands once in the beat and halfword of its place
+     - ``ubf_formal_output_packer`` (``output_packer.sby``, smtbmc yices)
+     - proved, k-induction 2, limit 900 s
+     - 16 s, 7 s
+     - none
+   * - The output FIFO returns every beat once, in order and unchanged
+     - ``ubf_formal_output_fifo`` (``output_fifo.sby``, smtbmc yices)
+     - proved, k-induction 2, limit 900 s
+     - 6.4 s, 3 s
+     - none
+   * - The output writer never reads an empty FIFO and passes the marker on once
+     - ``ubf_formal_output_writer`` (``output_writer.sby``, smtbmc yices)
+     - proved, k-induction 2, limit 1,800 s
+     - 190 s, 273 s
+     - none
+   * - The AXI master sends every beat on W once, in order, and answers every command in order
+     - ``ubf_formal_axi_write`` (``output_axi_write.sby``, smtbmc yices)
+     - proved, k-induction 2, limit 900 s
+     - 15 s, 7 s
+     - none
    * - The accumulators cannot overflow
      - ``channel_sum_formal`` (``channel_sum.sby``, abc pdr)
      - proved, unbounded
@@ -498,6 +749,17 @@ The whole ``make formal`` run took 8 minutes 32 s of wall-clock time on the
 two cores. Run alone one after another, the proofs take 7 minutes 32 s, of which
 the output path takes 186 s.
 
+The four proofs of the output path's pieces were added later, so their rows
+come from other runs. The times alone are sby runs at ``nice`` 19 without
+pinning (load average 13 to 17). The times in ``make formal`` come from one
+``make formal BUILD=build FORMAL_JOBS=2`` run pinned to cores 0 and 1 at
+``nice`` 19, while a layout at normal priority also ran on them (load average
+20 to 25). All four passed in it, in an earlier form whose writer harness
+excused the cycle of an overflow pulse from ``data_marker_delivered``. That
+run was stopped after 25 minutes, with the bounded output path proof at step
+23 of 24 and the delay state proof running, and five of the older proofs had
+not finished, so it gives no total.
+
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
 every 5,000, and fails if fewer than its minimum number of tag windows, valid
 taps, shadow changes, watched delay-state reads, idle passes and loads were
@@ -513,9 +775,12 @@ Not covered
 The compounding order proof says nothing about the data that reads return,
 the read buffer or the write path, which are left to the unit test, and it
 does not check that a read leaves at all. The slot coverage proof takes the
-step sequence as given and does not include the sequencer. The output path
-proof is bounded at 24 cycles from reset and covers one line end to end, not
-two lines in the FIFO at once. The sample buffer and delay state proofs run on the behavioural array
+step sequence as given and does not include the sequencer. The four
+output path proofs cover the bounded proof's properties without a bound, but
+only for the data shape and line source of that proof (one marked halfword,
+lines of one to three depths at decimation 1 on line slot 0), and inside the
+writer the order of beats is followed only through the marked beat. The
+sample buffer and delay state proofs run on the behavioural array
 of ``ubf_ram_1r1w``, not on the macro mapping used for synthesis, which the
 unit test ``ram_wrappers`` compares against an array model instead. The
 delay state proofs do not check the values the search computes, which the

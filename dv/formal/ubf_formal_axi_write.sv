@@ -3,21 +3,21 @@
 module ubf_formal_axi_write
   import ubf_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
+    input logic               clk,
+    input logic               rst_n,
     // Free writer
-    input logic                     wr_cmd_valid_i,
-    input ubf_wr_cmd_t              wr_cmd_i,
-    input logic                     wr_data_valid_i,
-    input ubf_wr_data_t             wr_data_i,
+    input logic               wr_cmd_valid_i,
+    input ubf_wr_cmd_t        wr_cmd_i,
+    input logic               wr_data_valid_i,
+    input ubf_wr_data_t       wr_data_i,
     // Free AXI subordinate
-    input logic                     aw_ready_i,
-    input logic                     w_ready_i,
-    input logic                     b_valid_i,
-    input logic [              1:0] b_resp_i,
+    input logic               aw_ready_i,
+    input logic               w_ready_i,
+    input logic               b_valid_i,
+    input logic         [1:0] b_resp_i,
     // Watched beat and command, taken when they are accepted
-    input logic                     watch_beat_i,
-    input logic                     watch_command_i
+    input logic               watch_beat_i,
+    input logic               watch_command_i
 );
 
   localparam int unsigned DataDepth = 2;
@@ -96,8 +96,7 @@ module ubf_formal_axi_write
 
   // The writer's tag layout leaves the top bits zero (output_writer.sby)
   tag_top_zero :
-  assume property (@(posedge clk)
-      !command_accepted || wr_cmd_i.tag[WR_TAG_W-1:TagKeepW] == '0);
+  assume property (@(posedge clk) !command_accepted || wr_cmd_i.tag[WR_TAG_W-1:TagKeepW] == '0);
 `endif
 
   // ---------------------------------------------------------------------------
@@ -113,7 +112,8 @@ module ubf_formal_axi_write
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bursts_done_q <= '0;
-    else bursts_done_q <= bursts_done_q + CountW'(beat_sent && axi_req.w.last) -
+    else
+      bursts_done_q <= bursts_done_q + CountW'(beat_sent && axi_req.w.last) -
         CountW'(b_valid_i && axi_req.b_ready);
   end
 
@@ -128,7 +128,7 @@ module ubf_formal_axi_write
   logic watch_beat_taken;
   logic watch_beat_leaves;
 
-  assign watch_beat_taken = beat_accepted && watch_beat_i && !watch_beat_held_q;
+  assign watch_beat_taken  = beat_accepted && watch_beat_i && !watch_beat_held_q;
   assign watch_beat_leaves = beat_sent && watch_beat_held_q && watch_beat_ahead_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,7 +145,7 @@ module ubf_formal_axi_write
         watch_beat_ahead_q <= watch_beat_ahead_q - 1'b1;
       end
       if (watch_beat_taken) begin
-        watch_beat_held_q <= 1'b1;
+        watch_beat_held_q  <= 1'b1;
         watch_beat_ahead_q <= beats_held_q - 3'(beat_sent);
       end
     end
@@ -184,7 +184,7 @@ module ubf_formal_axi_write
         watch_command_ahead_q <= watch_command_ahead_q - 1'b1;
       end
       if (watch_command_taken) begin
-        watch_command_held_q <= 1'b1;
+        watch_command_held_q  <= 1'b1;
         watch_command_ahead_q <= unanswered_q - CountW'(wr_resp_valid);
       end
     end
@@ -285,14 +285,14 @@ module ubf_formal_axi_write
     if (rst_n && started_q) begin
       // Beats: none made up, each one in its own place, all gone once idle
       w_beat_caused : assert (!beat_sent || beats_held_q != '0);
-      w_beat_in_order : assert (!watch_beat_leaves ||
+      w_beat_in_order :
+      assert (!watch_beat_leaves ||
           (axi_req.w.data == watch_beat_q.data && axi_req.w.last == watch_beat_q.last));
       w_beat_kept : assert (!watch_beat_held_q || watch_beat_ahead_q < beats_held_q);
       w_beats_delivered : assert (busy || beats_held_q == '0);
 
       // Responses: in order, each with the tag of its command, none owed once idle
-      response_in_order : assert (!watch_command_answered ||
-          wr_resp.tag == WR_TAG_W'(watch_tag_q));
+      response_in_order : assert (!watch_command_answered || wr_resp.tag == WR_TAG_W'(watch_tag_q));
       response_kept : assert (!watch_command_held_q || watch_command_ahead_q < unanswered_q);
       responses_delivered : assert (busy || unanswered_q == CountW'(wr_resp_valid));
 

@@ -69,7 +69,7 @@ module ubf_formal_output_fifo
   logic watch_taken;
   logic watch_leaves;
 
-  assign watch_taken = write_i && watch_i && !watch_held_q;
+  assign watch_taken  = write_i && watch_i && !watch_held_q;
   assign watch_leaves = read_i && watch_held_q && watch_ahead_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -87,7 +87,7 @@ module ubf_formal_output_fifo
         watch_ahead_q <= watch_ahead_q - 1'b1;
       end
       if (watch_taken) begin
-        watch_held_q <= 1'b1;
+        watch_held_q  <= 1'b1;
         watch_ahead_q <= held_q - CountW'(read_i);
       end
     end

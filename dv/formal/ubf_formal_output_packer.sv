@@ -177,8 +177,11 @@ module ubf_formal_output_packer
     if (marker_beat) expected_beat[OUT_SAMPLE_W*marker_halfword_q[2:0]+:OUT_SAMPLE_W] = Marker;
   end
 
-  assign beat_markers = (4'(beat_markers_q) + (beat_valid ? markers_in(beat_data) : 4'd0) > 4'd2)
-      ? 2'd3 : beat_markers_q + (beat_valid ? 2'(markers_in(beat_data)) : 2'd0);
+  logic [3:0] markers_in_beat;
+
+  assign markers_in_beat = beat_valid ? markers_in(beat_data) : 4'd0;
+  assign beat_markers = (4'(beat_markers_q) + markers_in_beat > 4'd2) ? 2'd3
+                                                                      : beat_markers_q + 2'(markers_in_beat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,9 +286,11 @@ module ubf_formal_output_packer
     if (rst_n && started_q) begin
       // Framing: a start the cycle after a line's first sample, on a context
       // the writer has released, and every beat inside its own line
-      start_of_line : assert (start_valid == first_sample_q &&
+      start_of_line :
+      assert (start_valid == first_sample_q &&
           (!start_valid || (start_ctx == first_ctx_q && !out_open_q && !out_busy_q[start_ctx])));
-      beat_in_line : assert (!beat_valid ||
+      beat_in_line :
+      assert (!beat_valid ||
           (out_open_q && beat_ctx == out_ctx_q && 32'(out_beats_q) < MaxLineBeats &&
            !beat_window_error));
 

@@ -195,10 +195,12 @@ module ubf_formal_output_writer
   logic [2:0] fifo_marker_halfword_q;
   logic marker_read_q;
   logic marker_leaves;
+  logic [AXI_DATA_W-1:0] fifo_model_data;
 
   assign fifo_write = u_dut.fifo_write;
   assign fifo_read = u_dut.fifo_read;
   assign marker_leaves = fifo_read && fifo_marker_q && fifo_marker_ahead_q == '0;
+  assign fifo_model_data = marker_read_q ? marker_beat(fifo_marker_halfword_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,8 +235,8 @@ module ubf_formal_output_writer
   logic [ClassW-1:0] response_class;
   logic command_taken;
 
-  assign command_taken = wr_cmd_valid && wr_cmd_ready_i;
-  assign command_class = wr_cmd.tag[ClassLow+:ClassW];
+  assign command_taken  = wr_cmd_valid && wr_cmd_ready_i;
+  assign command_class  = wr_cmd.tag[ClassLow+:ClassW];
   assign response_class = {resp_header_i, resp_ctx_i};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,8 +273,7 @@ module ubf_formal_output_writer
       u_dut.fifo_full == (32'(held_q) == FifoBeats) && u_dut.fifo_empty == (held_q == '0));
 
   fifo_data :
-  assume property (@(posedge clk)
-      u_dut.fifo_rdata == (marker_read_q ? marker_beat(fifo_marker_halfword_q) : '0));
+  assume property (@(posedge clk) u_dut.fifo_rdata == fifo_model_data);
 `endif
 
   // ---------------------------------------------------------------------------
@@ -314,12 +315,12 @@ module ubf_formal_output_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_markers_q <= '0;
+      data_markers_q  <= '0;
       overflow_seen_q <= 1'b0;
     end else begin
       if (wr_data_valid && wr_data_ready_i) begin
-        data_markers_q <= (4'(data_markers_q) + markers_in(wr_data.data) > 4'd2)
-            ? 2'd3 : data_markers_q + 2'(markers_in(wr_data.data));
+        data_markers_q <= (4'(data_markers_q) + markers_in(wr_data.data) > 4'd2) ? 2'd3 :
+            data_markers_q + 2'(markers_in(wr_data.data));
       end
       if (events.overflow) overflow_seen_q <= 1'b1;
     end
@@ -468,6 +469,7 @@ module ubf_formal_output_writer
                          u_dut.pending_beats_q[out_ctx_q] <= 16'(out_beats_q))) &&
         (!start_pending_q || (!out_busy_q[start_ctx_q] && !out_open_q)) &&
         (u_dut.issued_q == '0 || u_dut.settle_q != '0) &&
+        (!events.overflow || (u_dut.overflow_q & u_dut.active_q) != '0) &&
         (!u_dut.head_loaded_q || (line_count != '0 && located_q[line_entry[0]])) &&
         (u_dut.issued_q & (u_dut.issued_q - 1'b1)) == '0 &&
         (!u_dut.address_a_valid_q || (u_dut.address_a_count_q <= COUNT_W'(3) &&
@@ -478,7 +480,7 @@ module ubf_formal_output_writer
   // Every beat held in the FIFO is either pending at its line or owed by a
   // burst in the order queue
   always_comb begin
-    order_beats = '0;
+    order_beats  = '0;
     beats_linked = 1'b1;
     for (int entry = 0; entry < OrderDepth; entry++) begin
       if (3'(entry) < order_count) begin
@@ -508,10 +510,12 @@ module ubf_formal_output_writer
     marker_linked = 1'b1;
     for (int entry = 0; entry < BufferDepth; entry++) begin
       if (3'(entry) < buffer_count) begin
-        marker_linked = marker_linked &&
-            ((buffer_marker_q && buffer_marker_ahead_q == 3'(entry))
-                 ? buffer_entry[entry].data == marker_beat(fifo_marker_halfword_q)
-                 : markers_in(buffer_entry[entry].data) == '0);
+        if (buffer_marker_q && buffer_marker_ahead_q == 3'(entry)) begin
+          marker_linked = marker_linked &&
+              buffer_entry[entry].data == marker_beat(fifo_marker_halfword_q);
+        end else begin
+          marker_linked = marker_linked && markers_in(buffer_entry[entry].data) == '0;
+        end
       end
     end
     marker_linked = marker_linked &&
@@ -535,15 +539,16 @@ module ubf_formal_output_writer
       // What the FIFO, the packer and the AXI master assume of the writer
       fifo_write_room : assert (!(fifo_write && u_dut.fifo_full));
       fifo_read_held : assert (!(fifo_read && u_dut.fifo_empty));
-      release_of_ended_line : assert (!ctx_release ||
+      release_of_ended_line :
+      assert (!ctx_release ||
           (out_busy_q[ctx_release_index] && !(out_open_q && out_ctx_q == ctx_release_index)));
       tag_top_zero : assert (!wr_cmd_valid || wr_cmd.tag[WR_TAG_W-1:TagKeepW] == '0);
 
       // The marker leaves towards the AXI master at most once, only after it
       // was given, and by the time the writer is idle unless a beat was dropped
       data_marker_caused : assert (data_markers_q <= 2'(marker_given_q));
-      data_marker_delivered : assert (busy || overflow_seen_q || events.overflow ||
-          data_markers_q == 2'(marker_given_q));
+      data_marker_delivered :
+      assert (busy || overflow_seen_q || data_markers_q == 2'(marker_given_q));
 
       queues_link : assert (queues_linked);
       contexts_link : assert (contexts_linked);
