@@ -522,6 +522,16 @@ are set per test in its row. Every test runs on the large build except
        must land whole, and every trigger must be counted and advance the
        frame number.
      - Descriptor table against the sequencer
+   * - ``commit_held``
+     - Three stages, each of which leaves SHADOW_COMMIT pending with one
+       decimation, lets a trigger go by that is not accepted (rejected with
+       N = 0, ignored with ENABLE clear, and ignored as an overrun during the
+       previous firing), and then writes another decimation without a new
+       commit. The next accepted firing must take the live set as it stands
+       at its own acceptance. The run ends with a commit pending behind a
+       disabled trigger, so CTRL must read 0x2 and STATE.COMMIT_PENDING 1.
+       The model gives every line, the counters and LAST_FIRING.
+     - Shadow set
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the

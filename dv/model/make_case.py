@@ -12,6 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from beamformer import dc_removal, load_interp_table  # noqa: E402
 from cases import CASES, pitch_code  # noqa: E402
 from compound_cases import COMPOUND_CASES  # noqa: E402
+from control_cases import CONTROL_CASES  # noqa: E402
 from coverage_cases import COVERAGE_CASES  # noqa: E402
 from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
@@ -36,7 +37,7 @@ def check_timeline(case):
             raise ValueError(f"write at period {event[0]} is too close to a trigger")
 
 
-ALL_CASES = {**CASES, **COMPOUND_CASES, **PATTERN_CASES, **COVERAGE_CASES}
+ALL_CASES = {**CASES, **COMPOUND_CASES, **PATTERN_CASES, **COVERAGE_CASES, **CONTROL_CASES}
 
 
 def attach_physical(case, firings):
