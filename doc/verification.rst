@@ -532,6 +532,47 @@ are set per test in its row. Every test runs on the large build except
        disabled trigger, so CTRL must read 0x2 and STATE.COMMIT_PENDING 1.
        The model gives every line, the counters and LAST_FIRING.
      - Shadow set
+   * - ``trigger_rules``
+     - A trigger with ENABLE set before the timebase runs is ignored as
+       disabled and still advances the frame number. A pulse held for three
+       cycles is three triggers, one accepted and two overruns. A trigger in
+       slot 15 of the period of the last step is an overrun, and one in slot 0
+       of the next period, the cycle after, is accepted. A trigger in the
+       cycle after an acceptance in slot 15 is an overrun. A valid trigger
+       after a rejected one in the same period is an overrun. STATE.FIRING
+       is read during a firing and after it. The expected counts, LAST_FIRING,
+       STATE.FRAME and lines come from the rules of the Sequencer
+       specification, section Outcome.
+     - Trigger pipeline
+   * - ``irq_status``
+     - A masked status bit leaves ``irq_o`` low, setting its IRQ_ENABLE bit
+       raises it and clearing the bit drops it with STATUS unchanged. Writes
+       without strobes to CTRL, STATUS and a counter change nothing, a byte
+       write to CTRL outside its fields changes nothing, and a counter write
+       with one strobe clears it whatever the data. LINE_DONE raises
+       ``irq_o`` only after the header's response. STATUS clears byte by
+       byte. Of two lines with write errors, the capture registers keep the
+       first until STATUS.WRITE_ERROR is cleared, and then take the next.
+     - Register specification, status and error capture
+   * - ``apb_pclk_fast``
+     - ``apb_clock_ratio`` with ``pclk`` at 1.25 GHz (``+pclk=fast``),
+       twice ``clk``. Register and descriptor accesses and PSLVERR outside
+       the map. Three core resets under a stream of ID reads, released on
+       three phases of the stream, so that setup phases fall on every edge
+       from the first to the sixth after the release. Every read during the
+       reset must end with PSLVERR, with no wait state from the third edge
+       after the fall, those set up on the first four edges after the
+       release must end with PSLVERR and no wait state, and later ones must
+       read ID. A descriptor write held off by a train of triggers is cut by
+       ``rst_n`` and must end with PSLVERR at the latest on the fourth edge
+       after the fall, and land whole or not at all. A read in the first
+       cycle after ``presetn`` must complete normally, and a clean line
+       follows.
+     - APB bridge, Resets
+   * - ``apb_pclk_slow``
+     - ``apb_clock_ratio`` with ``pclk`` at 31 MHz (``+pclk=slow``), about
+       one nineteenth of ``clk``.
+     - APB bridge, Resets
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the

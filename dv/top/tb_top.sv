@@ -22,8 +22,27 @@ module tb_top;
   logic presetn = 1'b1;
   longint unsigned cycle = 0;
 
+  // +pclk=fast (1.25 GHz) and +pclk=slow (31 MHz) run the APB clock at other ratios
+  localparam int unsigned FastPclkHalfPs = 401;
+  localparam int unsigned SlowPclkHalfPs = 16007;
+  int unsigned pclk_half_ps = PclkHalfPs;
+
   always #(ClkHalfPs) clk = ~clk;
-  always #(PclkHalfPs) pclk = ~pclk;
+  initial begin
+    string pclk_speed;
+    if (!$value$plusargs("pclk=%s", pclk_speed)) pclk_speed = "";
+    case (pclk_speed)
+      "fast": begin
+        pclk_half_ps = FastPclkHalfPs;
+        forever #(FastPclkHalfPs) pclk = ~pclk;
+      end
+      "slow": begin
+        pclk_half_ps = SlowPclkHalfPs;
+        forever #(SlowPclkHalfPs) pclk = ~pclk;
+      end
+      default: forever #(PclkHalfPs) pclk = ~pclk;
+    endcase
+  end
   always @(posedge clk) cycle <= cycle + 1;
 
   apb_req_t apb_req;
@@ -589,6 +608,7 @@ module tb_top;
   `include "tb_top_compound_tests.svh"
   `include "tb_top_random.svh"
   `include "tb_top_coverage_tests.svh"
+  `include "tb_top_control_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -644,6 +664,9 @@ module tb_top;
         fork test_case_registers(case_dir); join
       end
       "descriptor_access_waits": fork test_descriptor_access_waits(); join
+      "trigger_rules": fork test_trigger_rules(); join
+      "irq_status": fork test_irq_status(); join
+      "apb_clock_ratio": fork test_apb_clock_ratio(); join
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
