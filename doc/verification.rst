@@ -1290,3 +1290,64 @@ The lowest line of all cases is 63.2 dB, a 120-sample line of ``random_3``
 ``window_error``, whose taps leave the ring near the end of its line, and of
 the compounding cases 64.7 dB, in ``compound_sizing`` and
 ``compound_ping_pong``. The ``sparse_rf`` line reaches 71.3 dB.
+
+Control-plane tests
+~~~~~~~~~~~~~~~~~~~
+
+The rows ``commit_held``, ``trigger_rules``, ``irq_status``,
+``apb_pclk_fast`` and ``apb_pclk_slow`` were added after the run above and
+are not part of its table. Each was run alone with ``make top`` as its row
+gives, on the large build at the lowest priority of a shared machine, and
+each passed. The times are Verilator's wall time for the simulation.
+
+===================  ======  ================  ===================================================
+Test                 Blocks  Simulation (s)    Other figures
+===================  ======  ================  ===================================================
+``commit_held``      4       30                lowest SER 66.5 dB, decimations 1, 0, 1 and 2 as
+                                               the model gives
+``trigger_rules``            10                five overruns, one disabled and one rejected
+                                               trigger, four lines
+``irq_status``               11                capture held on firing 1, then taken on firing 3
+``apb_pclk_fast``            4                 setup phases on edges 1 to 7 after the release,
+                                               the cut write ended 4 edges after the fall
+``apb_pclk_slow``            10                the same edges, the cut write ended 4 edges after
+                                               the fall
+===================  ======  ================  ===================================================
+
+To show that they can fail, ``commit_held`` was run against the case as a
+copy of the model writes it when it takes a pending commit at every trigger
+while ENABLE is set. It stopped at the header of firing 2, which held 0x1E0
+valid beats against the 0x78 of that copy. The directed tests were run on a
+copy of the testbench that puts a fault at a port of the design: every
+trigger pulse stretched by one cycle failed ``trigger_rules`` at the first
+count (TRIGGER_DISABLED_COUNT read 2 against 1), PREADY and PSLVERR delayed
+by one ``pclk`` cycle failed both ``apb_pclk`` rows at their first read-back,
+and an ``irq_o`` that stays high once set failed ``irq_status`` when
+IRQ_ENABLE was cleared. An ``irq_o`` delayed by eight ``clk`` cycles still
+passed ``irq_status``. An APB write lands in the core at least three
+``pclk`` edges before its PREADY, and the test looks at ``irq_o`` two
+``clk`` cycles after the write completes, so it does not check the
+one-cycle delay of the Register specification, section Status bits. The
+design itself was not broken for these runs.
+
+These rules of the control plane still have no top-level test. Where a unit
+test covers one, it is named in parentheses.
+
+* A live register or a SHADOW_COMMIT written in the acceptance cycle
+  (Register specification, section Shadow set), because the cycle of an APB
+  write in the core is not controlled from the port (``regs``).
+* A status bit set in the cycle of its clear, and a counter event in the
+  cycle of its clear (Register specification, sections Register file and
+  Counters), for the same reason (``regs``).
+* Counter saturation at 0xFFFF_FFFF, which takes too many cycles (not
+  covered by any test).
+* The exact cycle order of a descriptor word write against a trigger
+  (Sequencer specification, section Descriptor table) (``sequencer``).
+  ``descriptor_access_waits`` checks only that accesses wait.
+* ``frame_gap`` after 65,536 frame advances (Sequencer specification,
+  section Frame number), which takes 65,536 triggers (``sequencer``).
+* SHADOW_COMMIT pending through a trigger skipped with CONTEXT_FULL. The
+  model gives it, but no case combines a held context with a pending commit.
+* A SATURATION_COUNT write without strobes (Register specification, section
+  Counters) (``regs``).
+* The bridge with metastability, which the RTL simulation does not model.
