@@ -86,9 +86,8 @@ endtask
 localparam int unsigned RuleSteps = 32;
 
 // Header of a clean directed line on slot index, in the given frame
-function automatic void check_framed_header(input int unsigned index,
-                                            input int unsigned sample_count,
-                                            input logic [15:0] frame);
+function automatic void check_framed_header(
+    input int unsigned index, input int unsigned sample_count, input logic [15:0] frame);
   block_t block;
   int unsigned full_beats;
   full_beats = directed_beats(sample_count);
@@ -184,8 +183,13 @@ task automatic test_trigger_rules();
   wait_cycles(200 * CYCLES_PER_PERIOD);
   foreach (accepted[i]) begin
     if (u_memory.bursts_done_at(block_address(accepted[i])) != 1)
-      fail($sformatf("line slot %0d has %0d headers", accepted[i],
-                     u_memory.bursts_done_at(block_address(accepted[i]))));
+      fail($sformatf(
+           "line slot %0d has %0d headers",
+           accepted[i],
+           u_memory.bursts_done_at(
+               block_address(accepted[i])
+           )
+           ));
   end
   expect_no_writes_at(block_address(2), block_address(3));
   expect_no_writes_at(block_address(6), block_address(8));
@@ -295,8 +299,7 @@ task automatic test_irq_status();
   expect_irq(1'b1, 4 * CYCLES_PER_PERIOD);
   fire(2, period);
   wait_header(block_address(2), 1, IrqSteps);
-  check_directed_header(2, 2, IrqSteps, directed_beats(IrqSteps), 6'h1 << HF_WRITE_ERROR,
-                        AllFlags);
+  check_directed_header(2, 2, IrqSteps, directed_beats(IrqSteps), 6'h1 << HF_WRITE_ERROR, AllFlags);
   wait_cycles(4 * CYCLES_PER_PERIOD);
   expect_capture(first_burst, 1);
 
@@ -311,8 +314,8 @@ task automatic test_irq_status();
   expect_capture(later_burst, 3);
   u_apb.write(REG_STATUS, STATUS_ALL);
   expect_irq_now(1'b0, "after STATUS was cleared");
-  $display("irq_status: capture held at %h (firing 1), then taken at %h (firing 3)",
-           first_burst, later_burst);
+  $display("irq_status: capture held at %h (firing 1), then taken at %h (firing 3)", first_burst,
+           later_burst);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -325,7 +328,7 @@ localparam int unsigned BridgeSeesReset = 2;
 localparam int unsigned BridgeLastResetEdge = 4;
 
 int unsigned ratio_errors_after_rise[int];
-int unsigned ratio_reads_after_rise[int];
+int unsigned ratio_reads_after_rise [int];
 
 // Drop rst_n on a falling pclk edge, so no rising edge coincides with it
 task automatic drop_core_reset_between_edges();
@@ -366,20 +369,33 @@ task automatic reads_through_core_reset(input int unsigned phase);
         monitored_transfer(1'b0, REG_ID, '0, data, slverr, after_rise, after_fall, waits);
         if (!released || after_rise <= 0) begin
           if (!slverr)
-            fail($sformatf("ID read during rst_n, setup %0d edges after the fall, got no PSLVERR",
-                           after_fall));
+            fail($sformatf(
+                 "ID read during rst_n, setup %0d edges after the fall, got no PSLVERR", after_fall
+                 ));
           if (after_fall > BridgeSeesReset && waits != 0)
-            fail($sformatf("PSLVERR during rst_n took %0d wait states, setup %0d edges after the fall", waits, after_fall));
+            fail($sformatf(
+                 "PSLVERR during rst_n took %0d wait states, setup %0d edges after the fall",
+                 waits,
+                 after_fall
+                 ));
         end else if (after_rise <= BridgeLastResetEdge) begin
           ratio_errors_after_rise[after_rise]++;
           if (!slverr || waits != 0)
-            fail($sformatf("ID read with setup %0d edges after rst_n rose: PSLVERR %0b after %0d wait states, expected PSLVERR with none", after_rise, slverr,
-                           waits));
+            fail($sformatf(
+                 "ID read set up %0d edges after rst_n rose: PSLVERR %0b, %0d wait states",
+                 after_rise,
+                 slverr,
+                 waits
+                 ));
         end else begin
           ratio_reads_after_rise[after_rise]++;
           if (slverr || data !== ID_VALUE)
-            fail($sformatf("ID read with setup %0d edges after rst_n rose: PSLVERR %0b, data %h",
-                           after_rise, slverr, data));
+            fail($sformatf(
+                 "ID read with setup %0d edges after rst_n rose: PSLVERR %0b, data %h",
+                 after_rise,
+                 slverr,
+                 data
+                 ));
           normal_reads++;
         end
       end
@@ -432,16 +448,23 @@ task automatic write_cut_by_core_reset(input int unsigned index, input int unsig
   // PREADY is registered, so it can follow the edge at which the bridge sees the reset
   // one edge later, and the manager samples it at the edge after that
   if (int'(apb_done_edge) - int'(edges_at_reset_fall) > BridgeSeesReset + 2)
-    fail($sformatf("descriptor write cut by rst_n ended %0d edges after the fall",
-                   int'(apb_done_edge) - int'(edges_at_reset_fall)));
+    fail($sformatf(
+         "descriptor write cut by rst_n ended %0d edges after the fall",
+         int'(apb_done_edge) - int'(edges_at_reset_fall)
+         ));
   wait_cycles(40);
   @(negedge pclk);
   rst_n = 1'b1;
   wait_bridge_ready();
   u_apb.read(addr, new_word);
   if (new_word !== old_word && new_word !== ~old_word)
-    fail($sformatf("descriptor word %h reads %h after a cut write of %h over %h", addr, new_word,
-                   ~old_word, old_word));
+    fail($sformatf(
+         "descriptor word %h reads %h after a cut write of %h over %h",
+         addr,
+         new_word,
+         ~old_word,
+         old_word
+         ));
   $display("write cut by rst_n: PSLVERR %0d edges after the fall, word %s",
            int'(apb_done_edge) - int'(edges_at_reset_fall), new_word === old_word ? "old" : "new");
 endtask
@@ -466,11 +489,17 @@ task automatic test_apb_clock_ratio();
   // Core resets with the release on each edge phase of the access stream
   for (int phase = 0; phase < 3; phase++) reads_through_core_reset(phase);
   foreach (ratio_errors_after_rise[edge_index])
-    $display("apb_clock_ratio: setup %0d edges after the rise of rst_n: %0d PSLVERR",
-             edge_index, ratio_errors_after_rise[edge_index]);
+    $display(
+        "apb_clock_ratio: setup %0d edges after the rise of rst_n: %0d PSLVERR",
+        edge_index,
+        ratio_errors_after_rise[edge_index]
+    );
   foreach (ratio_reads_after_rise[edge_index])
-    $display("apb_clock_ratio: setup %0d edges after the rise of rst_n: %0d reads of ID",
-             edge_index, ratio_reads_after_rise[edge_index]);
+    $display(
+        "apb_clock_ratio: setup %0d edges after the rise of rst_n: %0d reads of ID",
+        edge_index,
+        ratio_reads_after_rise[edge_index]
+    );
   for (int edge_index = 1; edge_index <= BridgeLastResetEdge + 1; edge_index++)
     if (!ratio_errors_after_rise.exists(edge_index) && !ratio_reads_after_rise.exists(edge_index))
       fail($sformatf("no access had its setup %0d edges after the rise of rst_n", edge_index));
@@ -489,8 +518,8 @@ task automatic test_apb_clock_ratio();
   presetn = 1'b1;
   u_apb.transfer(1'b0, REG_NCO_STEP, '0, data, slverr, aborted);
   if (slverr || aborted || data !== 32'h5A5A_0FF0)
-    fail($sformatf("first read after presetn: PSLVERR %0b, aborted %0b, data %h", slverr, aborted,
-                   data));
+    fail($sformatf(
+         "first read after presetn: PSLVERR %0b, aborted %0b, data %h", slverr, aborted, data));
 
   // The core side runs a clean line at this ratio
   start_samples();
