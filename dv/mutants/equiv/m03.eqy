@@ -15,3 +15,8 @@ depth 5
 [strategy pdr]
 use sby
 engine abc pdr
+
+# The bits of a net are proved together, so the proof runs as a few hundred partitions
+# instead of one for every bit
+[collect *]
+join *
