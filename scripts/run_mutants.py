@@ -7,6 +7,7 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
@@ -14,6 +15,24 @@ WORK = Path(os.environ.get("BUILD", "build")) / "mutants"
 # Wall-clock limit of one build and run. It holds with room to spare for the longest unit
 # test build at low priority on two loaded cores.
 TIMEOUT = 3600
+
+
+class Cores:
+    """The pool's cores, of which a proof holds as many as eqy runs jobs."""
+
+    def __init__(self, count):
+        self.free = count
+        self.changed = threading.Condition()
+
+    def take(self, count):
+        with self.changed:
+            self.changed.wait_for(lambda: self.free >= count)
+            self.free -= count
+
+    def give(self, count):
+        with self.changed:
+            self.free += count
+            self.changed.notify_all()
 
 
 def read_table():
@@ -38,14 +57,17 @@ def copy_tree(target):
             shutil.copy(item, target / item)
 
 
-def run_test(tree, test):
+def run_test(tree, test, cores):
     """Returns built, timed_out, passed for one unit test in a copied tree."""
+    cores.take(1)
     try:
         result = subprocess.run(["make", "--no-print-directory", "-C", str(tree), "unit", f"UNIT={test}",
                                  "BUILD=build", "SIM_JOBS=1", "COVERAGE=0"], capture_output=True,
                                 text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return (tree / "build/unit" / test / "Vtb").exists(), True, False
+    finally:
+        cores.give(1)
     (tree / "run_mutant.log").write_text(result.stdout + result.stderr)
     built = (tree / "build/unit" / test / "Vtb").exists()
     return built, False, result.returncode == 0
@@ -61,33 +83,37 @@ def locate(row):
     return matches[0] if len(matches) == 1 else None
 
 
-def baseline(test):
+def baseline(test, cores):
     tree = WORK / f"clean_{test}"
     copy_tree(tree)
-    built, timed_out, passed = run_test(tree, test)
+    built, timed_out, passed = run_test(tree, test, cores)
     return test, built and not timed_out and passed
 
 
-def prove(tree, proof):
+def prove(tree, proof, jobs):
     """Runs an eqy proof that compares rtl/ with mutant/rtl/ in a copied tree."""
     (tree / "build").mkdir(exist_ok=True)
     try:
-        result = subprocess.run(["eqy", "-f", proof, "-d", "build/equiv"], cwd=tree, capture_output=True,
-                                text=True, timeout=TIMEOUT)
+        result = subprocess.run(["eqy", "-j", str(jobs), "-f", proof, "-d", "build/equiv"], cwd=tree,
+                                capture_output=True, text=True, timeout=TIMEOUT)
     except (subprocess.TimeoutExpired, OSError):
         return "not proved"
     (tree / "run_mutant.log").write_text(result.stdout + result.stderr)
     return "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
 
 
-def mutant(row):
+def proof_of(row):
+    return row["status"].split(":", 1)[1].strip() if row["status"].startswith("equivalent:") else None
+
+
+def mutant(row, cores, proof_jobs=1):
     number = locate(row)
     if number is None:
         return row, "line gone"
     tree = WORK / row["id"]
     copy_tree(tree)
     # A row proved equivalent keeps rtl/ intact and gets the changed file under mutant/
-    proof = row["status"].split(":", 1)[1].strip() if row["status"].startswith("equivalent:") else None
+    proof = proof_of(row)
     target = tree / ("mutant/" + row["file"] if proof else row["file"])
     target.parent.mkdir(parents=True, exist_ok=True)
     lines = Path(row["file"]).read_text().split("\n")
@@ -96,8 +122,8 @@ def mutant(row):
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
     if proof:
-        return row, prove(tree, proof)
-    built, timed_out, passed = run_test(tree, row["test"])
+        return row, prove(tree, proof, proof_jobs)
+    built, timed_out, passed = run_test(tree, row["test"], cores)
     if not built:
         return row, "does not build"
     if timed_out:
@@ -116,20 +142,32 @@ def main():
     jobs = max(1, int(os.environ.get("MUTANT_JOBS", len(os.sched_getaffinity(0)))))
     WORK.mkdir(parents=True, exist_ok=True)
 
+    # The proofs need no unit test, so they start at once and share the cores evenly. Each
+    # proof holds one core per eqy job from its submission to its end, so the pool never runs
+    # more jobs than it has cores, and on two cores a proof gets one.
+    proofs = [row for row in rows if proof_of(row)]
+    proof_jobs = max(1, jobs // max(1, len(proofs)))
+    cores = Cores(jobs)
+
     # Each test's clean build goes first and fills the object cache, and its mutants start
     # as soon as it has passed, so a mutant compiles only what its one-line change touches.
     # The tests with the most rows go first.
     os.environ.setdefault("CCACHE_DIR", str((WORK / "ccache").resolve()))
     failures = 0
-    share = collections.Counter(row["test"] for row in rows)
+    share = collections.Counter(row["test"] for row in rows if not proof_of(row))
     tests = sorted(share, key=lambda test: (-share[test], test))
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        baselines = [pool.submit(baseline, test) for test in tests]
         verdicts = []
+        for row in proofs:
+            cores.take(proof_jobs)
+            verdicts.append(pool.submit(mutant, row, cores, proof_jobs))
+            verdicts[-1].add_done_callback(lambda _: cores.give(proof_jobs))
+        baselines = [pool.submit(baseline, test, cores) for test in tests]
         for future in concurrent.futures.as_completed(baselines):
             test, passed = future.result()
             if passed:
-                verdicts += [pool.submit(mutant, row) for row in rows if row["test"] == test]
+                verdicts += [pool.submit(mutant, row, cores) for row in rows
+                             if row["test"] == test and not proof_of(row)]
             else:
                 print(f"ERROR  unit test {test} fails without a mutant, so its mutants cannot be judged")
                 failures += 1
