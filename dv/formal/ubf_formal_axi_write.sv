@@ -1,5 +1,6 @@
 // Formal harness: the AXI master's write side passes every beat to W once, in
-// order and unchanged, and answers every command once, in order, with its tag.
+// order and unchanged, never ahead of its burst's AW, and answers every command
+// once, in order, with its tag.
 module ubf_formal_axi_write
   import ubf_pkg::*;
 (
@@ -100,21 +101,31 @@ module ubf_formal_axi_write
 `endif
 
   // ---------------------------------------------------------------------------
-  // AXI subordinate: B only for bursts whose last W beat has gone
+  // AXI subordinate: B only for bursts whose AW and last W beat have both gone
   // ---------------------------------------------------------------------------
 
+  logic [CountW-1:0] addresses_taken_q;
   logic [CountW-1:0] bursts_done_q;
+  logic address_taken;
+  logic response_taken;
+
+  assign address_taken  = axi_req.aw_valid && aw_ready_i;
+  assign response_taken = b_valid_i && axi_req.b_ready;
 
 `ifdef FORMAL
-  response_after_data :
-  assume property (@(posedge clk) bursts_done_q != '0 || !b_valid_i);
+  response_after_burst :
+  assume property (@(posedge clk) !b_valid_i || (addresses_taken_q != '0 && bursts_done_q != '0));
 `endif
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bursts_done_q <= '0;
-    else
+    if (!rst_n) begin
+      addresses_taken_q <= '0;
+      bursts_done_q <= '0;
+    end else begin
+      addresses_taken_q <= addresses_taken_q + CountW'(address_taken) - CountW'(response_taken);
       bursts_done_q <= bursts_done_q + CountW'(beat_sent && axi_req.w.last) -
-        CountW'(b_valid_i && axi_req.b_ready);
+          CountW'(response_taken);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -223,6 +234,7 @@ module ubf_formal_axi_write
   // ---------------------------------------------------------------------------
 
   logic data_linked;
+  logic bursts_linked;
   logic commands_linked;
   logic [0:0] data_place;
   logic [3:0] outstanding_place;
@@ -246,14 +258,25 @@ module ubf_formal_axi_write
   assign outstanding_entry = u_dut.u_outstanding_queue.storage_q[outstanding_place];
   assign command_entry = u_dut.u_command_queue.storage_q[command_place];
 
-  // W queue against the harness's count and watched beat, and the bursts
-  // between AW and B against the W credit
+  // W queue against the harness's count and watched beat
   assign data_linked = 3'(u_dut.u_data_queue.count_q) == beats_held_q &&
       beats_held_q <= 3'(DataDepth) &&
       u_dut.u_data_queue.write_pointer_q == u_dut.u_data_queue.read_pointer_q + 1'(beats_held_q) &&
-      32'(u_dut.w_credit_q) <= Outstanding && 32'(bursts_done_q) <= Outstanding &&
-      outstanding_count == CountW'(u_dut.w_credit_q) + bursts_done_q &&
       (!watch_beat_held_q || (watch_beat_ahead_q < beats_held_q && data_entry == watch_beat_q));
+
+  // Bursts between AW and B are the W credit plus the bursts whose last beat
+  // has gone. Once a whole burst has gone ahead of its AW, W is one burst ahead
+  // of AW instead, and that AW stays valid because nothing can fill the
+  // outstanding queue or empty the command queue before its handshake.
+  always_comb begin
+    logic ahead_held;
+    ahead_held = u_dut.w_credit_q == '0 && bursts_done_q == addresses_taken_q + 1'b1 &&
+        command_count != '0 && outstanding_count < CountW'(Outstanding);
+    bursts_linked = outstanding_count == addresses_taken_q &&
+        32'(addresses_taken_q) <= Outstanding && 32'(bursts_done_q) <= Outstanding &&
+        32'(u_dut.w_credit_q) <= Outstanding &&
+        (u_dut.w_ahead_q ? ahead_held : addresses_taken_q == CountW'(u_dut.w_credit_q) + bursts_done_q);
+  end
 
   // Unanswered commands sit in the response register, the outstanding queue
   // and the command queue, oldest first
@@ -300,7 +323,13 @@ module ubf_formal_axi_write
       aw_stable : assert (!aw_waiting_q || (axi_req.aw_valid && axi_req.aw == aw_previous_q));
       w_stable : assert (!w_waiting_q || (axi_req.w_valid && axi_req.w == w_previous_q));
 
+      // W beats only for a burst whose AW has been accepted or is on the bus
+      w_after_address :
+      assert (!beat_sent || bursts_done_q < addresses_taken_q ||
+          (bursts_done_q == addresses_taken_q && axi_req.aw_valid));
+
       data_link : assert (data_linked);
+      bursts_link : assert (bursts_linked);
       commands_link : assert (commands_linked);
     end
   end
