@@ -174,13 +174,18 @@ module ubf_formal_output_path
   end
 
   // ---------------------------------------------------------------------------
-  // AXI subordinate: B only for bursts whose last W beat has gone
+  // AXI subordinate: B only for bursts whose AW and last W beat have both gone
   // ---------------------------------------------------------------------------
 
+  logic [5:0] addresses_taken_q;
   logic [5:0] bursts_done_q;
+  logic address_taken;
   logic w_last_done;
+  logic response_taken;
 
+  assign address_taken = axi_req.aw_valid && aw_ready_i;
   assign w_last_done = axi_req.w_valid && w_ready_i && axi_req.w.last;
+  assign response_taken = b_valid_i && axi_req.b_ready;
 
   always_comb begin
     axi_resp = '0;
@@ -190,12 +195,17 @@ module ubf_formal_output_path
     axi_resp.b.resp = b_resp_i;
   end
 
-  response_after_data :
-  assume property (@(posedge clk) bursts_done_q != '0 || !b_valid_i);
+  response_after_burst :
+  assume property (@(posedge clk) !b_valid_i || (addresses_taken_q != '0 && bursts_done_q != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bursts_done_q <= '0;
-    else bursts_done_q <= bursts_done_q + 6'(w_last_done) - 6'(b_valid_i && axi_req.b_ready);
+    if (!rst_n) begin
+      addresses_taken_q <= '0;
+      bursts_done_q <= '0;
+    end else begin
+      addresses_taken_q <= addresses_taken_q + 6'(address_taken) - 6'(response_taken);
+      bursts_done_q <= bursts_done_q + 6'(w_last_done) - 6'(response_taken);
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -61,14 +61,6 @@ module tb_output_formal;
     // Reset ends with the first edge, as the harness assumes
     always @(posedge clk) rst_n <= 1'b1;
 
-    // W can lead its AW, so B also waits for the AW handshake
-    int addresses_open = 0;
-
-    always @(posedge clk) begin
-      addresses_open <= addresses_open + int'(u_harness.axi_req.aw_valid && aw_ready) -
-          int'(b_valid && u_harness.axi_req.b_ready);
-    end
-
     // Inputs change on the falling edge and respect the harness assumptions
     initial begin
       int unsigned ready_percent;
@@ -86,7 +78,8 @@ module tb_output_formal;
         stride = next();
         aw_ready = (next() % 100) < ready_percent;
         w_ready = (next() % 100) < ready_percent;
-        b_valid = u_harness.bursts_done_q != '0 && addresses_open != 0 && (next() % 4) == 0;
+        b_valid = u_harness.addresses_taken_q != '0 && u_harness.bursts_done_q != '0 &&
+            (next() % 4) == 0;
         b_resp = ((next() % 10) == 0) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         data = '0;
         if (!marker_given && cycle >= marker_cycle && u_harness.line_open_q && valid) begin
