@@ -968,8 +968,9 @@ Proof                       Property
                             unchanged.
 ``output_writer.sby``       The writer never reads an empty FIFO and passes the marked
                             beat on once.
-``output_axi_write.sby``    The AXI master sends every beat on W once and in order, and
-                            answers every command in order with its tag.
+``output_axi_write.sby``    The AXI master sends every beat on W once and in order, never
+                            ahead of its burst's AW, and answers every command in order
+                            with its tag.
 ``compound_order.sby``      No compounding read passes a write of an earlier line to its
                             slot.
 ``delay_state.sby``         The delay state read for a slot is its write-back of one

@@ -432,9 +432,11 @@ AXI master
 ~~~~~~~~~~
 
 ``output_axi_write.sby`` runs ``ubf_axi_master`` with its read side idle and
-free commands, beats, AW and W readiness and B responses, with B only for
-bursts whose last W beat has gone, as in the bounded proof. One taken beat
-and one taken command, each chosen freely, are watched.
+free commands, beats, AW and W readiness and B responses. The W beats of a
+burst may leave before its AW handshake, so the subordinate model raises B
+only for a burst whose AW has been accepted and whose last W beat has gone,
+as in the bounded proof. One taken beat and one taken command, each chosen
+freely, are watched.
 
 =============================  ===============================================================
 Assertion                      Meaning
@@ -450,9 +452,16 @@ Assertion                      Meaning
 ``responses_delivered``        Once the master is idle, every command is answered or is being
                                answered in that cycle.
 ``aw_stable``, ``w_stable``    AW and W are held until accepted, as in the bounded proof.
+``w_after_address``            A W beat leaves only for a burst whose AW has been accepted or
+                               is valid in that cycle, so no beat of the next burst leaves
+                               before its AWVALID.
 ``data_link``                  Helper: the W queue agrees with the harness's count and holds the
-                               watched beat in its place, and the bursts between AW and B are
-                               the W credit plus the bursts whose last beat has gone.
+                               watched beat in its place.
+``bursts_link``                Helper: the outstanding queue holds the accepted AWs not yet
+                               answered, which are the W credit plus the bursts whose last beat
+                               has gone. While ``w_ahead_q`` is set, the credit is zero, W has
+                               finished one burst more than AW has accepted, and that burst's
+                               AW is valid.
 ``commands_link``              Helper: the commands owed are in the response register, the
                                outstanding queue and the command queue, and the watched one is
                                in its place.
@@ -471,8 +480,9 @@ zero beats that ``beat_data_in_place`` gives. Its response rule follows from
 ``response_in_order`` and ``response_kept``: the k-th response carries the tag
 of the k-th command, so every response answers a command of its class that
 was taken and not yet answered. The AXI master's rule on tag bits is
-``tag_top_zero`` of the writer, and its rule on B is the one of the bounded
-proof.
+``tag_top_zero`` of the writer. Its rule on B is the one of the bounded
+proof, a response only for a burst whose AW has been accepted and whose last
+W beat has gone, which AXI requires of every subordinate.
 
 The writer and the packer, and the writer and the FIFO, assume things of
 each other, which is sound here because every signal that crosses a cut is a
@@ -500,29 +510,38 @@ proof without its bound, including several lines in the FIFO at once.
 
 The pieces check more than the bounded proof in places. The packer proof
 places every sample in its beat and halfword, and the FIFO and AXI master
-proofs follow every beat and every command. Inside the writer, the order of
-beats between the FIFO and the AXI master is checked only through the one
-marked beat, which leaves once. The writer proof says nothing about burst
+proofs follow every beat and every command. The AXI master proof also checks
+that W never runs ahead of the burst on AW (``w_after_address``), which the
+bounded proof does not state. Inside the writer, the order of beats between
+the FIFO and the AXI master is checked only through the one marked beat,
+which leaves once. The writer proof says nothing about burst
 addresses, the 4 KB rule, the header's contents or the count of open data
 bursts, which the unit test ``output_formal`` and the top-level tests check.
 
-Each piece was run once on a broken copy of its unit, kept outside the
+Each piece was run on a broken copy of its unit, kept outside the
 repository, in bmc mode with the helpers removed. With the W queue of the AXI
 master popped whenever W is valid, ready or not, ``w_stable`` fails at step
-5. With IQ samples advanced by one halfword instead of two in the packer,
-``beat_data_in_place`` fails at step 5. With the FIFO's read address held
+4. With the AXI master's WVALID no longer held low by ``w_ahead_q``, so that
+the next burst's first beat can follow a whole burst sent ahead of its AW,
+``w_after_address`` fails at step 4. With IQ samples advanced by one halfword
+instead of two in the packer, ``beat_data_in_place`` fails at step 5. With the FIFO's read address held
 when a write comes in the same cycle, ``beat_in_order`` fails at step 5. With
 a data burst sending one beat more than its command in the writer,
 ``fifo_read_held`` fails at step 11. In prove mode, each broken copy fails
-the induction on a helper.
+the induction on a helper, except the AXI master without ``w_ahead_q`` on
+WVALID, whose induction fails on ``w_after_address`` itself.
 
 Each proof was run alone at ``nice`` 19 on the loaded machine (load average
 13 to 17 on 8 cores). The packer proof took 16 s, the FIFO proof 6.4 s, the
 writer proof 190 s and the AXI master proof 15 s, of which 2.9 s, 1.6 s, 38 s
-and 2.6 s were CPU time. The CPU time is the steadier figure, because the
-wall-clock time follows the load. Their limits of 900 s and 1,800 s leave a
-wide margin on two loaded cores, but like every limit here they do not cover
-a proof starved of CPU by jobs of higher priority.
+and 2.6 s were CPU time. Once W could lead AW, the AXI master proof and the
+writer proof were run again in the same way (load average 9 to 17). The AXI
+master proof with its present harness took 7.6 s (2.6 s of CPU time), and the
+writer proof, whose harness did not change, took 89 s (27 s). The CPU time is
+the steadier figure, because the wall-clock time follows the load. Their
+limits of 900 s and 1,800 s leave a wide margin on two loaded cores, but like
+every limit here they do not cover a proof starved of CPU by jobs of higher
+priority.
 
 Earlier forms that did not work are worth knowing. The AXI master proof
 first counted the marker over the W queue's entries, and its induction step
@@ -553,6 +572,10 @@ CI jobs shared two cores, the proof reached step 23 at its earlier limit of
 1,200 s and failed. Its limit is now 3,600 s. Alone on two cores the proof
 takes 186 s (173 s of CPU time), and the table below gives its times, including
 one beside two busy jobs (``yes``) of the same priority on the same two cores.
+These figures were measured while B waited only for the last W beat. With the
+present rule, which waits for the AW handshake as well, the proof was run once
+alone at ``nice`` 19 without pinning (load average 9 to 17) and passed in
+326 s, of which 122 s were CPU time and 110 s went into step 23.
 
 The limit does not cover a proof starved of CPU. Beside two busy jobs of
 higher priority (``nice`` 0 against 10) the proof got about 5 % of a core and
@@ -692,8 +715,9 @@ concurrent SVA forms run in Verilator.
    * - No output word lost or duplicated under backpressure
      - ``ubf_formal_output_path`` (``output_path.sby``, smtbmc bitwuzla)
      - bounded, 24 cycles, limit 3,600 s
-     - 186 s, 331 s, and 544 s beside two busy jobs of the same priority on the
-       same two cores
+     - 326 s with the present harness, unpinned. With the earlier B rule 186 s,
+       331 s, and 544 s beside two busy jobs of the same priority on the same
+       two cores
      - ``marker_once``, ``marker_caused``, ``marker_delivered``, ``aw_stable``, ``w_stable``
        (``make unit UNIT=output_formal``)
    * - Every output sample lands once in the beat and halfword of its place
@@ -711,10 +735,11 @@ concurrent SVA forms run in Verilator.
      - proved, k-induction 2, limit 1,800 s
      - 190 s, 273 s
      - none
-   * - The AXI master sends every beat on W once, in order, and answers every command in order
+   * - The AXI master sends every beat on W once, in order and never ahead of its AW, and answers
+       every command in order
      - ``ubf_formal_axi_write`` (``output_axi_write.sby``, smtbmc yices)
      - proved, k-induction 2, limit 900 s
-     - 15 s, 7 s
+     - 7.6 s, not run in ``make formal`` with the present harness
      - none
    * - The accumulators cannot overflow
      - ``channel_sum_formal`` (``channel_sum.sby``, abc pdr)
@@ -763,10 +788,13 @@ pinning (load average 13 to 17). The times in ``make formal`` come from one
 ``make formal BUILD=build FORMAL_JOBS=2`` run pinned to cores 0 and 1 at
 ``nice`` 19, while a layout at normal priority also ran on them (load average
 20 to 25). All four passed in it, in an earlier form whose writer harness
-excused the cycle of an overflow pulse from ``data_marker_delivered``. That
-run was stopped after 25 minutes, with the bounded output path proof at step
-23 of 24 and the delay state proof running, and five of the older proofs had
-not finished, so it gives no total.
+excused the cycle of an overflow pulse from ``data_marker_delivered`` and
+whose AXI master harness predates W leading AW. That run was stopped after
+25 minutes, with the bounded output path proof at step 23 of 24 and the delay
+state proof running, and five of the older proofs had not finished, so it
+gives no total. The AXI master row and the first figure of the bounded
+proof's row come from sby runs of the present harnesses at ``nice`` 19
+without pinning (load average 9 to 17).
 
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
 every 5,000, and fails if fewer than its minimum number of tag windows, valid

@@ -768,7 +768,8 @@ and towards AXI, the FIFO (no write when full, no read when empty), the line
 table and the 4 KB rule. They are on in every simulation.
 
 The SymbiYosys proof ``dv/formal/output_path.sby`` runs on the proof build
-with arbitrary AW and W ready, arbitrary B timing and error responses, free
+with arbitrary AW and W ready, B at any time after a burst's AW handshake
+and last W beat, error responses, free
 block base addresses, and lines of one to three depths in either mode at
 decimation 1 with line slot 0. One sample, chosen by the solver, carries a
 marker value, and every other sample is zero. No header field can hold the
