@@ -57,6 +57,9 @@ module ubf_compound
   localparam int unsigned OutputDepth = 4;
   localparam int unsigned OutputCountW = $clog2(OutputDepth + 1);
   localparam int unsigned Halfwords = AXI_DATA_W / OUT_SAMPLE_W;
+  localparam int unsigned HalfwordIndexW = $clog2(Halfwords);
+  localparam int unsigned HalfwordsPerDepthRf = Cfg.beams;
+  localparam int unsigned HalfwordsPerDepthIq = 2 * Cfg.beams;
   localparam int unsigned FlagsW = 6;
   localparam int unsigned FlagsLow = 64;
   localparam int unsigned FlagReadError = 2;
@@ -84,6 +87,7 @@ module ubf_compound
   logic [CONTEXTS-1:0][CONTEXTS-1:0] hazard_q;
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] address_q;
   logic [CONTEXTS-1:0][BeatCountW-1:0] beats_q;
+  logic [CONTEXTS-1:0][BeatCountW-1:0] beats_left_q;
   logic [CONTEXTS-1:0] context_opens;
   logic [CONTEXTS-1:0] context_releases;
   logic [CONTEXTS-1:0] context_ends;
@@ -146,6 +150,10 @@ module ubf_compound
   logic stage_last_q;
   logic [CONTEXT_INDEX_W-1:0] stage_ctx_q;
   logic [AXI_DATA_W-1:0] stage_data_q;
+  logic [Halfwords-1:0] stage_padding_q;
+  logic beat_line_last;
+  logic [HalfwordIndexW-1:0] line_last_fill;
+  logic [Halfwords-1:0] line_padding;
   logic [AXI_DATA_W-1:0] sum_beat;
   logic [Halfwords-1:0] halfword_saturated;
   logic [AXI_DATA_W-1:0] header_beat;
@@ -376,11 +384,54 @@ module ubf_compound
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (launch) stage_data_q <= wr_data_i.data;
+  // Last data beat of each line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_left_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (context_opens[ctx]) begin
+          beats_left_q[ctx] <= line_open_i.beats;
+        end else if (launch && !beat_header && order_head.ctx == CONTEXT_INDEX_W'(ctx)) begin
+          beats_left_q[ctx] <= beats_left_q[ctx] - 1'b1;
+        end
+      end
+    end
   end
 
-  // Halfword sums, saturated to 16 bits
+  assign beat_line_last = !beat_header && beats_left_q[order_head.ctx] == BeatCountW'(1);
+
+  // Halfwords of the line's last beat that lie past its length. We count the
+  // depths as the writer does, but only modulo the eight halfwords of a beat.
+  always_comb begin
+    logic rf_mode;
+    logic [DECIM_W-1:0] decimation;
+    logic [COUNT_W-1:0] count;
+    logic [COUNT_W:0] rounded_count;
+    logic [HalfwordIndexW-1:0] depths;
+    rf_mode = line_ctx_i[order_head.ctx].settings.rf_mode;
+    decimation = line_ctx_i[order_head.ctx].settings.decimation;
+    count = line_ctx_i[order_head.ctx].sample_count;
+    rounded_count = {1'b0, count} + ((COUNT_W + 1)'(1) << decimation) - 1'b1;
+    depths = rf_mode ? HalfwordIndexW'(count) : HalfwordIndexW'(rounded_count >> decimation);
+    if (rf_mode) line_last_fill = depths * HalfwordIndexW'(HalfwordsPerDepthRf);
+    else line_last_fill = depths * HalfwordIndexW'(HalfwordsPerDepthIq);
+    for (int halfword = 0; halfword < Halfwords; halfword++) begin
+      line_padding[halfword] = line_last_fill != '0 &&
+          HalfwordIndexW'(halfword) >= line_last_fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      stage_data_q <= wr_data_i.data;
+      stage_padding_q <= beat_line_last ? line_padding : '0;
+    end
+  end
+
+  // Halfword sums, saturated to 16 bits. A longer angle before this one leaves
+  // its sums in the padding of this line's last beat, so we write zeros there
+  // to keep the block's padding rule.
   always_comb begin
     for (int halfword = 0; halfword < Halfwords; halfword++) begin
       halfword_t own;
@@ -389,8 +440,11 @@ module ubf_compound
       own = halfword_t'(stage_data_q[OUT_SAMPLE_W*halfword+:OUT_SAMPLE_W]);
       partial = halfword_t'(buffer_rdata[OUT_SAMPLE_W*halfword+:OUT_SAMPLE_W]);
       total = (OUT_SAMPLE_W + 1)'(own) + (OUT_SAMPLE_W + 1)'(partial);
-      halfword_saturated[halfword] = total[OUT_SAMPLE_W] != total[OUT_SAMPLE_W-1];
-      if (halfword_saturated[halfword]) begin
+      halfword_saturated[halfword] = !stage_padding_q[halfword] &&
+          total[OUT_SAMPLE_W] != total[OUT_SAMPLE_W-1];
+      if (stage_padding_q[halfword]) begin
+        sum_beat[OUT_SAMPLE_W*halfword+:OUT_SAMPLE_W] = '0;
+      end else if (halfword_saturated[halfword]) begin
         sum_beat[OUT_SAMPLE_W*halfword+:OUT_SAMPLE_W] = total[OUT_SAMPLE_W] ?
             {1'b1, {(OUT_SAMPLE_W - 1) {1'b0}}} : {1'b0, {(OUT_SAMPLE_W - 1) {1'b1}}};
       end else begin
