@@ -1324,13 +1324,14 @@ Test                              Build   Blocks    Lowest SER (dB)   Run time  
 ``short_lines_small``             small   11        84.0              10 s      pass
 ``apodization_limits_small``      small   1         78.7              3 s       pass
 ``deep_field_limits_small``       small   1         83.1              59 s      pass
-``compound_mixed_lengths_small``  small   12 of 16  25.5              13 s      fails (known issue)
+``compound_mixed_lengths_small``  small   16        69.5              10 s      pass
 ================================  ======  ========  ================  ========  ==================
 
-Each passing line equals the bit-exact twin's figure. ``compound_mixed_lengths_small``
-stops at angle 11, whose samples all match except depth 81, the half of a beat
-that angle 10 left as padding (``dv/known_issues.txt``). Angles 12 to 15 are
-not compared.
+Each line equals the bit-exact twin's figure. ``compound_mixed_lengths_small``
+failed at angle 11 until the compounding engine wrote zeros into the padding
+of a line's last beat (Output path specification, section Compounding
+engine). Its line above is the run after that change, with all 16 blocks
+compared.
 
 The backlog of ``compound_sizing`` is measured at the ports. The beats of a
 step count as produced in the step's own period, and a beat counts as taken

@@ -301,9 +301,26 @@ accumulating line goes through four steps.
    its beats are counted in ``sums_ready_o``, so its sums are always in the
    buffer when the beats pass. The engine reads one entry per beat, adds the
    eight 16-bit halfwords with saturation and passes the result on. The
-   header of an accumulating line is issued only with ``sums_done_o`` set,
-   and the engine merges the stored header into it on its way out, as the
-   Interface specification, section Compounding, gives.
+   halfwords of the line's last data beat that lie past the line's own
+   length are written as zero instead of their sums, so every block the
+   engine writes is padded as the Interface specification, section Line
+   block in memory, requires. The header of an accumulating line is issued
+   only with ``sums_done_o`` set, and the engine merges the stored header
+   into it on its way out, as the Interface specification, section
+   Compounding, gives.
+
+The padding rule matters when an angle is shorter than the stored line and
+ends in the middle of a beat, which happens in RF mode of the small build (two
+depths to a beat) and in the proof build. For example, a small-build RF line
+with N = 81 that continues a line with N = 100 has 41 data beats, and output
+depth 81 (counted from 0) falls in the upper half of beat 40. The stored line
+holds its partial sum of depth 81 there, but the new line writes zeros, so an
+angle that continues it later adds nothing at that depth. To find the last beat, the engine counts down the
+data beats of each line from the expected count in ``line_open_i``. The
+halfwords in use in that beat follow from the line's mode, decimation and
+sample count in ``line_ctx_i``, counted as the writer counts them. In the
+large build every line ends on a whole beat, so this logic is optimized away
+there.
 
 The slot record holds one entry of 21 bits per line slot: a valid bit, a
 16-bit run number and the 4-bit angle index of the last line that reached
