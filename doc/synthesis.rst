@@ -310,6 +310,16 @@ time limits, so every before and after pair was taken in one sitting.
      - 383
      - Split into ``ubf_compound_record`` and ``ubf_compound_reader`` with the
        same logic (436 ps of slack before the split)
+   * - ``ubf_compound``
+     - 12,656
+     - 12,721
+     - 37,000 with the writer and AXI master
+     - 396
+     - Zeros past a line's length in its last compounded beat (383 ps of
+       slack before). In the large build every line ends on a whole beat, so
+       the new logic is constant and the engine keeps its 1,050 flip-flops.
+       The record and the reader, whose RTL did not change, moved by about
+       170 cells each, so the difference is the mapping.
    * - ``ubf_sequencer``
      - 24,393
      - 24,833
@@ -337,7 +347,7 @@ time limits, so every before and after pair was taken in one sitting.
 
 The apodization misses its share by 58 cells, the interpolator by 21 and the
 delay engine by 148. The delay initialization and the beam geometry together
-take 35,125 cells of their 45,000, and the three output units 36,737 of their
+take 35,125 cells of their 45,000, and the three output units 36,802 of their
 37,000 (the writer and AXI master as measured before the record's run
 number). About 29 of the sequencer's 440 added cells are the new count (21
 flip-flops and 8 half adders). The rest, like the compounding engine's 136
