@@ -28,6 +28,21 @@ def _mode(settings, rf_mode, decimation, gain_shift):
                    filter_coef=list(settings.filter_coef), window=list(settings.window))
 
 
+def _wide_firing(case, settings, descriptor, transmit, scatterers):
+    begin(case, settings)
+    case.write_descriptor(0, descriptor)
+    enable(case)
+    case.trigger(FIRST_TRIGGER, 0, transmit)
+    case.scatterers = scatterers
+    # Pairs far outside the aperture read taps long after the line ends, and the AFE
+    # record must still hold them
+    firing = Firing(0, descriptor, settings, FIRST_TRIGGER)
+    build = case.build
+    case = _finish(case, firing.last_step_period)
+    case.periods = max(case.periods, int(delays(build, firing).max()) + firing.capture_index + 8)
+    return case
+
+
 def short_lines(build):
     """Back-to-back lines of one to fifteen steps at every decimation and in RF mode.
 
@@ -145,18 +160,8 @@ def apodization_limits(build):
              for b, r in ((0, 180.0), (1, 250.0), (build.beams - 1, 320.0))]
     scatterers += Scatterers.points(along)
 
-    case = Case(build, seed=43, probe=probe)
-    begin(case, settings)
-    case.write_descriptor(0, descriptor)
-    enable(case)
-    case.trigger(FIRST_TRIGGER, 0, transmit)
-    case.scatterers = scatterers
-    # Pairs far outside the aperture read taps long after the line ends, and the AFE
-    # record must still hold them
-    firing = Firing(0, descriptor, settings, FIRST_TRIGGER)
-    case = _finish(case, firing.last_step_period)
-    case.periods = max(case.periods, int(delays(build, firing).max()) + firing.capture_index + 8)
-    return case
+    return _wide_firing(Case(build, seed=43, probe=probe), settings, descriptor, transmit,
+                        scatterers)
 
 
 # Sample counts of the angles of compound_mixed_lengths, odd and even, rising and falling
@@ -384,18 +389,8 @@ def element_pitch_limit(build):
     scatterers += Scatterers.points([(x0, 160.0), (x0 + (build.beams - 1) * dx, 170.0),
                                      (x0 + 2 * dx, 165.0)])
 
-    case = Case(build, seed=52, probe=probe)
-    begin(case, settings)
-    case.write_descriptor(0, descriptor)
-    enable(case)
-    case.trigger(FIRST_TRIGGER, 0, transmit)
-    case.scatterers = scatterers
-    # The far pairs of every beam read taps long after the line ends, and the AFE record
-    # must still hold them
-    firing = Firing(0, descriptor, settings, FIRST_TRIGGER)
-    case = _finish(case, firing.last_step_period)
-    case.periods = max(case.periods, int(delays(build, firing).max()) + firing.capture_index + 8)
-    return case
+    return _wide_firing(Case(build, seed=52, probe=probe), settings, descriptor, transmit,
+                        scatterers)
 
 
 DATA_CASES = {
