@@ -12,7 +12,9 @@ hour for 30,000 cells and 18 GB for 60,000.
 Every unit of the large build is under 40,000 cells in the unit synthesis of
 the Synthesis document, section Units (the largest, the IQ demodulator, has
 30,156), so every unit is laid out whole at ``Cfg = UBF_LARGE`` and no
-reduced-size harness is needed.
+reduced-size harness is needed. The lane fan-out is the exception, because
+its ports do not fit on the edge of a block of its own (section Units not
+laid out).
 
 Running the flow
 ----------------
@@ -61,8 +63,8 @@ The hold repairs after clock-tree synthesis and after global routing aim at
 30 ps of hold slack instead of zero, because both time the wires of global
 routing, and detailed routing makes some of them longer. The output writer
 closed hold at +0.03 ps after global routing and ended at -15.7 ps at BC
-after detailed routing. The margin was set after the runs of section
-Results, so none of them used it.
+after detailed routing. The lane, the channel sum, the beam geometry and
+the register block ran before the margin was set (section Results).
 
 The global route step computes pin access and stores the access points in the
 database, and the detailed router computes them once more unless it is given
@@ -138,40 +140,64 @@ and hold slack at each corner after routing with parasitics from OpenRCX, the
 router's DRC count and the unrouted nets. A second table gives the wall time
 of each stage in minutes and the peak memory of any step.
 
-Each unit was run with ``make pnr-unit UNIT=<module>`` in a copy of its own,
-two or three at a time with two threads each, on a machine whose load average
-stayed between 10 and 30 on eight cores. The tables are the output of ``make pnr``
-for those units (``scripts/pnr_report.py`` over each run's reports):
+Each unit was run with ``make pnr-unit UNIT=<module>`` on a copy of the
+repository, two to four at a time on a machine whose load average stayed
+between 10 and 30 on eight cores. The tables are the output of ``make pnr``
+for those units (``scripts/pnr_report.py`` over each run's reports). Two
+groups of runs differ in their settings. The lane, the channel sum, the beam
+geometry and the register block ran with two router threads and without the
+hold margin. Every other unit ran with four router threads
+(``PNR_JOBS=4``) and the hold margin of section Configuration, and the AXI
+master, the compounding engine and the sequencer ran on the RTL of this
+release.
 
 ======================  ======  ======  ========  =======  ========  =======  ===  ========  ======
 Unit                    Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
 ======================  ======  ======  ========  =======  ========  =======  ===  ========  ======
-``ubf_axi_master``      11,043  0       414.7     27.6     899.3     35.7     0    0         pass
+``ubf_axi_master``      11,036  0       425.9     81.5     902.3     37.2     0    0         pass
 ``ubf_beam_geometry``   14,190  0       77.4      53.5     804.2     20.9     0    0         pass
 ``ubf_channel_sum``     7,025   0       478.1     57.0     1,126.0   24.4     0    0         pass
+``ubf_compound``        12,721  8       221.8     76.0     844.4     30.9     0    0         pass
+``ubf_delay_init``      20,935  0       61.4      61.7     888.3     25.7     0    0         pass
+``ubf_ingress``         24,855  10      136.1     62.6     753.2     27.9     0    0         pass
+``ubf_iq_demod``        30,156  6       66.8      61.0     876.8     27.2     0    0         pass
 ``ubf_lane``            10,939  6       141.5     60.5     791.9     4.4      0    0         pass
-``ubf_output_writer``   13,105  12      133.2     74.3     855.5     -15.7    0    0         fail
+``ubf_output_writer``   13,105  12      130.4     80.7     855.0     23.9     0    0         pass
 ``ubf_register_block``  18,468  0       436.8     66.1     900.4     24.7     0    0         pass
+``ubf_timebase``        164     0       1,004.6   73.1     1,184.6   38.2     0    0         pass
 ======================  ======  ======  ========  =======  ========  =======  ===  ========  ======
 
-Slack is in picoseconds. Every unit in the table but the output writer meets
-every pass criterion at both corners, with no timing exception of its own.
-The output writer fails hold at BC by 15.7 ps, from ``u_fifo.read_address_q``
-through the RAM wrapper's read-enable decode to ``ren_in`` of one of the
-FIFO's twelve ``fakeregfile_128x64``. The clock reaches that macro's ``rclk``
-about 100 ps after the flip-flop's ``CLK`` (228 against 127 ps of insertion
-delay), and the macro asks for 50 ps of hold, so the path needs more delay
-than the hold repair gave it. The writer's setup and its WC hold pass. We
-have not run it again, so the fix is still open. The AXI master was run
-before the port delays were given their reference flip-flop and before the
-router skipped its second pin access, and it has not been run again. The
-lane and the channel sum were run with the reference flip-flop but still with
-the second pin access. The beam geometry is the first unit through the whole
-flow without it, and the output writer and the register block followed. The
-beam geometry's worst setup path at WC runs from ``result_cycle`` to
-``term_q``, the 84-bit term add (+77.4 ps). The register block's runs from the
-port ``accept_i`` to the lane settings of the shadow set (+436.8 ps), and its
-``pclk`` side is timed at 1,667 ps like ``clk`` (section Constraints).
+Slack is in picoseconds. Eleven of the twelve units of ``PNR_UNITS`` meet every pass criterion at both corners. The sequencer fails (below). No unit has a timing exception of its
+own. The worst setup paths at WC are internal: the beam geometry's 84-bit
+term add from ``result_cycle`` to ``term_q`` (+77.4 ps), the IQ
+demodulator's filter product from ``coef_q`` to ``u_filter/part_q``
+(+66.8 ps), the delay initialization's step from ``result_step`` to
+``channel_step_q`` (+61.4 ps), and in the register block the port
+``accept_i`` to the lane settings of the shadow set (+436.8 ps). The register
+block's ``pclk`` side is timed at 1,667 ps like ``clk`` (section
+Constraints).
+
+The output writer failed hold at BC by 15.7 ps in its first run, from
+``u_fifo.read_address_q`` to ``ren_in`` of one of the FIFO's twelve
+``fakeregfile_128x64``. The clock reaches that macro's ``rclk`` about 100 ps
+after the flip-flops (228 against 127 ps of insertion delay), the macro asks
+for 50 ps of hold, and the hold repair after global routing had closed the
+path at +0.03 ps. With the 30 ps margin its second run passes at +23.9 ps.
+
+The sequencer fails after two runs. In the first, clock-tree synthesis gave
+the clock pins of its four ``fakeram7_256x256`` (the descriptor table) about
+350 ps (BC) to 500 ps (WC) more insertion delay than its flip-flops, because
+the macros sit along the bottom edge of the block and their clock net ends
+in long unbuffered wires (a slew of 397 ps at the pins). Hold at the macros'
+inputs then failed by up to 290 ps, and the hold repair stopped with
+ODB-1200 when it met the SN output of a HAxp5 half adder. Neither
+``CTS_BUF_DISTANCE`` (20 and 40 um), ``-delay_buffer_derate 0`` nor a macro
+cluster size of one changed that skew. The second run, without half-adder
+cells (``syn/pnr/ubf_sequencer.mk``), closed hold after clock-tree synthesis
+at +30.3 ps with 137 buffers, and then global routing ended with 86
+overflows in 4.36 million routing resources after its 30 extra iterations
+(GRT-0116), so the run has no routed figures. We have not located the
+overflows.
 
 The lane is the unit that repeats 64 times. It is an 80 x 80 um block with two
 ``fakeregfile_128x64`` (sample rings) and four ``fakeregfile_32x46`` (pair
@@ -179,52 +205,46 @@ state and window table) at 42 % utilization. Its worst setup path at WC runs
 from the port ``lane_ctx_i`` to ``u_delay_engine/delta_q`` (+141.5 ps). Its
 worst hold path at BC runs from ``u_delay_engine/write_term_q`` to the write
 data of the pair state RAM (+4.4 ps). That RAM's library asks for 50 ps of
-hold, and clock-tree synthesis inserted 116 hold buffers for it.
+hold, and clock-tree synthesis inserted 116 hold buffers for it. The lane ran
+before the hold margin was set.
 
 ======================  ========  =====  ===  ===  ===  ======  =====  =======
 Unit                    Synth+fp  Place  CTS  Grt  Drt  Finish  Total  Peak GB
 ======================  ========  =====  ===  ===  ===  ======  =====  =======
-``ubf_axi_master``      1         7      3    28   81   2       122    4.7
+``ubf_axi_master``      1         3      1    6    46   1       58     4.4
 ``ubf_beam_geometry``   2         7      2    18   67   3       99     4.9
 ``ubf_channel_sum``     3         9      3    12   42   2       70     3.3
+``ubf_compound``        2         6      2    10   44   2       66     6.3
+``ubf_delay_init``      2         7      2    14   46   3       74     7.4
+``ubf_ingress``         10        17     3    17   91   6       143    10.5
+``ubf_iq_demod``        6         13     3    31   58   4       115    9.8
 ``ubf_lane``            6         14     3    10   50   3       86     4.3
-``ubf_output_writer``   6         6      2    12   108  3       137    6.6
+``ubf_output_writer``   3         9      2    14   71   2       102    7.1
 ``ubf_register_block``  3         8      2    15   117  3       148    7.1
+``ubf_timebase``        1         1      0    1    1    1       5      0.9
 ======================  ========  =====  ===  ===  ===  ======  =====  =======
 
-Detailed routing takes most of every run. In ``ubf_channel_sum`` (a 57 x 57 um
-block at 46 % utilization) it spent 11 minutes on the repeated pin access,
-16 minutes on the first pass (1,418 violations) and 11 on the second (89),
-and the four passes after that took 4 minutes. The first two passes route
-nearly every net, so their time follows the size of the unit and the load of
-the machine. Pin access took 10 minutes in global routing for 144 distinct
-cell placements and 9,236 instances, and it is now done only there.
-Without the repeat, the same run would take about 60 minutes. The lane
-spent 9 minutes on the repeat, then 21, 14, 4 and 2 minutes on passes with
-2,112, 213, 110 and 0 violations.
+The AXI master's detailed routing was stopped for 20 of its 46 minutes to
+keep the machine's memory for the ingress.
+
+Detailed routing takes most of every run, and its memory sets how many runs
+fit beside each other: about 0.3 GB per thousand instances, 10.9 GB for the
+ingress. In ``ubf_channel_sum`` (a 57 x 57 um block at 46 % utilization) it
+spent 11 minutes on the repeated pin access, 16 minutes on the first pass
+(1,418 violations) and 11 on the second (89), and the four passes after that
+took 4 minutes. Pin access took 10 minutes in global routing for 144
+distinct cell placements and 9,236 instances, and it is now done only there.
 
 Units not laid out
 ------------------
 
-Three layouts at a time was what the shared machine allowed, because each
-detailed router holds 5 to 7 GB, and the runs above took 70 to 148 minutes
-each, so the units below have not been through the flow yet. Their cells are
-those of the unit synthesis in the Synthesis document.
+``ubf_lane_fanout`` (21,393 cells) is the set of register groups that carry
+the frame samples and the lane settings to the 64 lanes. It is not in
+``PNR_UNITS``. Laid out alone its 21,146 ports need a die perimeter of
+2,030 um, against 386 um for its core at 40 % utilization (PPL-0024 in
+I/O placement). In the chip its registers sit next to the lanes they feed,
+so a block of its own would not stand for its wiring.
 
-========================  ======  =========================================================
-Unit                      Cells   Status
-========================  ======  =========================================================
-``ubf_ingress``           24,851  Started, stopped in clock-tree synthesis when its run
-                                  was cut off
-``ubf_iq_demod``          30,156  Not run
-``ubf_sequencer``         24,833  Not run
-``ubf_delay_init``        20,935  Not run
-``ubf_compound``          12,656  Started three times, stopped in clock-tree synthesis and
-                                  in global routing when the runs were cut off, and at the
-                                  start of detailed routing when memory ran short
-``ubf_lane_fanout``       21,393  Not in ``PNR_UNITS``, not run
-``ubf_timebase``          164     Not in ``PNR_UNITS``, not run
-========================  ======  =========================================================
 
 Known limits
 ------------

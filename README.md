@@ -45,7 +45,7 @@ for formal proofs) wrap the one top level `ubf_top`.
 |---|---|
 | `rtl/` | RTL, one module per file, and the file list `rtl/ubf.f` |
 | `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), the Python reference model (`dv/model`), proofs and their simulation twins (`dv/formal`), the mutant table (`dv/mutants`), the gate-level testbench (`dv/gls`), the coverage exclusions, macro simulation models |
-| `doc/` | interface specification, unit specifications, design review, verification plan, synthesis results (reStructuredText) |
+| `doc/` | interface specification, unit specifications, design review, verification plan, synthesis results, layout (reStructuredText) |
 | `syn/` | OpenROAD flow configuration, synthesis recipe and constraints, unit layout configuration (`syn/pnr`), Yosys elaboration check |
 | `sw/` | register header for software |
 | `scripts/` | check and test runners, coverage report, mutant draw and run, generators of the interpolation and sine tables, synthesis and layout report readers |
@@ -83,14 +83,15 @@ cores that `nproc` reports, which under an affinity mask are the cores that
 the mask allows.
 
 `bash .ci/run`, which runs `make check`, was timed on a clean clone of main
-with an empty HOME:
+with an empty HOME, at the commit that added the last tests and proofs:
 
 | Cores | Wall time | Conditions |
 |---|---|---|
-| two (`taskset -c 0,1`) | 64.9 min | layouts ran on four of the other six cores |
-| eight | 24.3 min | a whole-design synthesis ran at the lowest priority for its first 14 minutes |
+| two (`taskset -c 0,1`) | 59.1 min | two to three layouts and a whole-design synthesis ran on the other six cores |
 
-Both runs passed every target.
+It passed every target: 106 of 106 tests, 14 of 14 proofs and 30 of 30
+mutant rows. On eight cores the run has not been timed since 15 tests and four
+proofs were added. Before them it took 24.3 minutes.
 
 Outside CI, `make synth SYNTH_BUILD=large` synthesizes a build with the stock
 OpenROAD flow in `$FLOW_HOME` and prints its standard-cell count without the
@@ -137,59 +138,100 @@ model (Layout).
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Standard cells of the large build, without RAM macros | at most 900,000 | 886,245, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
 | Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +112.4 ps, small build +117.8 ps (before the compounding engine's split into three modules), both on the ingress's test-pattern divider, no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
-| Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines, 99.7 % of branches, 46 of 46 cover points | `make coverage` |
+| Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (2,941 of 2,964), 99.8 % of branches (1,382 of 1,385), 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
-| Layout of `ubf_axi_master` (11,043 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +414.7 / +899.3 ps, hold +27.6 / +35.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_axi_master` |
-| Layout of `ubf_lane` (10,939 cells, 6 RAM macros) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +141.5 / +791.9 ps, hold +60.5 / +4.4 ps (WC / BC) | `make pnr PNR_UNITS=ubf_lane` |
-| Layout of `ubf_channel_sum` (7,025 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +478.1 / +1,126.0 ps, hold +57.0 / +24.4 ps (WC / BC) | `make pnr PNR_UNITS=ubf_channel_sum` |
-| Layout of `ubf_beam_geometry` (14,190 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +77.4 / +804.2 ps, hold +53.5 / +20.9 ps (WC / BC) | `make pnr PNR_UNITS=ubf_beam_geometry` |
-| Layout of `ubf_register_block` (18,468 cells) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +436.8 / +900.4 ps, hold +66.1 / +24.7 ps (WC / BC) | `make pnr PNR_UNITS=ubf_register_block` |
-| Layout of `ubf_output_writer` (13,105 cells, 12 RAM macros) at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | routed, 0 DRC, setup +133.2 / +855.5 ps, hold +74.3 / **-15.7** ps (WC / BC): fails hold at BC (Known issues) | `make pnr PNR_UNITS=ubf_output_writer` |
-| Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; register map, disabled trigger, one firing and RF and IQ data lines pass; 21 of 21 AXI write beats equal to the RTL run, 16 of 16 data beats equal to the reference model's fixed-point twin | `make gls` |
+| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | @LAYOUT_SUMMARY@ (table below) | `make pnr` |
+| Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin (run before the three RTL fixes of this release, Known issues) | `make gls` |
 
 The proofs of `make formal` run on the proof build (4 channels, 2 beams,
 sixteen slots). Proved without a bound: each channel-beam pair is served
 exactly once per sample period, the accumulators cannot overflow, a buffer
 read never overtakes the write pointer nor reaches an overwritten sample
 (k-induction), the shadow registers change only at firing boundaries
-(k-induction), the delay engine's state ownership, and a compounding read of
-a line never passes its outstanding write (k-induction with helper
-invariants). Bounded: no output word is lost or duplicated under backpressure
-(24 cycles, with a limit of 3,600 s). On two cores (cores 0 and 1 of the shared
-machine) `make formal BUILD=build FORMAL_JOBS=2` took 8 min 32 s, of which the
-bounded proof took 331 s. That proof alone took 186 s, 544 s beside two
-busy jobs on the same two cores, and 428 s within `bash .ci/run` pinned to two
-cores. The document Formal proofs lists every proof
-with its mode, depth and run time.
+(k-induction), the delay engine's state ownership, a compounding read of a
+line never passes its outstanding write (k-induction with helper
+invariants), and no output word is lost, duplicated or reordered on its way
+from the packer through the FIFO and the writer to the AXI master's W
+channel. That last property is proved in four pieces (packer, FIFO, writer,
+AXI master), each a k-induction whose assumptions are proved of its
+neighbours, for the harness's data shape (Known issues). The whole output
+path is also proved end to end for 24 cycles (bitwuzla, with a limit of
+3,600 s). In the two-core run of `bash .ci/run` above, all 14 proofs passed.
+The document Formal proofs lists every proof with its mode, depth and run
+time.
+
+## Release 1.0
+
+Main is release 1.0. It has every feature of the sections above and no known
+data corruption or hang. The three faults found in this round, the AXI
+master holding WVALID until AWREADY, STATE.IDLE set while a short line was
+still in the datapath, and a compounded line whose last beat kept an older
+angle's sum in its padding, are fixed, and each has the test that found it
+(`axi_master`, `idle_short_line`, `compound_mixed_lengths_small`). Its
+figures are those of Measured results, each with the make target that
+measured it, and every missed target and partial check is listed under Known
+issues.
 
 ## Known issues
 
-- Area shares of single units, with the best figure of this round of trims
-  by `make synth-unit`: the delay engine takes 6,148 cells against its 6,000,
-  the apodization 1,858 against 1,800 and the interpolator 1,821 against
-  1,800. The whole large build is within the 900,000-cell target (Measured
-  results).
-- Layout: `ubf_axi_master`, `ubf_lane`, `ubf_channel_sum`, `ubf_beam_geometry`
-  and `ubf_register_block` pass `make pnr` (the AXI master with the port
-  delays of the ideal clock edge, the others with port delays from the clock
-  pin of one of the unit's own flip-flops, Layout, section Constraints).
-  `ubf_output_writer` routes with no DRC violation but fails hold at BC by
-  15.7 ps, from the FIFO's read address register to the read enable of one
-  of its RAM macros, whose clock pin sees about 100 ps more insertion delay
-  than the flip-flops, and it has not been run again. The ingress, the
-  compounding engine, the IQ demodulator, the sequencer and the delay
-  initialization have not been laid out (the ingress and the compounding
-  engine were started and stopped before routing ended). Every unit is under
-  40,000 cells, so all are laid out whole. A layout takes one and a half to
-  two and a half hours on the shared machine, and three at a time fill its
-  memory.
-- The gate-level test of `make gls` runs the proof build only (a shipped
-  build takes too long in Icarus). Its data lines use the test pattern in RF
-  and IQ mode, so AFE samples, DC removal, the dead-element mask, compounding
-  reads, AXI errors and backpressure are not run on the netlist.
-- The proof of no output loss is bounded at 24 cycles, which covers one line
-  end to end but not two lines in the FIFO at once. Induction with helper
-  invariants was tried and its step did not finish in 20 minutes, and
-  `abc pdr` stayed undecided after 40 minutes (Formal proofs). The bounded
-  proof keeps bitwuzla, the fastest of the engines tried, with a limit of
-  3,600 s, and `make check` starts it first at the tests' priority.
+- Area shares of single units, with the best figure of the last round of
+  trims by `make synth-unit`: the delay engine takes 6,148 cells against its
+  6,000, the apodization 1,858 against 1,800 and the interpolator 1,821
+  against 1,800. The whole large build is within the 900,000-cell target
+  (Measured results).
+- Layout: `ubf_sequencer` fails `make pnr` after two runs. The first stopped
+  in the hold repair after clock-tree synthesis with ODB-1200 at the SN pin of
+  a HAxp5 half adder, after the clock tree had given its four descriptor RAM
+  macros about 350 ps (BC) to 500 ps (WC) more insertion delay than the
+  flip-flops. The second
+  run, without half-adder cells (`syn/pnr/ubf_sequencer.mk`), closed hold
+  after clock-tree synthesis at +30.3 ps and then failed global routing with
+  86 overflows in 4.36 million routing resources (GRT-0116), so it has no
+  routed figures.
+- `ubf_lane_fanout` (21,393 cells, the registers that carry the frame and the
+  lane settings to the 64 lanes) is not laid out. As a block of its own its
+  21,146 ports need a die perimeter of 2,030 um against the 386 um of its
+  core at 40 % utilization (PPL-0024). In the chip its registers sit along the
+  lanes they feed.
+@LAYOUT_MORE@- The gate-level test of `make gls` runs the proof build only (a shipped
+  build takes too long in Icarus). Its `afe` test runs AFE samples with DC
+  offsets through the DC removal, with a dead element, AXI backpressure and a
+  compounded RF line whose read of one beat is answered with SLVERR. Write
+  error responses, DECERR, an error on a header read, ANGLE_SEQUENCE,
+  SATURATED, OVERFLOW, alignment errors, IQ compounding, trigger overruns and
+  resets in mid-traffic are not run on the netlist. Its last run was at a
+  commit before the three RTL fixes of this release (the AXI master's W
+  channel, STATE.IDLE and the padding of a compounded line), and it has not
+  been run since.
+- The output path is proved without a bound in four pieces for the harness's
+  data shape only (one marked halfword, lines of one to three depths at
+  decimation 1 on one slot). Inside the writer, the order of beats between
+  the FIFO and the AXI master is checked only through the marked beat. Burst
+  addresses, the 4 KB rule, header contents and the count of open data
+  bursts are not proved. One link between the writer and the AXI master is
+  argued in the Formal proofs document instead of proved. The whole path is
+  still proved end to end only for 24 cycles (Formal proofs, section Output
+  path).
+- Corners with no top-level test: gain shift 15 in RF mode (its largest
+  output is 128 LSB, so rounding alone keeps the signal-to-error near 50 dB,
+  under the 60 dB target), a live register or SHADOW_COMMIT written in the
+  cycle of a trigger acceptance, a status event in the cycle of its clear,
+  counter saturation at 0xFFFF_FFFF (no test at any level), the cycle order
+  of a descriptor write against a trigger, the frame gap after 65,536 frames,
+  a commit pending through a CONTEXT_FULL skip, and metastability in the APB
+  bridge. The unit tests of the registers and the sequencer run most of these
+  (Verification plan).
+- The Interface specification gives the block address modulo 2^32 but not
+  what the beats of a block that runs past 2^32 do. The testbench rejects
+  such writes, and no test places a block there.
+- Timing of paths between units is checked only before placement
+  (`make timing`), because each unit is laid out alone with port delays of
+  20 % of the period. The compounding engine's read buffer feeds the output
+  writer's burst length through a subtract and a compare, and its queue pops
+  reach the writer without a register.
+- Several assertions restate the logic they watch and so cannot fail
+  (`accept_in_window` and `strobe_seen_once` in the ingress,
+  `no_write_during_fetch` in the descriptor table, `no_w_without_aw` and
+  `no_response_in_reset` in the AXI master, `write_never_meets_read` in the
+  sample buffer, one in the beam geometry). The beam geometry, the delay
+  initialization and the delay engine leave their assertions unnamed.
