@@ -14,7 +14,8 @@ further review of that plan added rows R14 to R17. The revised unit
 specifications that came out of that work (the saturation counters behind a
 request port, the compounding record and the centred delay search) were
 reviewed once more against the requirements and the plan, which added rows V1
-to V5.
+to V5. Before release, a read of the RTL and two verifiers working from the
+specifications alone found three faults in the design itself, rows D1 to D3.
 
 The last column names the test or run that covers the row. A top-level test
 is a row of ``dv/top/tests.txt`` and runs with ``make top``, a unit test is a
@@ -411,3 +412,42 @@ in the rows.
        self-check ``model_selftest``; the random tests, in which about one
        drawn firing in eight fails an acceptance check (``random_4`` draws
        sin_theta = -4089).
+   * - D1
+     - The AXI master raised WVALID only after the AW handshake of its burst.
+       A subordinate that waits for WVALID before it raises AWREADY, as AXI4
+       allows, never takes a burst, and the output path hangs with AWVALID
+       high and WVALID low.
+     - high
+     - The beats of the burst on AW may go out while AWVALID waits for
+       AWREADY. A flag holds W once a whole burst has gone ahead of its
+       address, so data stays in address order and the credit never goes
+       negative (Output path specification, section AXI master).
+     - Unit test ``axi_master`` (its second phase raises AWREADY one cycle
+       after WVALID); unit tests ``output_path`` and ``compound``, whose
+       memories count beats sent ahead of their address; proofs
+       ``output_axi_write`` (``w_after_address``) and ``output_path``.
+   * - D2
+     - STATE.IDLE looked at the sequencer, the delay initialization, the
+       output writer, the compounding engine and the AXI master. A firing
+       stops being busy at the end of its last step's period, so for a short
+       line IDLE read 1 for 63 cycles while its samples were still in the
+       lanes, the channel sum and the IQ demodulator. Software that resets
+       the block on IDLE loses that line.
+     - high
+     - A flag per line context is set on the edge that takes the line's last
+       step and cleared when its last sample reaches the output writer, and
+       IDLE also needs every flag clear (Interface specification, section
+       Clocks and resets).
+     - Top-level test ``idle_short_line``; the assertion
+       ``idle_means_no_sample`` in every top-level simulation.
+   * - D3
+     - A compounded line that ends in the middle of a beat kept the older
+       angles' sum in the padding halfwords of its last beat, where the
+       Interface specification puts zeros. A later, longer angle of the same
+       slot then added that stale sum to its own samples (5,124 against 636
+       at depth 81 of angle 11 in the failing case).
+     - high
+     - The compounding engine writes zeros into the halfwords of a line's
+       last beat that lie past its length (Output path specification,
+       section Compounding engine, step 4).
+     - Top-level test ``compound_mixed_lengths_small``.
