@@ -102,27 +102,29 @@ synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``:
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    886,245          424     +112              0           14 min, two threads
-Small    356,786          163     +118              0           28 min, two threads
+Large    886,606          424     +129              0           23 min, one thread, loaded
+Small    357,872          163     +147              0           11 min, one thread, loaded
 =======  ===============  ======  ================  ==========  ==============================
 
-The large build was run after the compounding engine was split into three
-modules, the small build before. In the large build the lane has 10,913
-standard cells, so the 64 lanes make 698,432 of the total and the rest of the
-block 187,813. The largest parts of the rest are the IQ demodulator with its
-filter (27,252), the ingress (23,310), the sequencer (20,681), the register
-file (18,299), the delay initialization (14,109 with its two multipliers at
-6,838 more), the compounding engine (12,240 in its three modules), the AXI
-master (11,055), the output writer (10,334) and the beam geometry (8,823 with
-5,314 in its two multipliers).
+Both builds were run on the RTL of release 1.0, with the AXI master's W
+channel, the STATE.IDLE flags and the compounding engine's padding fix. In
+the large build the lane has 10,920 standard cells, so the 64 lanes make
+698,880 of the total and the rest of the block 187,726. In the run before
+these three fixes (886,245 cells, +112 ps) the largest parts of the rest were
+the IQ demodulator with its filter (27,252), the ingress (23,310), the
+sequencer (20,681), the register file (18,299), the delay initialization
+(14,109 with its two multipliers at 6,838 more), the compounding engine
+(12,240 in its three modules), the AXI master (11,055), the output writer
+(10,334) and the beam geometry (8,823 with 5,314 in its two multipliers).
 The lane register groups take 1,298 cells each, 10,384 for all eight. They
 grew by 556 cells each, because they now hold the frame samples from one
 frame to the next (the ingress drives them for one cycle only) and carry the
 delayed broadcast copies of the centred delay search.
 
-The large build is within its 900,000 cells, with 13,755 to spare. The run
-before the split gave 882,888 cells at +187 ps, so the split and the mapping's
-run-to-run spread cost 3,357 cells.
+The large build is within its 900,000 cells, with 13,394 to spare. The three
+fixes and the mapping's run-to-run spread together added 361 cells to the
+run before them, and the lane alone moved by 7 cells with no change to its
+RTL.
 
 Lane distribution
 ~~~~~~~~~~~~~~~~~
@@ -167,15 +169,15 @@ register data pins inside it (lane 0 stands for all lanes):
 ======================  ==========  ==========================================================================
 Unit                    Slack (ps)  Worst path
 ======================  ==========  ==========================================================================
-``ubf_ingress``         112         ``u_timebase.time_o`` to ``u_pattern/remainder_q``
-``ubf_iq_demod``        209         ``coef_q`` to ``u_filter/part_q``
+``ubf_ingress``         129         ``u_timebase.time_o`` to ``u_pattern/remainder_q``
 ``ubf_lane``            184         ``u_delay_engine.search_z_nonneg_q`` to ``u_delay_engine.search_term_q``
+``ubf_beam_geometry``   189         ``result_cycle`` to ``term_q``
+``ubf_iq_demod``        209         ``coef_q`` to ``u_filter/part_q``
 ``ubf_delay_init``      232         ``result_step`` to ``channel_step_q``
-``ubf_beam_geometry``   278         ``result_cycle`` to ``term_beam_q``
 ``ubf_output_writer``   350         ``u_packer/beat_ctx_o`` to ``pending_beats_q``
-``ubf_compound``        405         ``u_reader/u_buffer_lines.read_pointer_q`` to ``u_reader/reserved_q``
-``ubf_sequencer``       471         ``u_timebase.time_o`` to ``countdown_q``
-``ubf_axi_master``      532         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
+``ubf_compound``        431         ``u_reader/reserved_q`` to ``u_reader/reserved_q``
+``ubf_sequencer``       466         ``u_timebase.time_o`` to ``countdown_q``
+``ubf_axi_master``      552         ``axi_resp_i`` to ``u_read_outstanding_queue.count_q``
 ``ubf_register_block``  624         ``u_apb_bridge.reg_req_o`` to ``u_regs/line_live_q``
 ``ubf_channel_sum``     656         ``partial_tag_q`` to ``acc_q``
 ``ubf_lane_fanout``     980         ``u_ingress/frame_valid_o`` to ``g_group[0].u_group/frame_sample_o``
@@ -187,21 +189,21 @@ that failed by 15 ps in an earlier run, from the timebase to the test
 pattern's impulse flag, went through the last step of the pattern's
 bit-serial divider and a compare of its result with zero. The flag is now set
 from two equality compares on the divider's last partial remainder, and the
-ingress's worst path (+112 ps) ends in the divider itself. The compounding
+ingress's worst path (+129 ps) ends in the divider itself. The compounding
 engine's path from ``issuer_first_q`` to ``reserved_q``, which had 4 to 51 ps
 in earlier runs and failed by 12 ps in one small-build run, is gone with the
-registered burst beats, and the unit's worst path now has 405 ps. The APB
+registered burst beats, and the unit's worst path now has 431 ps. The APB
 bridge sits inside ``ubf_register_block`` and is timed with it.
 
-The small build's worst paths are the ingress (+118 ps, the same divider
-path), the lane (+121 ps, inside the delay engine's search) and the beam
-geometry (+218 ps). Its two failing paths of an earlier run (the sample
-buffer's write mask, -70 ps, and a path in the delay initialization, -23 ps)
-pass. One run of the small build on the RTL just before this one failed by
+The small build's worst paths are the IQ demodulator (+147 ps, the filter
+product), the lane (+201 ps, from the read slot to the sample buffer's window
+check) and the delay initialization (+244 ps). Its two failing paths of an
+earlier run (the sample buffer's write mask, -70 ps, and a path in the delay
+initialization, -23 ps) pass. One earlier run of the small build failed by
 12 ps on the compounding engine's ``issuer_first_q`` to ``reserved_q``, the
 path that had 4 to 51 ps in the other runs, so the read issuer's burst beats
 are now registered (Output path specification, section Verification) and
-that unit's worst path has +423 ps.
+that unit's worst path in the small build has +333 ps.
 
 Units
 -----

@@ -136,8 +136,8 @@ model (Layout).
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ compounding, eight beams, 2 us write and read latency | 300 MB/s written and read, no lost sample | 300.0 MB/s written per stepping period, reads in step, no lost sample | `make top TEST=compound_throughput CONFIG=large CASE=compound_throughput PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 886,245, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
-| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +112.4 ps, small build +117.8 ps (before the compounding engine's split into three modules), both on the ingress's test-pattern divider, no negative slack in either | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 886,606, with 424 RAM macros | `make synth SYNTH_BUILD=large` |
+| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +129.2 ps, TNS 0, on the ingress's test-pattern divider; small build +146.9 ps, TNS 0, in the IQ demodulator's filter | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (2,941 of 2,964), 99.8 % of branches (1,382 of 1,385), 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
 | Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 11 of the 12 units pass, `ubf_sequencer` fails global routing (Known issues); the units and their slack are in the table below | `make pnr` |
