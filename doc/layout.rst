@@ -416,12 +416,12 @@ second descriptor is written while the first line runs.
 Results
 ~~~~~~~
 
-The last ``make gls`` gave these results:
+The last ``make gls``, on the RTL of release 1.0, gave these results:
 
 =======================================  ==================================================  ======================
 Figure                                   Result                                              Target
 =======================================  ==================================================  ======================
-Netlist of the proof build               182,308 standard cells and 17 RAM macros            ``make gls-synth``
+Netlist of the proof build               183,429 standard cells and 17 RAM macros            ``make gls-synth``
 Tests on the netlist                     ``lines`` 5 of 5 and ``afe`` 3 of 3 pass, no        ``make gls-netlist``
                                          control output unknown at a checked edge
 AXI write beats, netlist against RTL     21 of 21 (``lines``) and 10 of 10 (``afe``) equal   ``make gls``
@@ -429,20 +429,15 @@ AXI write beats, netlist against RTL     21 of 21 (``lines``) and 10 of 10 (``af
 Data beats against the reference model   16 of 16 (``lines``) and 8 of 8 (``afe``) equal,    ``make gls``
                                          in the RTL run and in the netlist run
 Simulated time                           8.57 us (``lines``) and 2.41 us (``afe``)           ``make gls-netlist``
-Wall time of the synthesis               14.2 minutes                                        ``make gls-synth``
-Wall time of the gate-level check        Icarus 0.8 minutes to compile, 18.5 minutes to      ``make gls``
-                                         simulate ``lines`` and 6.7 minutes ``afe``, 26.1
-                                         minutes in all
+Wall time of the whole check             28 minutes, synthesis included                      ``make gls``
 =======================================  ==================================================  ======================
 
-The synthesis ran as a separate ``make gls-synth`` before the timed ``make
-gls``, in which the flow found its netlist up to date. Both ran at
-``nice -n 19`` on the shared machine, whose load average rose to 25 on its 8
-cores during the netlist runs, so the wall times are long. The whole ``make
-gls`` took 18.2 minutes of CPU time. The ``afe`` simulation had used 4.3
-minutes of CPU time 31 seconds before it ended, so it needs 4.3 to 4.8
-minutes of one core. The CPU time of the ``lines`` simulation alone was not
-taken.
+The run went from a clean build folder at normal priority, beside a
+whole-design synthesis and the eight-core CI run, and its synthesis took 7.6
+minutes. An earlier run on the RTL before the release's three fixes gave the
+same beat counts and took 14.2 minutes for the synthesis and 18.5 and 6.7
+minutes for the two netlist simulations at ``nice -n 19`` on a more loaded
+machine.
 
 The RTL runs take under a second each. Their binary was also run by hand with
 three more random initial states (``+verilator+seed+2`` to ``4``), which gave

@@ -141,7 +141,7 @@ model (Layout).
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (2,941 of 2,964), 99.8 % of branches (1,382 of 1,385), 46 of 46 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 proved equivalent with eqy, none waived | `make mutants` |
 | Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 11 of the 12 units pass, `ubf_sequencer` fails global routing (Known issues); the units and their slack are in the table below | `make pnr` |
-| Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin (run before the three RTL fixes of this release, Known issues) | `make gls` |
+| Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 Layouts of `make pnr` (`make pnr-unit UNIT=<module>` for each unit, slack in
 ps, every unit with 0 DRC violations and 0 unrouted nets):
@@ -222,10 +222,7 @@ issues.
   compounded RF line whose read of one beat is answered with SLVERR. Write
   error responses, DECERR, an error on a header read, ANGLE_SEQUENCE,
   SATURATED, OVERFLOW, alignment errors, IQ compounding, trigger overruns and
-  resets in mid-traffic are not run on the netlist. Its last run was at a
-  commit before the three RTL fixes of this release (the AXI master's W
-  channel, STATE.IDLE and the padding of a compounded line), and it has not
-  been run since.
+  resets in mid-traffic are not run on the netlist.
 - The output path is proved without a bound in four pieces for the harness's
   data shape only (one marked halfword, lines of one to three depths at
   decimation 1 on one slot). Inside the writer, the order of beats between
