@@ -14,7 +14,7 @@ further review of that plan added rows R14 to R17. The revised unit
 specifications that came out of that work (the saturation counters behind a
 request port, the compounding record and the centred delay search) were
 reviewed once more against the requirements and the plan, which added rows V1
-to V5. Before release, a read of the RTL and two verifiers working from the
+to V5. Before release, a read of the RTL and new tests written from the
 specifications alone found three faults in the design itself, rows D1 to D3.
 
 The last column names the test or run that covers the row. A top-level test
