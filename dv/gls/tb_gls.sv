@@ -712,10 +712,40 @@ module tb_gls;
     trigger_index = '0;
   endtask
 
+  // Beats of one line block from beat index first on: every data beat at its
+  // address and known, then the header. complete is 0 when beats are missing.
+  task automatic check_block(input string name, input int first, input int line_beats,
+                             input logic [31:0] block, input logic [127:0] header,
+                             output logic complete);
+    int last;
+    last = first + line_beats;
+    complete = beats > last;
+    if (!complete) begin
+      fail($sformatf("%s: %0d beats written, expected %0d", name, beats - first, line_beats + 1));
+      return;
+    end
+    for (int beat = first; beat < last; beat++) begin
+      if (beat_addr[beat] !== block + 32'(16 * (beat - first + 1)))
+        fail($sformatf("%s: data beat %0d at %h", name, beat - first, beat_addr[beat]));
+      if (unknown(beat_data[beat]))
+        fail($sformatf("%s: data beat %0d unknown: %h", name, beat - first, beat_data[beat]));
+    end
+    if (beat_addr[last] !== block || beat_data[last] !== header)
+      fail($sformatf(
+           "%s: header %h at %h, expected %h at %h",
+           name,
+           beat_data[last],
+           beat_addr[last],
+           header,
+           block
+           ));
+  endtask
+
   task automatic check_line(input string name, input int first, input int index, input int slot,
                             input int angle, input int frame, input logic rf, input int decimation);
     logic [31:0] header[4];
     logic [31:0] block;
+    logic complete;
     int nonzero;
     int last;
 
@@ -727,36 +757,18 @@ module tb_gls;
     block = DataBase + 32'(slot) * DataStride;
     last = first + DataLineBeats;
 
-    if (beats <= last) begin
-      fail($sformatf("%s: %0d beats written, expected %0d", name, beats - first, DataLineBeats + 1
-           ));
-      return;
-    end
+    check_block(name, first, DataLineBeats, block, {header[3], header[2], header[1], header[0]},
+                complete);
+    if (!complete) return;
 
     nonzero = 0;
     for (int beat = first; beat < last; beat++) begin
-      if (beat_addr[beat] !== block + 32'(16 * (beat - first + 1)))
-        fail($sformatf("%s: data beat %0d at %h", name, beat - first, beat_addr[beat]));
-      if (unknown(beat_data[beat]))
-        fail($sformatf("%s: data beat %0d unknown: %h", name, beat - first, beat_data[beat]));
       for (int sample = 0; sample < 8; sample += 1) begin
         if (beat_data[beat][16*sample+:16] != 16'h0) nonzero++;
       end
     end
     if (nonzero < DataLineBeats * 4)
       fail($sformatf("%s: only %0d of %0d samples are nonzero", name, nonzero, DataLineBeats * 8));
-    if (beat_addr[last] !== block ||
-        beat_data[last] !== {header[3], header[2], header[1], header[0]})
-      fail($sformatf(
-           "%s: header %h at %h, expected %h at %h",
-           name,
-           beat_data[last],
-           beat_addr[last],
-           {
-             header[3], header[2], header[1], header[0]
-           },
-           block
-           ));
     $display("%s: %0d beats at %h, %0d of %0d samples nonzero", name, DataLineBeats + 1, block,
              nonzero, DataLineBeats * 8);
   endtask
@@ -903,6 +915,7 @@ module tb_gls;
                                 input logic [31:0] flags);
     logic [31:0] header[4];
     logic [31:0] block;
+    logic complete;
     int last;
 
     header[0] = 32'(AfeLineBeats);
@@ -913,28 +926,9 @@ module tb_gls;
     block = AfeBase + 32'(AfeSlot) * AfeStride;
     last = first + AfeLineBeats;
 
-    if (beats <= last) begin
-      fail($sformatf("%s: %0d beats written, expected %0d", name, beats - first, AfeLineBeats + 1));
-      return;
-    end
-    for (int beat = first; beat < last; beat++) begin
-      if (beat_addr[beat] !== block + 32'(16 * (beat - first + 1)))
-        fail($sformatf("%s: data beat %0d at %h", name, beat - first, beat_addr[beat]));
-      if (unknown(beat_data[beat]))
-        fail($sformatf("%s: data beat %0d unknown: %h", name, beat - first, beat_data[beat]));
-    end
-    if (beat_addr[last] !== block ||
-        beat_data[last] !== {header[3], header[2], header[1], header[0]})
-      fail($sformatf(
-           "%s: header %h at %h, expected %h at %h",
-           name,
-           beat_data[last],
-           beat_addr[last],
-           {
-             header[3], header[2], header[1], header[0]
-           },
-           block
-           ));
+    check_block(name, first, AfeLineBeats, block, {header[3], header[2], header[1], header[0]},
+                complete);
+    if (!complete) return;
     $display("%s: %0d beats at %h, header %h", name, AfeLineBeats + 1, block, beat_data[last]);
   endtask
 
