@@ -51,6 +51,9 @@ class Case:
     dc_offset: object = None
     descriptors: dict = field(default_factory=dict)
     holds: list = field(default_factory=list)
+    # A firing whose ELEMENT_PITCH is not the probe's takes the programmed pitch in the
+    # reference, which then beamforms the echoes as the design must
+    register_pitch: bool = False
 
     def write(self, address, data, period=None):
         if period is None:

@@ -308,9 +308,9 @@ class CompoundCase(Case):
             for block in blocks:
                 firing = block.firing
                 settings = firing.settings
-                if firing.descriptor.capture:
+                # The schedule assumes S = 1, and only the +rates cases read it
+                if firing.descriptor.capture or firing.descriptor.step_rate != RATE_ONE:
                     continue
-                assert firing.descriptor.step_rate == RATE_ONE, "the schedule assumes S = 1"
                 depth_steps = 1 if settings.rf_mode else 1 << settings.decimation
                 depth_bytes = self.build.beams * (2 if settings.rf_mode else 4)
                 first = int(firing.step_periods()[0])

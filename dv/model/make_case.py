@@ -22,6 +22,7 @@ from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
 from line_block import line_block  # noqa: E402
 from random_cases import RANDOM_CASES, write_random_case  # noqa: E402
 from sequencer import RELEASE_PERIODS, run_sequencer  # noqa: E402
+from settings_cases import SETTINGS_CASES  # noqa: E402
 from test_pattern import PATTERN_CASES  # noqa: E402
 
 
@@ -41,15 +42,16 @@ def check_timeline(case):
 
 
 ALL_CASES = {**CASES, **COMPOUND_CASES, **PATTERN_CASES, **COVERAGE_CASES, **DATA_CASES,
-             **CONTROL_CASES, **CAPTURE_CASES}
+             **CONTROL_CASES, **CAPTURE_CASES, **SETTINGS_CASES}
 
 
 def attach_physical(case, firings):
     """Give each firing the probe and the unrounded transmit terms its fields came from."""
     for firing in firings:
-        if firing.settings.element_pitch != pitch_code(case.probe):
+        if firing.settings.element_pitch == pitch_code(case.probe):
+            firing.probe_pitch = case.probe.pitch
+        elif not case.register_pitch:
             raise ValueError(f"firing {firing.index}: ELEMENT_PITCH is not the probe's")
-        firing.probe_pitch = case.probe.pitch
         written = case.descriptors.get(firing.index)
         if written is None or written.words() != firing.descriptor.words():
             raise ValueError(f"firing {firing.index}: descriptor differs from the one written")

@@ -236,15 +236,19 @@ def busy_window(build, firing, busy):
     """Last period in which a firing surely is in progress, and the last in which it may be.
 
     A beamforming firing is in progress to its last step. A capture is in progress at
-    least to the frame of its last sample and, without backpressure, at most E periods
-    more (7 in the large build, 4 in the small). ``busy`` maps a trigger period to the
-    window a case knows from its stalls.
+    least until the reader has read its last block, which it begins at the earliest in
+    slot 0 of the period after the frame of the block's last sample and reads at one beat
+    per cycle, and without backpressure it ends at most E periods after that frame (7 in
+    the large build, 4 in the small). ``busy`` maps a trigger period to the window a case
+    knows from its stalls.
     """
     if firing.trigger_period in busy:
         return busy[firing.trigger_period]
     if firing.descriptor.capture:
-        from capture import END_PERIODS
-        return firing.last_step_period, firing.last_step_period + END_PERIODS[build.name]
+        from capture import END_PERIODS, block_beats
+        last = firing.last_step_period
+        return (last + block_beats(build) // CYCLES_PER_PERIOD,
+                last + END_PERIODS[build.name])
     return firing.last_step_period, firing.last_step_period
 
 
