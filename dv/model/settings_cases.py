@@ -83,9 +83,9 @@ def _settings(build, index, scale):
     channels = build.channels
     table = [
         dict(rf_mode=0, decimation=1, gain_shift=1, cycles=0.133, cutoff=0.07, window="hann",
-             base=0x1000_0000, stride=0x0001_0000, f_number=1.5, aperture_min=2.0),
+             base=0x1000_0000, stride=0x0001_0000, f_number=1.5, aperture_min=4.5),
         dict(rf_mode=1, decimation=2, gain_shift=2, cycles=0.121, cutoff=0.10, window="tukey",
-             base=0x2000_0000, stride=0x0002_0000, f_number=2.0, aperture_min=3.0),
+             base=0x2000_0000, stride=0x0002_0000, f_number=2.0, aperture_min=5.0),
         dict(rf_mode=0, decimation=3, gain_shift=3, cycles=0.147, cutoff=0.05,
              window="hamming", base=0x3000_0000, stride=0x0001_8000, f_number=1.2,
              aperture_min=1.5),
@@ -94,14 +94,16 @@ def _settings(build, index, scale):
         dict(rf_mode=0, decimation=1, gain_shift=1, cycles=0.139, cutoff=0.08, window="hann",
              base=0x2800_0000, stride=0x0001_4000, f_number=1.8, aperture_min=4.0),
     ][index]
-    dead = [(1 << 5) | (1 << (channels - 9)), (1 << 12) | (1 << (channels // 2 + 3)),
-            (1 << 1) | (1 << (channels - 2)), (1 << 20) | (1 << (channels // 2 - 6)),
-            (1 << 9) | (1 << (channels - 17))][index]
+    # Dead elements inside the apertures of the lines, and at the ends for the capture
+    middle = channels // 2
+    dead = [(middle - 2, middle + 3), (middle - 1, middle + 1), (3, channels - 2),
+            (middle, middle - 3), (middle + 2, middle - 4)][index]
     settings = base_settings(f_number=table["f_number"], aperture_min=table["aperture_min"],
                              decimation=table["decimation"], rf_mode=table["rf_mode"],
                              gain_shift=table["gain_shift"], cycles_per_step=table["cycles"],
                              cutoff=table["cutoff"], window=table["window"],
-                             base=table["base"], stride=table["stride"], dead_mask=dead)
+                             base=table["base"], stride=table["stride"],
+                             dead_mask=sum(1 << channel for channel in dead))
     if scale != 1.0:
         settings.element_pitch = to_fixed(PROBE.pitch * scale, PITCH_FRAC, PITCH_W,
                                           signed=False)

@@ -696,6 +696,77 @@ function automatic void check_compound_block(input int unsigned index);
 endfunction
 
 // -----------------------------------------------------------------------------
+// Bit-exact samples
+// -----------------------------------------------------------------------------
+
+// With +bit_exact, bit_exact.txt gives the twin's integers of the samples that no pair
+// near a rounding tie reaches, as "E <block> <depth> <beam> <I> <Q>", and each of them
+// must equal memory once the block's header lands
+typedef struct {
+  int unsigned depth;
+  int unsigned beam;
+  int i_value;
+  int q_value;
+} exact_sample_t;
+
+exact_sample_t exact_samples[int unsigned][$];
+int unsigned exact_compared = 0;
+
+function automatic void load_bit_exact(input string path);
+  int fd;
+  string token;
+  exact_samples.delete();
+  exact_compared = 0;
+  fd = open_file(path);
+  while ($fscanf(
+      fd, "%s", token
+  ) == 1) begin
+    int unsigned number;
+    exact_sample_t sample;
+    if (token != "E" || $fscanf(fd, "%d %d %d %d %d", number, sample.depth, sample.beam,
+                                sample.i_value, sample.q_value) != 5)
+      fail($sformatf("%s: bad line after %0d blocks", path, exact_samples.size()));
+    if (number >= blocks.size() || blocks[number].capture)
+      fail($sformatf("%s: no beamformed block %0d", path, number));
+    exact_samples[number].push_back(sample);
+  end
+  $fclose(fd);
+  if (exact_samples.size() == 0) fail($sformatf("%s: no sample", path));
+endfunction
+
+function automatic void check_bit_exact(input int unsigned index);
+  block_t block;
+  logic [31:0] word2;
+  int unsigned differ;
+  block = blocks[index];
+  if (block.capture) return;
+  if (!exact_samples.exists(index))
+    fail($sformatf("firing %0d: no bit-exact sample for its block", block.firing));
+  word2  = header_word(block.addr, 2);
+  differ = 0;
+  foreach (exact_samples[index][s]) begin
+    real i_value;
+    real q_value;
+    exact_sample_t sample;
+    sample = exact_samples[index][s];
+    read_output(block.addr, word2[8], sample.depth * Beams + sample.beam, i_value, q_value);
+    if ($rtoi(i_value) != sample.i_value || $rtoi(q_value) != sample.q_value) begin
+      if (differ < 8)
+        $display("firing %0d depth %0d beam %0d: (%0d, %0d), the twin gives (%0d, %0d)",
+                 block.firing, sample.depth, sample.beam, $rtoi(i_value), $rtoi(q_value),
+                 sample.i_value, sample.q_value);
+      differ++;
+    end
+  end
+  if (differ > 0)
+    fail($sformatf("firing %0d block %h: %0d of %0d samples differ from the bit-exact twin",
+                   block.firing, block.addr, differ, exact_samples[index].size()));
+  exact_compared += exact_samples[index].size();
+  $display("firing %0d block %h: %0d samples equal the bit-exact twin", block.firing,
+           block.addr, exact_samples[index].size());
+endfunction
+
+// -----------------------------------------------------------------------------
 // Runner
 // -----------------------------------------------------------------------------
 
@@ -708,6 +779,7 @@ task automatic check_blocks_in_turn(input int unsigned stop_after, ref int unsig
     while (u_memory.bursts_done_at(blocks[b].addr) < needed) @(posedge clk);
     headers_seen[blocks[b].addr] = needed;
     check_compound_block(b);
+    if (exact_samples.size() > 0) check_bit_exact(b);
   end
 endtask
 
@@ -916,6 +988,7 @@ task automatic run_compound_case(input string dir, input bit registers_only);
   load_compound_expected({dir, "/expected.txt"});
   load_bus({dir, "/bus.txt"});
   load_verdicts({dir, "/verdicts.txt"});
+  if ($test$plusargs("bit_exact")) load_bit_exact({dir, "/bit_exact.txt"});
   if (handshake_holds.size() > 0 && verdicts.size() == 0)
     fail("handshake holds without the model's verdicts");
   foreach (timeline[i]) begin
@@ -970,6 +1043,9 @@ task automatic run_compound_case(input string dir, input bit registers_only);
   if (response_holds.size() > 0) check_aimed_releases();
   check_handshake_holds();
   check_compound_status({dir, "/status.txt"});
+  if (exact_samples.size() > 0)
+    $display("bit-exact: %0d samples of %0d blocks equal the twin", exact_compared,
+             exact_samples.size());
   wait_idle(50);
   if ($test$plusargs("before_drain")) check_triggers_before_drain();
   if ($test$plusargs("rates")) print_rates();
