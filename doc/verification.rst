@@ -49,6 +49,9 @@ File                   Contents
 ``capture.py``         Raw channel capture: blocks, the reader's channel order, beat
                        packing, bursts and the header of a capture line
 ``capture_cases.py``   The capture cases
+``settings_cases.py``  Firings that change every setting at the smallest spacing, the
+                       trigger after a capture at both ends of its window, a capture
+                       behind a full FIFO, and the bit-exact samples of their lines
 ``make_case.py``       Command line that writes a case directory
 ``selftest.py``        Self-check of the model
 =====================  =============================================================
@@ -96,7 +99,9 @@ Timing of a firing, in double precision. The grid fields (x0, dx, sin theta,
 dr, n0) are taken as programmed, because they define where the image samples
 lie. The element pitch and T0, dT0 and T1 stand for physical quantities, so the
 reference takes their physical values, and the rounding of these fields counts
-against the design. The delay is rounded once to 1/16 sample, and the window
+against the design. A case may program an ELEMENT_PITCH other than the probe's
+on purpose (``settings_every_field``), and for those firings the reference
+takes the programmed pitch, as the design must. The delay is rounded once to 1/16 sample, and the window
 rule of the Lane specification is applied to taps ``m0 + q - 1`` to
 ``m0 + q + 2`` in the period of the step. The taps are filtered with the
 phase-p row of ``dv/common/interp_coef.txt``, the table that the RTL holds,
@@ -211,11 +216,17 @@ CAPTURE bit (word 1 bit 31) compared, as zero.
 
 The sequencer model accepts a capture descriptor unless N is 0, ``accumulate``
 is set or W is above 65,519, and applies no other check to it. The capture is
-in progress at least until the frame of its last sample, ``B_{K-1} + 7``, and
-without backpressure at most E periods more (7 in the large build, 4 in the
-small build). A trigger up to that frame is an overrun, one from period
-``B_{K-1} + 8 + E`` on is accepted, and the model refuses a case with a
-trigger in between. Every case triggers the firing after a capture in the
+in progress at least until the reader has read its last block. The reader
+begins that block at the earliest in slot 0 of period ``B_{K-1} + 8``, the
+period after the frame of its last sample, and reads it at one beat per
+cycle, so the firing lasts at least to the end of period
+``B_{K-1} + 7 + floor(3C / 64)`` (``B_{K-1} + 13`` in the large build and
+``B_{K-1} + 10`` in the small build). Without backpressure it ends at most E
+periods after the frame of the last sample (7 in the large build, 4 in the
+small build). A trigger up to period ``B_{K-1} + 7 + floor(3C / 64)`` is an
+overrun, one from period ``B_{K-1} + 8 + E`` on is accepted, and the model
+refuses a case with a trigger in between, which leaves one period
+(``B_{K-1} + 7 + E``) in both builds. Every case triggers the firing after a capture in the
 first period that this rule allows, unless it says otherwise. A case whose stalls lengthen a
 capture gives the window itself, from the bounds that the stall fixes: in
 ``capture_drain_overrun`` the last block cannot begin before the beats that
@@ -255,6 +266,19 @@ File              Contents
 ``status.txt``    ``STATUS <value> <mask>`` for the STATUS register at the end of the run,
                   then ``COUNT <name> <value>`` for the four trigger and overflow counters
 ================  ============================================================================
+
+A case of ``settings_cases.py`` also writes ``bit_exact.txt``, with one line
+``E <block> <depth> <beam> <I> <Q>`` for every output sample of a beamformed
+block, counted in the order of ``expected.txt``, whose value the
+specifications fix to the integer. These are the bit-exact twin's values of
+the samples that no weighted pair near a rounding tie reaches. The Delay
+generator specification lets the design's delay differ from the exact delay
+of the programmed fields by its error budget (2^-17 sample plus 13 * 2^-21
+of field rounding), so a pair whose ``16 tau + 1/2`` lies within 2^-11 of an
+integer may take either tap. Such a pair reaches the RF output of its own
+step, and in IQ mode every kept output of the 16-tap filter from its step on.
+With ``+bit_exact`` the testbench compares each listed sample exactly once
+its block's header lands, and the other samples count only in the SER.
 
 A capture line has a block of its own in ``expected.txt``: ``CAPTURE <firing>
 <address> <data beats> <first sample>``, the ``HEADER`` line, then ``B
@@ -828,6 +852,52 @@ are set per test in its row. Every test runs on the large build except
      - Sequence ``random_capture_small`` of the random test, with captures
        among the lines (section Random test).
      - R3, R6, capture
+   * - ``settings_every_field``
+     - Five firings at the smallest W + L (71 periods), each triggered in the
+       first period that the one before allows, and each with a set of its
+       own written and committed during the firing before it. Between two
+       neighbours every shadowed setting differs (window, dead mask, element
+       pitch, aperture slope and minimum, output base and stride, RF or IQ,
+       decimation, gain shift, NCO step, all eight filter coefficients), and
+       so does every descriptor field that the firing reads: line slot,
+       angle, frame end, accumulate, beam origin and spacing, sin theta, T0,
+       dT0, T1, range step, start depth, sample count, step rate, W and L.
+       The generator checks this for every pair. The lines are received
+       under plane waves steered from -5 to 6 degrees, and the third firing
+       is a capture of 330 samples with a dead mask of its own. Lines with
+       ``accumulate`` set go onto fresh slots and are flagged
+       ANGLE_SEQUENCE. Every block is compared with the model, and with
+       ``+bit_exact`` every output sample that no pair near a rounding tie
+       reaches must equal the bit-exact twin.
+     - R1, R21
+   * - ``settings_every_field_small``
+     - ``settings_every_field`` on the small build at W + L = 23, with the four
+       beamformed lines only, starting within a few samples of the skin.
+     - R1, small build
+   * - ``capture_end_boundary``
+     - Three captures (2 to 14 blocks, p = 1 to 7) with a dead mask, each
+       followed by a trigger in period ``B_{K-1} + 13``, the last one in
+       which the capture must still be in progress, and one in
+       ``B_{K-1} + 15``, the first in which the next trigger must be
+       accepted. The first is ignored as TRIGGER_OVERRUN with no line (three
+       in all), and the second starts the next capture, which must match the
+       model bit for bit.
+     - Raw channel capture, next trigger
+   * - ``capture_end_boundary_small``
+     - ``capture_end_boundary`` on the small build, at ``B_{K-1} + 10`` and
+       ``B_{K-1} + 12``.
+     - Raw channel capture, next trigger
+   * - ``capture_behind_full_fifo``
+     - A 1,000-step RF line (one beat per step) whose AW and W are held from
+       692 steps before its end until 32 periods after the first block of a
+       capture at W = 0, triggered in the period after the line's last step,
+       could be read. The FIFO then has less room than a block, so the
+       reader must wait, and the held beats and the capture drain under
+       random AW, W and B readiness. Every captured beat must equal the
+       model, and there must be no OVERFLOW, because even at half a beat per
+       cycle the reader begins every block far inside the ``R - 8`` frames
+       of the Interface specification, section Overflow.
+     - R18, R19
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the
@@ -1956,3 +2026,45 @@ took a trigger only from the fifth period on (small build, 13 and 38 blocks)
 and from the eighth (large build, one block), which ``capture_basic_small``
 showed, and the specification was revised to the design's timing. The
 captures at the earliest period of the revised rule pass on both builds.
+
+Settings tests
+~~~~~~~~~~~~~~
+
+The rows below were run with ``make top-run`` and the case and plusargs of
+their rows, one or two at a time on a shared machine, and each passed. The
+time is the wall time of ``make top-run``, which adds the generation of the
+case to the simulation, and the simulation alone is Verilator's CPU time.
+
+================================  =====  =====================================================  ==========  =========
+Test                              Build  Figures                                                Simulation  Wall time
+================================  =====  =====================================================  ==========  =========
+``settings_every_field``          large  4 lines (SER 72.2 to 78.0 dB) and a 42-block capture,  14 s        75 s
+                                         6,803 of 7,080 samples equal the twin
+``settings_every_field_small``    small  4 lines (SER 75.6 to 80.2 dB), 3,792 of 3,972          5 s         13 s
+                                         samples equal the twin
+``capture_end_boundary``          large  4 captures whole, 3 TRIGGER_OVERRUN                    5 s         6 s
+``capture_end_boundary_small``    small  the same                                               2 s         3 s
+``capture_behind_full_fifo``      large  line SER 80.5 dB, 11-block capture whole, lag up to    10 s        13 s
+                                         93 samples, 801 beats waiting in the rings, no
+                                         OVERFLOW
+================================  =====  =====================================================  ==========  =========
+
+The samples left to the SER are the 277 (large) and 180 (small) that a pair
+near a tie reaches. In ``capture_behind_full_fifo`` the capture's data beats
+waited in the rings up to 801 beats beyond what W had taken, so its first
+blocks waited for room in the FIFO as the case intends.
+
+To show that ``settings_every_field`` sees a setting left behind, it was run
+on the large build against the case as a copy of the model writes it when
+one line takes one setting of the firing before, the design unchanged. Each
+run failed at that line: the NCO step of line 4 (SER -2.8 dB), APERTURE_MIN
+of line 1 (26.6 dB), the dead mask of line 3 (11.0 dB) and the window table
+of line 1 (0.1 dB). An earlier draft of the case, in which APERTURE_MIN was
+below ``r / (2 F#)`` over the whole of lines 0 and 1 and the dead elements
+lay outside every aperture, passed with APERTURE_MIN of line 1 left behind,
+which is why every line now starts inside its minimum aperture and every
+dead element lies under the beams. A setting that a line does not read (the
+NCO step and filter of an RF line, the beamforming fields of a capture) is
+still changed, but its loss cannot show in that line. ``capture_end_boundary``
+was not run against a faulty copy.
+
