@@ -47,7 +47,10 @@ in the rows.
        captured at acceptance and travels with the line. The lanes switch at
        step 0, and the IQ demodulator and the writer read it through the
        context index carried in the tags.
-     - Top-level tests ``back_to_back`` and ``back_to_back_small``.
+     - Top-level tests ``back_to_back``, ``back_to_back_small``,
+       ``settings_every_field`` and ``settings_every_field_small`` (every
+       setting and descriptor field changed between firings at the smallest
+       W + L).
    * - R2
      - Software rewrites the window table (about 66 APB writes, 3 to 5 us)
        while imaging. A trigger accepted part-way through gives one firing a
@@ -344,8 +347,9 @@ in the rows.
        FIFO. The rings keep m = 0 exact while it waits (Interface
        specification, section Raw channel capture).
      - Top-level tests ``capture_after_line`` (a capture at W = 0 after each
-       of eight beamformed lines, m = 0 at every block position) and
-       ``capture_positions``; unit test ``capture``.
+       of eight beamformed lines, m = 0 at every block position),
+       ``capture_positions`` and ``capture_behind_full_fifo``; unit test
+       ``capture``.
    * - R19
      - A reader at exactly the large build's fill rate of 96 bits per cycle,
        N = 4,000 with eight 2,048-cycle stalls 12 us apart. Each stall leaves
@@ -381,7 +385,7 @@ in the rows.
        slot.
      - Top-level test ``capture_between`` (other mode, window, base and dead
        channels on each side, and an accumulating angle onto the capture's
-       slot).
+       slot) and ``settings_every_field``.
    * - R22
      - Proof build: a capture makes 3 beats per 128 cycles, so one 256-beat
        burst takes about 10,900 cycles and no bounded proof reaches a burst
