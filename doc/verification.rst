@@ -2065,6 +2065,19 @@ lay outside every aperture, passed with APERTURE_MIN of line 1 left behind,
 which is why every line now starts inside its minimum aperture and every
 dead element lies under the beams. A setting that a line does not read (the
 NCO step and filter of an RF line, the beamforming fields of a capture) is
-still changed, but its loss cannot show in that line. ``capture_end_boundary``
-was not run against a faulty copy.
+still changed, but its loss cannot show in that line.
+
+``capture_end_boundary`` was run in the same way against the case as a copy of
+the model writes it when a capture ends at the frame of its last sample, so
+that each trigger in ``B_{K-1} + 13`` is accepted. It failed at the first
+data burst of firing 2, which that copy does not expect, because the design
+ignored the trigger of firing 1.
+
+The model changes of these cases (the lower bound of a capture's end, the
+programmed pitch in the reference, and the step schedule of ``bus.txt``
+written only for lines at S = 1) were checked with ``python3
+dv/model/selftest.py``, which passed, and with ``back_to_back``,
+``compound_sizing``, ``capture_basic_small``, ``capture_positions`` and
+``capture_drain_overrun``, run again on the same binaries, which passed. The
+rest of ``make test`` was not run.
 
