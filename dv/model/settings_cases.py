@@ -151,8 +151,7 @@ def settings_every_field(build, with_capture=True):
     scales = [1.0, 0.93, 1.08, 1.05, 0.96]
     small = build.name == "small"
     plan = [
-        # angle (deg), sin theta, spacing, centre, n0, count, dr, S, W, slot, angle index,
-        # frame end, accumulate
+        # Plane-wave tilt in degrees, then the descriptor fields
         dict(tilt=4.0, sine=0.06, spacing=pitch / 2, centre=0.0, n0=20, count=300, dr=0.5,
              rate=0.85, wait=24, slot=5, angle=3, frame_end=1, accumulate=0),
         dict(tilt=-3.0, sine=-0.08, spacing=pitch / 3, centre=-4.0, n0=28, count=310,
