@@ -1,9 +1,9 @@
 // Four-tap, sixteen-phase fractional-delay interpolator.
 //
-// The coefficient table holds every coefficient as radix-4 Booth digits, so a
-// tap adds one row per digit, and the taps enter in offset binary, so every
-// row is a plain 13-bit pattern. The sign and offset corrections of a phase
-// fold into one constant row, which the table holds as well. The first stage
+// The coefficient table holds every coefficient as radix-4 digits from -2 to
+// 2, so a tap adds one row per digit, and the taps enter in offset binary, so
+// every row is a plain 13-bit pattern. The sign and offset corrections of a
+// phase fold into one constant row, which the table holds as well. The first stage
 // reduces the rows to a sum and a carry row, and the second adds them and keeps
 // four fraction bits below the sample LSB, rounded half up.
 module ubf_interpolator
@@ -36,11 +36,24 @@ module ubf_interpolator
     logic once;
   } digit_t;
 
+  // Digit positions whose sign is the same in every phase. The table sets the
+  // negative flag of a zero digit at a negative position as well, and the
+  // rows there take the complement from these constants, because the flags
+  // of the table cannot be folded across its module boundary.
+  localparam logic [OuterDigits-1:0] OuterFixed = 4'b1000;
+  localparam logic [OuterDigits-1:0] OuterNegative = 4'b1000;
+  localparam logic [InnerDigits-1:0] InnerFixed = 6'b100010;
+  localparam logic [InnerDigits-1:0] InnerNegative = 6'b000010;
+
   // One digit times a tap: the multiple of u, complemented for a negative digit
-  function automatic logic [RowW-1:0] digit_row(input digit_t digit, input logic [SAMPLE_W-1:0] u);
+  function automatic logic [RowW-1:0] digit_row(input digit_t digit, input logic fixed,
+                                                input logic fixed_negative,
+                                                input logic [SAMPLE_W-1:0] u);
     logic [RowW-1:0] multiple;
+    logic negative;
     multiple = ({RowW{digit.once}} & {1'b0, u}) | ({RowW{digit.twice}} & {u, 1'b0});
-    return multiple ^ {RowW{digit.negative}};
+    negative = fixed ? fixed_negative : digit.negative;
+    return multiple ^ {RowW{negative}};
   endfunction
 
   digit_t [OuterDigits-1:0] digits_m1;
@@ -62,16 +75,28 @@ module ubf_interpolator
   logic [Taps-1:0][SAMPLE_W-1:0] offset;
   rows_t rows;
 
+  // The rows go to the reduction by digit, so that rows of equal weight meet
+  // in the same full adders
   always_comb begin
+    automatic int unsigned row = 0;
     for (int tap = 0; tap < Taps; tap++) offset[tap] = taps_i[tap] ^ SAMPLE_W'(OffsetBinary);
-    for (int digit = 0; digit < OuterDigits; digit++) begin
-      rows[digit] = row_t'(digit_row(digits_m1[digit], offset[0])) << (2 * digit);
-      rows[OuterDigits+digit] = row_t'(digit_row(digits_p2[digit], offset[3])) << (2 * digit);
-    end
     for (int digit = 0; digit < InnerDigits; digit++) begin
-      rows[2*OuterDigits+digit] = row_t'(digit_row(digits_0[digit], offset[1])) << (2 * digit);
-      rows[2*OuterDigits+InnerDigits+digit] =
-          row_t'(digit_row(digits_p1[digit], offset[2])) << (2 * digit);
+      if (digit < OuterDigits) begin
+        rows[row] = row_t'(digit_row(digits_m1[digit], OuterFixed[digit], OuterNegative[digit],
+                                     offset[0])) << (2 * digit);
+        row++;
+      end
+      rows[row] = row_t'(digit_row(digits_0[digit], InnerFixed[digit], InnerNegative[digit],
+                                   offset[1])) << (2 * digit);
+      row++;
+      rows[row] = row_t'(digit_row(digits_p1[digit], InnerFixed[digit], InnerNegative[digit],
+                                   offset[2])) << (2 * digit);
+      row++;
+      if (digit < OuterDigits) begin
+        rows[row] = row_t'(digit_row(digits_p2[digit], OuterFixed[digit], OuterNegative[digit],
+                                     offset[3])) << (2 * digit);
+        row++;
+      end
     end
     rows[Rows-1] = constant_row;
   end
