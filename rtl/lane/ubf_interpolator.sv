@@ -103,15 +103,20 @@ module ubf_interpolator
 
   // Stage 1: carry-save reduction. The bits below the output only carry into
   // it, so their sum is formed here and only its carry is kept.
+  //
+  // The rows are held in complement. The adder cells of the library drive
+  // inverted outputs, so the complement reaches the registers without an
+  // inverter, and the ripple add of the complements gives the complement of
+  // the sum with one inverter per carry.
   row_t sum;
   row_t carry;
-  // The low bits of the low sum are dropped.
+  // Only the carry of the low sum is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Shift:0] low_sum;
+  logic [Shift:0] low_sum_n;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [OutW-1:0] sum_q;
-  logic [OutW-1:0] carry_q;
-  logic low_carry_q;
+  logic [OutW-1:0] sum_n_q;
+  logic [OutW-1:0] carry_n_q;
+  logic low_carry_n_q;
 
   logic [1:0][ADDER_W-1:0] reduced;
   ubf_adder_rows_t reduce_inputs;
@@ -124,18 +129,18 @@ module ubf_interpolator
   assign reduced = ubf_carry_save(reduce_inputs, Rows);
   assign sum = SumW'(reduced[0]);
   assign carry = SumW'(reduced[1]);
-  assign low_sum = (Shift + 1)'(ubf_ripple(ADDER_W'(sum[Shift-1:0]), ADDER_W'(carry[Shift-1:0]),
-                                           1'b0));
+  assign low_sum_n = (Shift + 1)'(ubf_ripple(ADDER_W'(Shift'(~sum[Shift-1:0])),
+                                             ADDER_W'(Shift'(~carry[Shift-1:0])), 1'b1));
 
   always_ff @(posedge clk) begin
-    sum_q <= sum[SumW-1:Shift];
-    carry_q <= carry[SumW-1:Shift];
-    low_carry_q <= low_sum[Shift];
+    sum_n_q <= ~sum[SumW-1:Shift];
+    carry_n_q <= ~carry[SumW-1:Shift];
+    low_carry_n_q <= low_sum_n[Shift];
   end
 
   // Stage 2: carry-propagate add
   always_ff @(posedge clk) begin
-    sample_o <= OutW'(ubf_ripple(ADDER_W'(sum_q), ADDER_W'(carry_q), low_carry_q));
+    sample_o <= ~OutW'(ubf_ripple(ADDER_W'(sum_n_q), ADDER_W'(carry_n_q), low_carry_n_q));
   end
 
 endmodule
