@@ -59,7 +59,7 @@ module ubf_apodization
   localparam int unsigned AccW = POS_W + 2 * DigitsPerCycle + 1;
   localparam int unsigned DroppedW = 2 * DigitsPerCycle * (ProductCycles - 1);
   localparam int unsigned WeightDigits = (LANE_WEIGHT_W + 2) / 2;
-  localparam int unsigned WeightRowW = SampleW + 2;
+  localparam int unsigned WeightRowW = SampleW + 1;
   localparam int unsigned WeightRows = WeightDigits + 1;
   localparam int unsigned WeightSumW = SampleW + LANE_WEIGHT_W;
   localparam int unsigned WordSelectW = $clog2(WINDOW_WORD_WEIGHTS);
@@ -253,16 +253,16 @@ module ubf_apodization
   // pair on the channel input and by the same pair a cycle later.
   localparam int unsigned LowW = APOD_PRODUCT_LOW_W;
 
-  logic [LowW-1:0] early_gain;
-  logic [ProductW-LowW-1:0] pair_gain;
+  logic [LowW-1:0] early_gain_n;
+  logic [ProductW-LowW-1:0] pair_gain_n;
 
   if (HeldProduct) begin : g_held_product
     // The low half is taken from the last step, and the high half a cycle
     // later from the running sum, which then still holds the product shifted
     // by one step.
     localparam int unsigned HighFrom = LowW - 2 * DigitsPerCycle;
-    logic [LowW-1:0] held_low_q;
-    logic [ProductW-LowW-1:0] held_high_q;
+    logic [LowW-1:0] held_low_n_q;
+    logic [ProductW-LowW-1:0] held_high_n_q;
     logic high_due_q;
     // Only the top of the shifted product is copied.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -280,12 +280,12 @@ module ubf_apodization
     end
 
     always_ff @(posedge clk) begin
-      if (product_last) held_low_q <= LowW'({acc_sum, dropped_q});
-      if (high_due_q) held_high_q <= shifted_product[HighFrom+:ProductW-LowW];
+      if (product_last) held_low_n_q <= ~LowW'({acc_sum, dropped_q});
+      if (high_due_q) held_high_n_q <= ~shifted_product[HighFrom+:ProductW-LowW];
     end
 
-    assign early_gain = held_low_q;
-    assign pair_gain  = held_high_q;
+    assign early_gain_n = held_low_n_q;
+    assign pair_gain_n  = held_high_n_q;
   end else begin : g_channel_products
     logic [ChannelsPerLane-1:0][ProductW-1:0] element_gain_q;
     logic [ChannelW-1:0] pair_channel_q;
@@ -312,8 +312,8 @@ module ubf_apodization
       end
     end
 
-    assign early_gain = element_gain_q[channel_i][LowW-1:0];
-    assign pair_gain  = element_gain_q[pair_channel_q][ProductW-1:LowW];
+    assign early_gain_n = ~element_gain_q[channel_i][LowW-1:0];
+    assign pair_gain_n  = ~element_gain_q[pair_channel_q][ProductW-1:LowW];
   end
 
   // ---------------------------------------------------------------------------
@@ -337,14 +337,22 @@ module ubf_apodization
   // v = (x_e - centre) * gain_mant, in two ripple adds a cycle apart. The low
   // bits below 2^14 are never part of the index, so only whether they are all
   // zero is kept.
+  //
+  // The product registers hold the complement of x_e * gain_mant, and the adds
+  // take it with the centre product as it comes, which gives the complement of
+  // the difference and of every carry. The adder cells of the library drive
+  // inverted outputs, so the chain needs no inverter on the sum bits or on the
+  // broadcast inputs. The inverter must not sit between a register and the
+  // chain either, because the adder extraction then takes the register as its
+  // input and puts the inverters back on the other operands.
   localparam int unsigned HighSumW = ProductW - LowW + 1;
 
   // Only the carry and the top bits of the low sum are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [LowW:0] low_sum;
+  logic [LowW:0] low_sum_n;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [HighSumW-1:0] high_sum;
-  logic low_carry_q;
+  logic [HighSumW-1:0] high_sum_n;
+  logic low_carry_n_q;
   logic low_zero_q;
   logic [LowW-IndexShift-1:0] low_top_q;
   logic diff_live_q;
@@ -352,16 +360,16 @@ module ubf_apodization
   logic diff_low_zero_q;
   logic [APOD_GAIN_SHIFT_W-1:0] shift_q;
 
-  assign low_sum = (LowW + 1)'(ubf_ripple(ADDER_W'(early_gain),
-                                           ADDER_W'({1'b0, ~apod_bcast_i.centre_gain_low}), 1'b1));
-  assign high_sum = HighSumW'(ubf_ripple(ADDER_W'(signed'(pair_gain)),
-                                         ~ADDER_W'(signed'(apod_bcast_i.centre_gain_high)),
-                                         low_carry_q));
+  assign low_sum_n = (LowW + 1)'(ubf_ripple(ADDER_W'(early_gain_n),
+                                             ADDER_W'(apod_bcast_i.centre_gain_low), 1'b0));
+  assign high_sum_n = HighSumW'(ubf_ripple(ADDER_W'(signed'(pair_gain_n)),
+                                           ADDER_W'(signed'(apod_bcast_i.centre_gain_high)),
+                                           low_carry_n_q));
 
   always_ff @(posedge clk) begin
-    low_carry_q <= low_sum[LowW];
-    low_top_q <= low_sum[LowW-1:IndexShift];
-    low_zero_q <= early_gain[IndexShift-1:0] == apod_bcast_i.centre_gain_low[IndexShift-1:0];
+    low_carry_n_q <= low_sum_n[LowW];
+    low_top_q <= ~low_sum_n[LowW-1:IndexShift];
+    low_zero_q <= early_gain_n[IndexShift-1:0] == ~apod_bcast_i.centre_gain_low[IndexShift-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -373,7 +381,7 @@ module ubf_apodization
   end
 
   always_ff @(posedge clk) begin
-    diff_high_q <= {high_sum, low_top_q};
+    diff_high_q <= {~high_sum_n, low_top_q};
     diff_low_zero_q <= low_zero_q;
     shift_q <= apod_bcast_i.gain_shift;
   end
@@ -475,6 +483,8 @@ module ubf_apodization
 
   // One row per Booth digit of the weight. A row is the signed multiple of the
   // sample, complemented for a negative digit and with its sign bit inverted.
+  // Twice the sample and its complement fit in one bit more than the sample,
+  // because the complement is one short of the negated multiple.
   // The missing one of a negative digit goes into the free low bits of the
   // next row, and the top digit is never negative because the weight is
   // unsigned. A constant row takes the inverted sign bits back out and adds
@@ -510,13 +520,18 @@ module ubf_apodization
     weight_rows[WeightDigits] = WeightConstant;
   end
 
-  // The bits below the output only carry into it
+  // The bits below the output only carry into it. The two rows are held in
+  // complement, for the same reason as the difference above, and the ripple
+  // add of the complements gives the complement of the weighted sum.
   weight_row_t weight_sum;
   weight_row_t weight_carry;
-  logic [LANE_WEIGHT_FRAC:0] weight_low;
-  logic [LANE_OUT_W-1:0] weight_sum_q;
-  logic [LANE_OUT_W-1:0] weight_carry_q;
-  logic weight_low_carry_q;
+  // Only the carry of the low sum is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ADDER_W-1:0] weight_low_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANE_OUT_W-1:0] weight_sum_n_q;
+  logic [LANE_OUT_W-1:0] weight_carry_n_q;
+  logic weight_low_carry_n_q;
 
   logic [1:0][ADDER_W-1:0] weight_reduced;
   ubf_adder_rows_t weight_inputs;
@@ -529,13 +544,13 @@ module ubf_apodization
   assign weight_reduced = ubf_carry_save(weight_inputs, WeightRows);
   assign weight_sum = WeightSumW'(weight_reduced[0]);
   assign weight_carry = WeightSumW'(weight_reduced[1]);
-  assign weight_low = (LANE_WEIGHT_FRAC + 1)'(weight_sum[LANE_WEIGHT_FRAC-1:0]) +
-      (LANE_WEIGHT_FRAC + 1)'(weight_carry[LANE_WEIGHT_FRAC-1:0]);
+  assign weight_low_n = ubf_ripple(ADDER_W'(LANE_WEIGHT_FRAC'(~weight_sum[LANE_WEIGHT_FRAC-1:0])),
+                                   ADDER_W'(LANE_WEIGHT_FRAC'(~weight_carry[LANE_WEIGHT_FRAC-1:0])), 1'b1);
 
   always_ff @(posedge clk) begin
-    weight_sum_q <= weight_sum[WeightSumW-1:LANE_WEIGHT_FRAC];
-    weight_carry_q <= weight_carry[WeightSumW-1:LANE_WEIGHT_FRAC];
-    weight_low_carry_q <= weight_low[LANE_WEIGHT_FRAC];
+    weight_sum_n_q <= ~weight_sum[WeightSumW-1:LANE_WEIGHT_FRAC];
+    weight_carry_n_q <= ~weight_carry[WeightSumW-1:LANE_WEIGHT_FRAC];
+    weight_low_carry_n_q <= weight_low_n[LANE_WEIGHT_FRAC];
   end
 
   logic window_error_q;
@@ -552,8 +567,8 @@ module ubf_apodization
 
   logic [LANE_OUT_W-1:0] lane_sum;
 
-  assign lane_sum = LANE_OUT_W'(ubf_ripple(ADDER_W'(weight_sum_q), ADDER_W'(weight_carry_q),
-                                           weight_low_carry_q));
+  assign lane_sum = ~LANE_OUT_W'(ubf_ripple(ADDER_W'(weight_sum_n_q), ADDER_W'(weight_carry_n_q),
+                                            weight_low_carry_n_q));
 
   // A slot without a pair has weight zero, so it leaves as zero
   always_ff @(posedge clk or negedge rst_n) begin
