@@ -544,8 +544,11 @@ module ubf_apodization
   assign weight_reduced = ubf_carry_save(weight_inputs, WeightRows);
   assign weight_sum = WeightSumW'(weight_reduced[0]);
   assign weight_carry = WeightSumW'(weight_reduced[1]);
-  assign weight_low_n = ubf_ripple(ADDER_W'(LANE_WEIGHT_FRAC'(~weight_sum[LANE_WEIGHT_FRAC-1:0])),
-                                   ADDER_W'(LANE_WEIGHT_FRAC'(~weight_carry[LANE_WEIGHT_FRAC-1:0])), 1'b1);
+  assign weight_low_n = ubf_ripple(
+      ADDER_W'(LANE_WEIGHT_FRAC'(~weight_sum[LANE_WEIGHT_FRAC-1:0])),
+      ADDER_W'(LANE_WEIGHT_FRAC'(~weight_carry[LANE_WEIGHT_FRAC-1:0])),
+      1'b1
+  );
 
   always_ff @(posedge clk) begin
     weight_sum_n_q <= ~weight_sum[WeightSumW-1:LANE_WEIGHT_FRAC];
