@@ -285,6 +285,20 @@ time limits, so every before and after pair was taken in one sitting.
      - 1,800
      - 311
      - Shared carry-save function, only the carry of the low bits kept
+   * - ``ubf_interpolator``
+     - 1,821
+     - 1,515
+     - 1,800
+     - 353
+     - Rows reduced digit by digit, digit positions of one sign complemented
+       by constants, carry-save rows held in complement for the ripple add
+   * - ``ubf_apodization``
+     - 1,858
+     - 1,784
+     - 1,800
+     - 373
+     - Product registers and weight rows held in complement for the ripple
+       adds, low carry of the weight sum by ripple, weight rows of 18 bits
    * - ``ubf_sample_buffer``
      - 1,681
      - 881
@@ -419,8 +433,8 @@ queue into ``reserved_q``. The three units now take 37,549 cells, 549 over
 the 37,000 of their line in the area budget, and the 629 cells of these
 changes are counted against the capture path's 10,000.
 
-The apodization misses its share by 58 cells, the interpolator by 21 and the
-delay engine by 148. The delay initialization and the beam geometry together
+The delay engine misses its share by 148 cells. The apodization and the
+interpolator are within theirs (section Apodization and interpolator). The delay initialization and the beam geometry together
 take 35,125 cells of their 45,000, and the three output units 36,802 of their
 37,000 (the writer and AXI master as measured before the record's run
 number). About 29 of the sequencer's 440 added cells are the new count (21
@@ -468,8 +482,8 @@ Unit                        Cells   Slack (ps)  Worst path
 ``ubf_lane``                10,947  141         ``u_delay_engine/search_term_q`` to ``search_term_q``
 ``ubf_delay_engine``        6,148   199         ``search_term_q`` to ``search_term_q``
 ``ubf_iq_demod``            30,156  209         ``coef_q`` to ``u_filter/part_q``
-``ubf_interpolator``        1,821   311         ``phase_i`` to ``low_carry_q``
-``ubf_apodization``         1,858   373         ``apod_bcast_i`` to ``diff_high_q``
+``ubf_interpolator``        1,515   353         ``phase_i`` to ``low_carry_n_q``
+``ubf_apodization``         1,784   373         ``apod_bcast_i`` to ``diff_high_q``
 ``ubf_channel_sum``         7,025   619         ``partial_tag_q`` to ``acc_q``
 ``ubf_timebase``            164     1,092       ``strobe_seen_i`` to ``time_o``
 ``ubf_lane_fanout_group``   1,996   1,142       ``capture_lane_q`` to ``capture_read_o``
@@ -510,6 +524,66 @@ the reader that registered the ORed blocks of the groups once more, ahead of
 the packing, had 2,845 cells and 511 ps of slack. The whole design with the
 capture path is in section Whole design.
 
+Apodization and interpolator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units were brought under their shares of 1,800 cells without a change
+to any result bit. Every step was synthesized with ``make synth-unit
+UNIT=ubf_interpolator`` or ``make synth-unit UNIT=ubf_apodization`` in one
+sitting, on top of the step before it, and the rejected steps were taken
+back before the next one:
+
+========================  ==============================================================  ======  ==========
+Unit                      Step                                                            Cells   Slack (ps)
+========================  ==============================================================  ======  ==========
+``ubf_interpolator``      RTL before the changes                                          1,821   311
+``ubf_interpolator``      Rows handed to the carry-save reduction digit by digit          1,726   294
+``ubf_interpolator``      Table digits of one sign per position, flags from the table     1,720   313
+``ubf_interpolator``      The same positions complemented by constants in the unit        1,565   324
+``ubf_interpolator``      Carry-save rows held in complement for the ripple add           1,515   353
+``ubf_apodization``       RTL before the changes                                          1,858   373
+``ubf_apodization``       Ripple add in the element product (rejected)                    1,872   -295
+``ubf_apodization``       Aperture test by mask, shifter for the magnitude only           1,894   373
+                          (rejected)
+``ubf_apodization``       Weight rows and difference adds in complement, ripple low       1,848   372
+                          carry of the weight sum
+``ubf_apodization``       Weight rows of 18 bits                                          1,821   372
+``ubf_apodization``       Product registers hold the complement                           1,784   373
+========================  ==============================================================  ======  ==========
+
+Most of the cells go to the inverters that the adder map puts on both
+outputs of every ``FAx1`` and ``HAxp5`` cell, which drive inverted outputs.
+The baseline interpolator had 651 inverters for its 249 full and 77 half
+adders. A full adder of complemented inputs gives the complemented sum and
+carry, so a row that is registered in complement takes the cell's outputs as
+they are, and a ripple add of complemented rows gives the complemented sum
+with one inverter per carry. The interpolator and the apodization therefore
+register their carry-save rows, and the apodization its element product, in
+complement. An inverter between a register and an adder saves nothing,
+because the adder extraction then takes the register itself as the input
+and puts the inverters on the other operands, which is what the first
+apodization step shows.
+
+Rows of equal weight meet in the same full adders when the interpolator
+hands them to the reduction digit by digit, and the reduction needs 33 half
+adders fewer. Four of the twenty digit positions of the coefficient table
+have one sign in every phase, so their rows need no complement select. The
+table's flags alone change nothing, because the unit is synthesized
+hierarchically and a constant does not cross the boundary of
+``ubf_interp_coef``, so the interpolator holds the positions itself.
+
+A weight row of the apodization is a multiple of the 17-bit sample by 0, 1
+or 2, complemented for a negative digit. Its complement is one short of
+the negated multiple, so 18 bits hold every row exactly, and the 19th bit
+only added cells.
+
+The two rejected steps were measured and taken back. A ripple add in
+place of the element product's Brent-Kung add misses timing, because the
+carry-in of a negative digit comes from the broadcast ``gain_mant`` and
+must run through all 23 bits. Testing the aperture with a mask so that the
+shifter forms only the five magnitude bits took 36 cells more than the
+full shift.
+
 Inside the lane
 ---------------
 
@@ -522,8 +596,8 @@ still had the previous delay engine, which kept the sub-units apart:
 Sub-unit                 Alone        Inside ``ubf_lane`` alone   Share
 =======================  ===========  ==========================  ===========
 ``ubf_delay_engine``     6,148        not measured                6,000
-``ubf_apodization``      1,858        1,912                       1,800
-``ubf_interpolator``     1,821        1,818                       1,800
+``ubf_apodization``      1,784        1,912                       1,800
+``ubf_interpolator``     1,515        1,818                       1,800
 ``ubf_sample_buffer``    881          892                         1,300 with
 ``ubf_lane`` own logic                214                         the line above
 =======================  ===========  ==========================  ===========

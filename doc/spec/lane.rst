@@ -321,11 +321,25 @@ Its largest magnitude is 2048 * 1.25 * 16 = 40960, at phase 8. For example,
 taps (100, 200, 300, 400) at phase 8 give
 ``(-6400 + 115200 + 172800 - 25600 + 32) / 64``, so y = 4000 (250.0 samples).
 
-``ubf_interp_coef`` holds each coefficient as radix-4 Booth digits (four for
-taps q-1 and q+2, six for q and q+1) and a constant row per phase. The taps
-enter in offset binary ``u = x + 2048``, every digit adds one 13-bit row, and
-the constant row takes the offsets back out and adds the rounding half. The
-sum is exact modulo 2^23, so the result equals the formula above bit for bit.
+``ubf_interp_coef`` holds each coefficient as radix-4 digits from -2 to 2
+(four for taps q-1 and q+2, six for q and q+1) and a constant row per phase.
+The taps enter in offset binary ``u = x + 2048``, every digit adds one 13-bit
+row, complemented where its negative flag is set, and the constant row takes
+the offsets and complements back out and adds the rounding half. The sum is
+exact modulo 2^23, so the result equals the formula above bit for bit.
+
+The generator picks the digits so that four positions have one sign in every
+phase: digit 3 of taps q-1 and q+2 and digit 1 of taps q and q+1 are never
+positive, and digit 5 of taps q and q+1 is never negative. A zero digit at a
+negative position still has its negative flag set, so the row there is
+always complemented. ``ubf_interpolator`` holds these positions as constants
+of its own and ignores the table's flags there, because a hierarchical
+synthesis does not carry the table's constant outputs into the unit. A
+change of the positions must therefore be made in both. The rows enter the
+carry-save reduction digit by digit, and the sum and carry rows are
+registered in complement. A ripple add of the complements gives the
+complement of the sum, so the adder cells' inverted outputs drive the
+registers and the next adder directly.
 
 Apodization
 -----------
@@ -410,13 +424,19 @@ keep one register per channel. The apodization checks at elaboration that the
 schedule of its build meets these conditions.
 
 The weight multiply uses radix-4 Booth digits of the weight. A digit row is
-the signed multiple of the sample, complemented for a negative digit and with
-its sign bit inverted. The one that a negative digit misses goes into the free
+the signed multiple of the sample in 18 bits, complemented for a negative
+digit and with its sign bit inverted. Twice the 17-bit sample and its
+complement fit in 18 bits, because the complement is one short of the
+negated multiple. The one that a negative digit misses goes into the free
 low bits of the next row, the top digit is never negative, and a constant row
 removes the inverted sign bits and adds the rounding half. The sum is exact.
 The carry-save reduction and the ripple adder are package functions
 (``ubf_carry_save``, ``ubf_ripple``) that the interpolator and the
-apodization share.
+apodization share. As in the interpolator, the weight rows and the low carry
+are registered in complement, and so are the two halves of the held element
+product, which enter the difference adds against the centre product as it
+comes. Each of these adds then gives the complement of its sum and its
+carries.
 
 Error budget
 ~~~~~~~~~~~~
