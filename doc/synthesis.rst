@@ -577,6 +577,11 @@ or 2, complemented for a negative digit. Its complement is one short of
 the negated multiple, so 18 bits hold every row exactly, and the 19th bit
 only added cells.
 
+``make synth-unit UNIT=ubf_lane`` on the final RTL gave 10,550 cells and
++221 ps, with the worst path inside the delay engine (``search_term_q`` to
+``search_term_q``). In that run the apodization has 1,800 cells without its
+macro and the interpolator 1,493 with its table.
+
 The two rejected steps were measured and taken back. A ripple add in
 place of the element product's Brent-Kung add misses timing, because the
 carry-in of a negative digit comes from the broadcast ``gain_mant`` and
@@ -590,14 +595,16 @@ Inside the lane
 Inside the whole-design run of the large build the lane has 10,913 cells.
 Its sub-units were last measured alone, each with ``make synth-unit
 UNIT=<module>``, and inside ``make synth-unit UNIT=ubf_lane`` on a lane that
-still had the previous delay engine, which kept the sub-units apart:
+still had the previous delay engine, which kept the sub-units apart. The
+apodization and interpolator rows are from the later lane run of section
+Apodization and interpolator:
 
 =======================  ===========  ==========================  ===========
 Sub-unit                 Alone        Inside ``ubf_lane`` alone   Share
 =======================  ===========  ==========================  ===========
 ``ubf_delay_engine``     6,148        not measured                6,000
-``ubf_apodization``      1,784        1,912                       1,800
-``ubf_interpolator``     1,515        1,818                       1,800
+``ubf_apodization``      1,784        1,800                       1,800
+``ubf_interpolator``     1,515        1,493                       1,800
 ``ubf_sample_buffer``    881          892                         1,300 with
 ``ubf_lane`` own logic                214                         the line above
 =======================  ===========  ==========================  ===========
