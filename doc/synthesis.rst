@@ -582,6 +582,12 @@ only added cells.
 ``search_term_q``). In that run the apodization has 1,800 cells without its
 macro and the interpolator 1,493 with its table.
 
+On the final RTL, ``make unit`` passed for ``interpolator``, ``apodization``
+and ``lane``, ``make lint`` and ``make elab`` passed, and the top-level rows
+``point_focused``, ``speckle_focused``, ``shallow``, ``dead_element`` and
+``sparse_rf`` passed on ``make top-build CONFIG=large``, every output bit
+equal to the reference model as before.
+
 The two rejected steps were measured and taken back. A ripple add in
 place of the element product's Brent-Kung add misses timing, because the
 carry-in of a negative digit comes from the broadcast ``gain_mant`` and
