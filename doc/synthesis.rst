@@ -585,8 +585,7 @@ macro and the interpolator 1,493 with its table.
 On the final RTL, ``make unit`` passed for ``interpolator``, ``apodization``
 and ``lane``, ``make lint`` and ``make elab`` passed, and the top-level rows
 ``point_focused``, ``speckle_focused``, ``shallow``, ``dead_element`` and
-``sparse_rf`` passed on ``make top-build CONFIG=large``, every output bit
-equal to the reference model as before.
+``sparse_rf`` passed on ``make top-build CONFIG=large``.
 
 The two rejected steps were measured and taken back. A ripple add in
 place of the element product's Brent-Kung add misses timing, because the
