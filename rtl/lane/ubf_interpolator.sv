@@ -143,4 +143,23 @@ module ubf_interpolator
     sample_o <= ~OutW'(ubf_ripple(ADDER_W'(sum_n_q), ADDER_W'(carry_n_q), low_carry_n_q));
   end
 
+`ifndef SYNTHESIS
+  // The rows of a fixed-sign position take their sign from the constants above,
+  // so the table must give that sign in every phase
+  for (genvar digit = 0; digit < InnerDigits; digit++) begin : g_fixed_sign
+    if (InnerFixed[digit]) begin : g_inner
+      inner_sign_fixed :
+      assert property (@(posedge clk) digits_0[digit].negative == InnerNegative[digit] &&
+                                      digits_p1[digit].negative == InnerNegative[digit]);
+    end
+    if (digit < OuterDigits) begin : g_outer_digit
+      if (OuterFixed[digit]) begin : g_outer
+        outer_sign_fixed :
+        assert property (@(posedge clk) digits_m1[digit].negative == OuterNegative[digit] &&
+                                        digits_p2[digit].negative == OuterNegative[digit]);
+      end
+    end
+  end
+`endif
+
 endmodule
