@@ -129,6 +129,9 @@ module ubf_formal_capture_ring
   ubf_capture_start_t capture_start;
   ubf_capture_request_t capture_request;
   logic capture_grant;
+  logic grant_decide;
+  logic capture_grant_q;
+  logic request_open_q;
   logic capture_busy;
   logic capture_beat_valid;
   logic [AXI_DATA_W-1:0] capture_beat;
@@ -173,7 +176,20 @@ module ubf_formal_capture_ring
     capture_start.dead_mask = MAX_CHANNELS'(start_dead_i);
   end
 
-  assign capture_grant = grant_go_i && capture_request.valid;
+  // The writer decides on the request of a cycle and grants in the next, and
+  // takes no decision while its grant is out
+  assign grant_decide = grant_go_i && capture_request.valid && !capture_grant_q;
+  assign capture_grant = capture_grant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_grant_q <= 1'b0;
+      request_open_q  <= 1'b0;
+    end else begin
+      capture_grant_q <= grant_decide;
+      request_open_q  <= capture_request.valid && !capture_grant;
+    end
+  end
 
   ubf_time_t [0:0] group_time;
   logic [0:0] group_frame_valid;
@@ -418,7 +434,9 @@ module ubf_formal_capture_ring
 
   assign next_block = base_q + {grants_q, CAPTURE_POSITION_W'(0)};
   assign blocks_left = grants_q != blocks_q;
-  assign overrun = open_q && f_seen_q && blocks_left && lag_q >= LagW'(OverflowLag);
+  // A request left open in the cycle before can still be granted in this one
+  assign overrun = open_q && f_seen_q && blocks_left && lag_q >= LagW'(OverflowLag) &&
+      !request_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -677,7 +695,7 @@ module ubf_formal_capture_ring
     end
   end
 
-  logic [10:0] capture_terms;
+  logic [12:0] capture_terms;
 
   always_comb begin
     capture_terms[0] = reader_active_q == (open_q && !reader_end_q);
@@ -701,6 +719,16 @@ module ubf_formal_capture_ring
     capture_terms[9] = (!reader_request_q || (reader_active_q && reader_lag_valid_q && !reader_overflow_q &&
                                blocks_left && reader_pending_q <= 2'd1 &&
                                lag_q >= LagW'(ReadableLag) && lag_q < LagW'(OverflowLag)));
+    capture_terms[11] = (!capture_grant || (request_open_q && open_q && reader_active_q &&
+                               reader_lag_valid_q && !reader_overflow_q && !overrun_q &&
+                               blocks_left && reader_pending_q <= 2'd1 &&
+                               lag_q >= LagW'(ReadableLag) && lag_q <= LagW'(OverflowLag) &&
+                               (reader_request_q || lag_q == LagW'(OverflowLag))));
+    capture_terms[12] = (!request_open_q || (open_q && reader_active_q && reader_lag_valid_q &&
+                               !reader_overflow_q && !overrun_q && blocks_left &&
+                               reader_pending_q <= 2'd1 && lag_q >= LagW'(ReadableLag) &&
+                               lag_q <= LagW'(OverflowLag) &&
+                               (reader_request_q || lag_q == LagW'(OverflowLag))));
     capture_linked = &capture_terms;
   end
 
@@ -751,10 +779,15 @@ module ubf_formal_capture_ring
         capture_read_of_block : assert (read_of_block);
         capture_read_in_ring : assert (read_in_ring);
       end
-      if (capture_grant) begin
+      if (grant_decide) begin
         begin_inside_window :
         assert (open_q && f_seen_q && !overrun_q && blocks_left && lag_q >= LagW'(ReadableLag) &&
                 lag_q < LagW'(OverflowLag));
+      end
+      if (capture_grant) begin
+        grant_after_window_request :
+        assert (open_q && f_seen_q && !overrun_q && blocks_left && lag_q >= LagW'(ReadableLag) &&
+                lag_q <= LagW'(OverflowLag));
       end
       frames_link : assert (frames_linked);
       rings_link : assert (rings_linked == '1);
@@ -782,8 +815,13 @@ module ubf_formal_capture_ring
 
   begin_inside_window_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture_grant |-> open_q && f_seen_q && !overrun_q && blocks_left &&
+      grant_decide |-> open_q && f_seen_q && !overrun_q && blocks_left &&
       lag_q >= LagW'(ReadableLag) && lag_q < LagW'(OverflowLag));
+
+  grant_after_window_request_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_grant |-> open_q && f_seen_q && !overrun_q && blocks_left &&
+      lag_q >= LagW'(ReadableLag) && lag_q <= LagW'(OverflowLag));
 
   overflow_as_rule_sva :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -142,7 +142,10 @@ module ubf_capture
   logic drained;
 
   assign start = capture_start_i.valid;
-  assign grant = capture_grant_i && request_q;
+  // The writer's grant is a register and answers the request of the cycle
+  // before, so it counts even when the request has just fallen at the
+  // overflow limit.
+  assign grant = capture_grant_i;
 
   // K = floor((p + N - 1) / 8) + 1 = floor((N + p + 7) / 8)
   assign start_block_count = CAPTURE_BLOCKS_W'((SAMPLE_INDEX_W'(capture_start_i.sample_count) +
@@ -207,10 +210,12 @@ module ubf_capture
         lag_q <= lag_next;
         if (lag_load) lag_valid_q <= 1'b1;
 
-        // The request is held until its grant and dropped only to stop
+        // The request is held until its grant and dropped only at the overflow
+        // limit. The writer may have taken a request in the cycle it falls, so
+        // the stop waits a cycle for that grant.
         request_q <= lag_valid_q && !overflow_q && !grant && blocks_left && room &&
             !line_in_flight_i && lag_readable && !lag_overflow;
-        if (lag_valid_q && blocks_left && lag_overflow) overflow_q <= 1'b1;
+        if (lag_valid_q && blocks_left && lag_overflow && !request_q) overflow_q <= 1'b1;
 
         if (reads_done) busy_q <= 1'b0;
         if (reads_done && drained) begin
@@ -279,7 +284,7 @@ module ubf_capture
   end
 
   assign block_last = position_q == position_t'(Channels - 1);
-  assign reads_done = pending_q == '0 && !request_q && (overflow_q || !blocks_left);
+  assign reads_done = pending_q == '0 && !request_q && !grant && (overflow_q || !blocks_left);
 
   // Request the next block once the current one is near its end
   assign room = pending_q == '0 || (pending_q == 2'd1 && 32'(position_q) + RequestLead >= Channels);
@@ -471,12 +476,30 @@ module ubf_capture
 
   assign read_age = frame_index_q - issue_block_q;
 
+  // Request of the cycle before, left without its grant
+  logic request_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) request_open_q <= 1'b0;
+    else request_open_q <= capture_request_o.valid && !capture_grant_i;
+  end
+
   grant_only_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_grant_i |-> capture_request_o.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_grant_i |-> request_open_q);
 
   request_held_until_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture_request_o.valid && !capture_grant_i |=> capture_request_o.valid || overflow_q);
+      capture_request_o.valid && !capture_grant_i |=> capture_request_o.valid || capture_grant_i ||
+      lag_q >= $signed(
+      LagW'(OverflowLag)
+  ));
+
+  request_low_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_grant_i |=> !capture_request_o.valid);
+
+  stop_after_unanswered_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && request_open_q && !capture_request_o.valid && !capture_grant_i |=> overflow_q);
 
   request_only_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) capture_request_o.valid |-> lag_q >= $signed(

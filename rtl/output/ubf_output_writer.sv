@@ -339,12 +339,14 @@ module ubf_output_writer
   // A block is granted when the FIFO has room for it beyond the beats already
   // written or granted, and when every earlier line has its last beat in the
   // FIFO. Both conditions are registered one cycle ahead from the next state,
-  // so only the reader's request meets them in the grant cycle. The rest of
-  // the writer sees each grant a cycle later, and a first grant opens the
-  // line then, which keeps the request port off the line table's counters.
-  assign capture_grant = capture_request_i.valid && order_free_q[capture_request_i.ctx] &&
-      room_free_q && !end_pending_q;
-  assign capture_grant_o = capture_grant;
+  // so only the reader's request meets them in the decision cycle. The grant
+  // leaves from grant_q a cycle later, and the claim, the block count and a
+  // first grant's line open all take it from there. The reader still holds
+  // the request while grant_q is high, so no block is decided in that cycle,
+  // which also covers the one cycle in which room_free_q lags the claim.
+  assign capture_grant = capture_request_i.valid && !grant_q &&
+      order_free_q[capture_request_i.ctx] && room_free_q && !end_pending_q;
+  assign capture_grant_o = grant_q;
   assign capture_opens = capture_grant && !active_q[capture_request_i.ctx] && !grant_opens_q;
 
   // A capture that ends without a block opens and ends at once, in its turn
@@ -361,7 +363,7 @@ module ubf_output_writer
   end
 
   assign claimed_next = claimed_q + ClaimW'(packer_write) - ClaimW'(fifo_read) +
-      (capture_grant ? ClaimW'(BlockBeats) : '0);
+      (grant_q ? ClaimW'(BlockBeats) : '0);
 
   // Lines still short of their last beat, lines opening counted in
   always_comb begin
@@ -861,6 +863,27 @@ module ubf_output_writer
       (grant_opens_q ? capture_request_i.ctx == grant_ctx_q :
        !active_q[capture_request_i.ctx] ||
        (capture_request_i.ctx == capture_ctx_q && !ended_q[capture_ctx_q])));
+
+  // The grant answers the request of the cycle before, once
+  grant_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_grant |=> capture_grant_o && $past(
+      capture_request_i.valid
+  ) && grant_ctx_q == $past(
+      capture_request_i.ctx
+  ));
+
+  grant_only_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !capture_request_i.valid |=> !capture_grant_o);
+
+  grant_once_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_grant_o |-> !capture_grant);
+
+  // The claim takes each grant in full before the next decision can read it
+  room_after_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_grant |-> 32'(claimed_q) + BlockBeats <= FifoBeats);
 
   // Every block granted has come in by the end, and a line without a block
   // never opened

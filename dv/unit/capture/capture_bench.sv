@@ -34,8 +34,9 @@ module capture_bench
   // Cycles of reads of one block
   localparam longint IssueCycles = (Groups > 1) ? longint'(BlockBeats) : longint'(Channels);
   // Capture busy falls this many cycles after the last block could first be
-  // requested, when nothing holds the reader back
-  localparam longint FreeBusyCycles = IssueCycles + 2;
+  // requested, when nothing holds the reader back and the writer decides in
+  // the cycle of the request
+  localparam longint FreeBusyCycles = IssueCycles + 3;
   localparam longint LateRequestCycles = longint'(Channels) + 8;
   localparam int unsigned HistoryDepth = 4 * Cfg.ring_depth;
   localparam longint IndexModulus = 64'd1 << SAMPLE_INDEX_W;
@@ -89,6 +90,8 @@ module capture_bench
   logic [RowW-1:0] read_row;
   ubf_capture_request_t capture_request;
   logic capture_grant;
+  // The writer model decides on the request of this cycle and grants in the next
+  logic grant_decided;
   logic capture_beat_valid;
   logic [AXI_DATA_W-1:0] capture_beat;
   ubf_capture_end_t capture_end;
@@ -314,7 +317,9 @@ module capture_bench
     endcase
   endfunction
 
-  // Everything the reader shows in this cycle, with the grant already decided
+  // Everything the reader shows in this cycle, with the writer's decision
+  // already made. The model counts a block at the decision, so its lag is the
+  // reader's less eight in the cycle of the grant.
   task automatic monitor();
     if (!rst_n) return;
     checks_o++;
@@ -343,6 +348,9 @@ module capture_bench
       overflow_seen = 1'b1;
     if (capture_request.valid) begin
       if (capture_request.ctx !== capture_ctx) error("request with the wrong context");
+    end
+    if (capture_grant && !request_before) error("grant without a request");
+    if (capture_request.valid && !capture_grant) begin
       if (lag() < 7 || lag() > RingDepth - 9) begin
         error($sformatf("request for block %0d at lag %0d", grants, lag()));
       end
@@ -368,7 +376,7 @@ module capture_bench
       error($sformatf("no request for block %0d at its last chance", grants));
     end
 
-    if (capture_grant) begin
+    if (grant_decided) begin
       push_block(grants);
       if (grants == stall_block && mode == ModeBoundary) boundary_grants++;
       grants++;
@@ -377,7 +385,7 @@ module capture_bench
       end
     end
     request_before = capture_request.valid;
-    grant_before   = capture_grant;
+    grant_before   = grant_decided || capture_grant;
 
     // Beats in line order
     if (capture_beat_valid) begin
@@ -443,7 +451,9 @@ module capture_bench
     drive_frame();
     drive_tags();
     while (frame_counts(model_frame + 1, cycle)) model_frame++;
-    capture_grant = capture_open && capture_request.valid && decide_grant();
+    capture_grant = grant_decided;
+    grant_decided = capture_open && rst_n && capture_request.valid && !capture_grant &&
+        decide_grant();
     monitor();
     @(posedge clk);
     cycle++;
@@ -585,6 +595,7 @@ module capture_bench
     line_in_flight = 1'b0;
     capture_start = '0;
     capture_grant = 1'b0;
+    grant_decided = 1'b0;
     capture_open = 1'b0;
     blocks_total = 0;
     beats_total = 0;

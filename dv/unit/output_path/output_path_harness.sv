@@ -882,38 +882,51 @@ module output_path_harness
   endfunction
 
   // Handshakes of the rising edge, seen from the falling edge after it
+  // The grant is a register and answers the request of the cycle before, so
+  // the grant rule is checked against the state of that cycle.
   logic grant_taken = 1'b0;
   int   capture_owed = 0;
   bit   previous_in_flight = 0;
+  bit   decision_in_flight = 0;
+  ubf_capture_request_t decision_request = '0;
+  int   decision_room = 0;
+  int   decision_owed = 0;
+  int   decision_cycle = 0;
 
   always @(posedge clk) begin
-    grant_taken <= capture_request.valid && capture_grant;
+    grant_taken <= capture_grant;
     previous_in_flight <= line_in_flight;
+    decision_in_flight <= previous_in_flight;
+    decision_request <= capture_request;
+    decision_room <= int'(u_writer.u_fifo.count_q);
+    decision_owed <= capture_owed;
+    decision_cycle <= cycle;
   end
 
   // The grant rule: room for the block beyond the beats written or owed, and
   // every earlier line's last beat in the FIFO
   always @(posedge clk) begin
     if (rst_n && !in_reset) begin
-      if (capture_grant && !capture_request.valid) fail("grant without a request");
-      if (capture_request.valid && capture_grant) begin
+      if (capture_grant && !decision_request.valid) fail("grant without a request");
+      if (capture_grant && grant_taken) fail("two grants in a row");
+      if (capture_grant) begin
         capture_grants++;
-        if (int'(u_writer.u_fifo.count_q) + capture_owed + int'(BlockBeats) > int'(Cfg.fifo_beats))
-        begin
+        if (decision_room + decision_owed + int'(BlockBeats) > int'(Cfg.fifo_beats)) begin
           fail(
               $sformatf(
-              "grant with %0d beats in the FIFO and %0d owed", u_writer.u_fifo.count_q, capture_owed
+              "grant with %0d beats in the FIFO and %0d owed", decision_room, decision_owed
               ));
         end
-        if (previous_in_flight) fail("grant while a line was in flight");
+        if (decision_in_flight) fail("grant while a line was in flight");
         for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-          if (context_busy[ctx] && ctx != int'(capture_request.ctx) &&
-              open_lines[ctx].id < open_lines[capture_request.ctx].id &&
-              !(open_lines[ctx].last_beat_cycle >= 0 && cycle >= open_lines[ctx].last_beat_cycle + 1))
+          if (context_busy[ctx] && ctx != int'(decision_request.ctx) &&
+              open_lines[ctx].id < open_lines[decision_request.ctx].id &&
+              !(open_lines[ctx].last_beat_cycle >= 0 &&
+                decision_cycle >= open_lines[ctx].last_beat_cycle + 1))
           begin
             fail($sformatf(
                  "grant for line %0d before the last beat of line %0d",
-                 open_lines[capture_request.ctx].id,
+                 open_lines[decision_request.ctx].id,
                  open_lines[ctx].id
                  ));
           end
@@ -981,6 +994,11 @@ module output_path_harness
             @(negedge clk);
             idle++;
           end while (!grant_taken && !(until_refused && idle > 300));
+          // A grant can still answer the last cycle of a request that gave up
+          if (!grant_taken) begin
+            capture_request = '0;
+            @(negedge clk);
+          end
           if (grant_taken) granted++;
           if (held_first && granted == 1 && grant_taken && idle > 2) capture_held_behind_line++;
           if (until_refused && !grant_taken) begin
