@@ -669,9 +669,10 @@ only when the output FIFO has room for the whole block, so a capture line
 only ever holds whole blocks. Before a block would be overwritten the reader
 stops. With R the ring depth (512 in the shipped builds, 32 in the proof
 build) and F the global index of the newest frame that has reached the
-rings, the reader begins block k only while ``F - B_k < R - 8``. When it
-would begin block k at ``F - B_k >= R - 8``, the capture ends with
-OVERFLOW. Its header gives k blocks written, OVERFLOW is set in STATUS and
+rings, the reader asks for block k only while ``F - B_k < R - 8``. The
+writer's grant answers a request in the next cycle, so block k begins at
+``F - B_k <= R - 8``. When the request for block k has fallen at
+``F - B_k >= R - 8`` without its grant, the capture ends with OVERFLOW. Its header gives k blocks written, OVERFLOW is set in STATUS and
 counted in OVERFLOW_COUNT, and the interrupt follows as for any overflow.
 The ring keeps every block that the reader has begun, because a block with
 its room reserved is read in at most ``3 C / 4`` cycles, less than the eight

@@ -385,6 +385,15 @@ time limits, so every before and after pair was taken in one sitting.
        capture header, bursts of up to 256 beats. The sent and open counts
        now take a burst from the issue registers, and the pending counts
        have the FIFO's 10 bits (333 ps of slack before)
+   * - ``ubf_output_writer``
+     - 13,604
+     - 13,635
+     - see above
+     - 352
+     - Capture grant from a register, decided on the request of the cycle
+       before and claimed from that register (391 ps before). The worst path
+       is still ``u_line_queue.read_pointer_q`` to ``sums_cover_q``, which
+       the change does not touch
    * - ``ubf_compound``
      - 12,685
      - 12,821
@@ -474,12 +483,14 @@ Unit                        Cells   Slack (ps)  Worst path
 ``ubf_timebase``            164     1,092       ``strobe_seen_i`` to ``time_o``
 ``ubf_lane_fanout_group``   1,996   1,142       ``capture_lane_q`` to ``capture_read_o``
 ``ubf_lane_fanout``         26,977  1,142       ``g_group[1].u_group/capture_lane_q`` to ``capture_read_o``
-``ubf_capture``             2,397   525         ``capture_grant_i`` to ``end_q``
+``ubf_capture``             2,402   589         ``frame_index_q`` to ``request_q``
 ==========================  ======  ==========  ==========================================================
 
-The lane, the two fan-out rows and the capture reader were measured with the
-capture path in place (see below). The other rows are those of the earlier
-runs.
+The lane and the two fan-out rows were measured with the capture path in
+place (see below), and the capture reader with the registered grant of
+section Unit boundaries (2,397 cells and 525 ps from ``capture_grant_i`` to
+``end_q`` on the RTL before it, in the same sitting). The other rows are
+those of the earlier runs.
 
 Raw channel capture
 ~~~~~~~~~~~~~~~~~~~
@@ -857,9 +868,8 @@ Path                                                       Driver + receiver (ps
                                                            333 ps input delay
 ``ubf_compound.sums_done_o`` to the writer                 reg (89.1)                            fits
 ``ubf_output_writer.wr_data_valid_o`` to the engine        159.9 + 745.8 = 905.7                 fits
-``ubf_capture.capture_request_o`` to the writer            192.4 + 824.3 = 1,016.7               misses
-``ubf_capture.capture_request_o`` through the writer's     192.4 + 185.9 + 808.3 = 1,186.6       misses
-``capture_grant_o`` (feed) back into ``capture_grant_i``
+``ubf_capture.capture_request_o`` to the writer            reg (142.5) + 408.1 = 550.6           fits
+``ubf_output_writer.capture_grant_o`` to the reader        reg (134.8) + 717.0 = 851.8           fits
 ``ubf_lane_fanout_group.capture_read_o`` to the lane       191.6 + 556.4 = 748.0                 fits
 ``ubf_sequencer.capture_start_o`` to the reader            301.4 + 520.7 = 822.1                 fits
 ``ubf_capture.reader_busy_o`` through the idle AND         240.8 + 111 + 316.3 = 668.1           fits
@@ -868,12 +878,16 @@ Path                                                       Driver + receiver (ps
 The lanes' ``capture_block_o`` (the RAM read data, 218.0 ps) and every other
 capture output of the reader and the lane groups are ``reg``.
 
-The two misses are the capture's block request and grant. The writer decides
-a grant in the cycle of the request, from its FIFO room and the line order
-(``room_free_q``, 824.3 ps from the request), and the reader takes the grant
-into its block, beat and end counters (``end_q``, 808.3 ps). Both units meet
-the period alone and in the whole design before placement (the reader at
-+446.0 ps and the writer at +459.2 ps in ``make timing``), but neither
-layout times the whole loop, so they remain open. A registered grant would
-need the reader's request to drop for one more cycle after each grant, which
-changes the handshake of the Output path specification.
+The capture's block request and grant used to miss. The writer decided a
+grant in the cycle of the request and drove it from logic, so the request ran
+into ``room_free_q`` (192.4 + 824.3 = 1,016.7 ps) and, through the grant,
+into the reader's counters and ``end_q`` (192.4 + 185.9 + 808.3 =
+1,186.6 ps). The grant is now a register of the writer that answers the
+request of the cycle before (Output path specification, section Capture
+lines), and the FIFO claim takes it from that register. Both ports are
+``reg``, so each path starts at a flip-flop and the receiver's layout times
+it whole. The figures are from ``make ports-unit UNIT=ubf_capture`` and
+``make ports-unit UNIT=ubf_output_writer`` on the netlists of ``make
+synth-unit`` of the same RTL. The request now ends at ``order_free_q``
+(408.1 ps), and the grant still ends at ``end_q`` (717.0 ps). ``make
+timing`` has not been rerun on this RTL.

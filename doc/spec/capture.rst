@@ -43,7 +43,7 @@ Port                        Dir    Type                                 Descript
 ``read_row_o``              out    ``log2(R / 8)``                      Ring row of the block, ``(B_k mod R) / 8``
 ``group_block_i``           in     G x 96                               Block returned by each group, zero for a group that did not read
 ``capture_request_o``       out    ``ubf_capture_request_t``            Room wanted for one more block of the line ``ctx``
-``capture_grant_i``         in     1                                    Room reserved for one block, only with the request
+``capture_grant_i``         in     1                                    Room reserved for one block, a register answering the request of the cycle before
 ``capture_beat_valid_o``    out    1                                    Beat into the writer's FIFO, never refused
 ``capture_beat_o``          out    128                                  Beat data
 ``capture_end_o``           out    ``ubf_capture_end_t``                Pulse the cycle after the last beat with the context, OVERFLOW and the blocks written
@@ -178,17 +178,22 @@ With R the ring depth:
 * Block n is requested only while ``7 <= F - B_n <= R - 9``. The lower bound
   means that frame ``B_n + 7`` is in every ring, the upper one is the rule of
   the Interface specification, section Overflow.
-* In the first cycle in which ``F - B_n >= R - 8`` and block n has no grant,
-  while blocks remain, the reader stops. The request is low from that cycle,
-  and the line ends with OVERFLOW and n blocks.
+* The request is low from the first cycle in which ``F - B_n >= R - 8``.
+  The writer may have taken the request of the cycle before, so its grant
+  can still come in that cycle, at ``F - B_n = R - 8``. If it does not come,
+  while blocks remain, the reader stops in the next cycle, and the line ends
+  with OVERFLOW and n blocks. Without a request out, the reader stops in the
+  first cycle in which ``F - B_n >= R - 8``, as before.
 
-A block granted at ``F - B_n = R - 9`` has its last channel read by the lanes
+A block granted at ``F - B_n = R - 8`` has its last channel read by the lanes
 at most 101 cycles after the grant in the large build (its reads start at
 most three cycles behind the previous block, take 96 cycles and reach the
 lanes two cycles later). The frames that can be written by then are those
 that the ingress presents up to two cycles earlier, at most seven more than
-F counted at the grant, so frame ``B_n + R``, which overwrites sample
-``B_n``, is not yet written. The small and proof builds have more margin.
+F counted at the grant (a frame comes every 16 cycles), so frame
+``B_n + R``, which overwrites sample ``B_n``, is not yet written. That
+leaves no frame to spare in the large build. The small and proof builds have
+more margin.
 
 Requests and grants
 -------------------
@@ -196,15 +201,20 @@ Requests and grants
 The request is a register. It rises when the block is readable as above,
 ``line_in_flight_i`` is low, blocks remain and the reads of the current block
 have four positions or fewer to go (or no block is in progress). It stays
-high until its grant and falls only to stop. It is low for one cycle after
-every grant, and at most two granted blocks wait for their reads (the one
+high until its grant and falls otherwise only at the overflow limit above.
+The writer's grant is a register, so it comes at the earliest in the cycle
+after the request and finds the request still high. The reader counts it,
+subtracts eight from the lag and drops the request in the next cycle, so
+the request is low for at least one cycle after every grant and no grant is
+counted twice. The writer makes no decision while its grant is out, so one
+held request gets one block. At most two granted blocks wait for their reads (the one
 being read and the next). ``line_in_flight_i`` can only fall during a
 capture, because no firing reaches its last step while a capture is in
 progress, so no read is made before the previous line's last sample has
 reached the writer.
 
-For one capture, with the start in cycle s, a grant of block n in cycle g
-and the ingress presenting frame ``B_n + 7`` in cycle f:
+For one capture, with the start in cycle s, the grant of block n at the
+reader in cycle g and the ingress presenting frame ``B_n + 7`` in cycle f:
 
 ===============================  ==========================================================================
 Event                            Cycle
@@ -226,12 +236,16 @@ the reader at least seven cycles after the fall (Sequencer specification,
 section Trigger pipeline), so a new start never finds the reader busy, which
 an assertion checks.
 
-Without backpressure the writer can grant in the cycle of the request. The
-last block is then requested ``channels_per_lane + 2`` cycles after the
-ingress presents frame ``B_{K-1} + 7``, its reads take 96, 48 or 4 cycles,
-and ``capture_busy_o`` falls two cycles after the last one: 102 cycles after
-that frame in the large build, 56 in the small and 10 in the proof build.
-``capture_end_o`` follows four cycles later.
+Without backpressure the writer decides in the cycle of the request and the
+grant comes one cycle later. The last block is then requested
+``channels_per_lane + 2`` cycles after the ingress presents frame
+``B_{K-1} + 7``, its reads take 96, 48 or 4 cycles, and ``capture_busy_o``
+falls two cycles after the last one: 103 cycles after that frame in the large
+build, 57 in the small and 11 in the proof build. ``capture_end_o`` follows
+four cycles later. A block ahead of it is requested when the reads of the
+current one have four positions to go, three read cycles in the large build,
+so the grant a cycle after the request still arrives before the current
+block's last read and the next block's reads follow without a gap.
 
 This does not meet the Interface specification, section Raw channel capture,
 which has block k read within the two periods after the frame of sample
@@ -269,8 +283,11 @@ The reader, eight groups and 64 lanes add 8,493 cells. The groups take 5,584
 of them, most of it the AND-OR of the lanes' blocks (five cells per bit) and
 the 96-bit block register. The reader's largest parts are the dead mask (128
 flip-flops with their load and two 64-to-1 lookups), the beat register, the
-OR of the groups and the packing multiplexers. Its worst path runs from
-``capture_grant_i`` through the block count and the lag to the end flag.
+OR of the groups and the packing multiplexers. Its worst path ran from
+``capture_grant_i`` through the block count and the lag to the end flag
+(+525 ps). With the grant from the writer's register (section Requests and
+grants), ``make synth-unit UNIT=ubf_capture`` gives 2,402 cells and +589 ps,
+from ``frame_index_q`` through the lag into ``request_q``.
 
 Assertions
 ----------
@@ -278,7 +295,9 @@ Assertions
 ==============================  ========================================================================
 Module                          Property
 ==============================  ========================================================================
-``ubf_capture``                 grant only with the request, request held until its grant or the stop,
+``ubf_capture``                 grant only the cycle after a request left without a grant, request held
+                                until its grant or the overflow limit, request low the cycle after a
+                                grant, a stop the cycle after a request that fell without its grant,
                                 request only at a lag from 7 to R - 9, beats never ahead of the grants,
                                 end after exactly ``3 C / 4`` beats per grant with the grant count,
                                 every read of a block whose last frame has arrived and whose first
@@ -319,9 +338,11 @@ sequencer and the writer and checks:
 * that no read is made while the previous line's flag is set, with pair
   reads in the lanes until after the start.
 
-Each capture takes one of five writer models: grants at once, random grants
-with one chance in four per cycle, a grant of one block only in the last
-cycle before its overflow, no grant from one block on (overflow at exactly
+Each capture takes one of five writer models, which decide on the request of
+a cycle and grant in the next as the writer does: decisions at once, random
+decisions with one chance in four per cycle, a decision on one block only in
+the last cycle before its overflow (its grant then comes at
+``F - B_n = R - 8``), no grant from one block on (overflow at exactly
 that block), and a previous line whose flag holds the reader for a while or
 until block 0 overflows. The positions p = 0 to 7 are each taken, N = 1 and
 random N up to 200 and one long capture per build (N = 1,500, 3,000 and
@@ -329,20 +350,21 @@ random N up to 200 and one long capture per build (N = 1,500, 3,000 and
 periods, dead masks that are empty, random or full, and a reset in
 mid-capture.
 
-The last-chance column counts blocks granted in the last cycle before their
+The last-chance column counts blocks decided in the last cycle before their
 overflow.
 
 =====  ========  ======  ======  =========  ==============  ===========  =======
 Build  Captures  Blocks  Beats   Overflows  Of them empty   Last-chance  Cycles
 =====  ========  ======  ======  =========  ==============  ===========  =======
-Large  24        337     32,352  3          1               6            139,674
-Small  30        559     26,832  5          3               7            205,151
-Proof  60        4,344   13,032  10         7               12           576,558
+Large  24        301     28,896  4          1               3            114,197
+Small  30        560     26,880  4          2               4            156,898
+Proof  60        4,376   13,128  11         7               12           575,402
 =====  ========  ======  ======  =========  ==============  ===========  =======
 
-Every check passed, and with the writer granting at once ``capture_busy_o``
-fell exactly 98, 50 and 6 cycles after the request of the last block could
-first rise. Planted faults in copies of the RTL were each caught: the
+The figures are those of ``make unit UNIT=capture`` with the registered
+grant. Every check passed, and with the writer deciding at once
+``capture_busy_o`` fell exactly 99, 51 and 7 cycles after the request of the
+last block could first rise. Planted faults in copies of the RTL were each caught: the
 overflow limit one frame late (requests at ``F - B_n = R - 8``), a block
 read one frame early (the reader's read assertion), two halves of the held
 bits swapped in the packing, the dead mask left out, the capture row of a

@@ -67,7 +67,7 @@ Port                      Dir    Type                       Description
 ``sums_ready_i``          in     16 x 4                     Partial-sum beats of each line in the read buffer so far
 ``sums_done_i``           in     4                          Every read of the line has its data
 ``capture_request_i``     in     ``ubf_capture_request_t``  The reader wants room for one more block of capture line ``ctx``
-``capture_grant_o``       out    1                          One-cycle pulse with the request: one block of FIFO room reserved
+``capture_grant_o``       out    1                          Register, one-cycle pulse the cycle after a request: one block of FIFO room reserved
 ``capture_beat_valid_i``  in     1                          One beat of the capture line, never refused
 ``capture_beat_i``        in     128                        The beat, valid with ``capture_beat_valid_i``
 ``capture_end_i``         in     ``ubf_capture_end_t``      Pulse after the line's last beat, with OVERFLOW and the blocks
@@ -337,8 +337,9 @@ Capture lines
 
 The writer keeps a count of the FIFO beats that are claimed, which are the
 beats written and not yet read plus the beats of granted blocks that have not
-arrived yet. It grants a block (``capture_grant_o`` with
-``capture_request_i.valid``) when two conditions hold:
+arrived yet. It decides to grant a block in a cycle with
+``capture_request_i.valid`` when its grant is not already out and two
+conditions hold:
 
 * Room: the claimed beats plus one block, ``capture_block_beats(Cfg)`` beats
   (96 in the large build, 48 in the small and 3 in the proof build), fit in
@@ -349,15 +350,22 @@ arrived yet. It grants a block (``capture_grant_o`` with
 
 Both conditions are worked out one cycle ahead from the next state of the
 count and the line table and registered, one order flag per context, so the
-grant is the reader's request gated by registered flags. The order flag of
-the line's own context leaves that line out, so the grants of one capture
-line follow each other in consecutive cycles when the room is there. Each
-cycle with request and grant is one block. The count takes a grant at once,
-and the rest of the writer takes it from a register in the next cycle, which
-keeps the request port away from the line table's counters.
+decision is the reader's request gated by registered flags. The decision is
+registered, and ``capture_grant_o`` comes from that register in the next
+cycle, so neither the request nor the grant passes logic on both sides of
+the port. Each ``capture_grant_o`` pulse is one block. The reader still holds
+its request in the cycle of the grant and drops it in the next (Capture
+reader specification, section Requests and grants), so no block is decided
+while the grant is out, and one held request never gets two blocks. The
+claim count takes the grant from the register, so in the cycle of the grant
+the registered room flag does not yet know the block, and that is the cycle
+in which no decision can be made. The order flag of the line's own context
+leaves that line out. A reader that kept its request up would get one block
+every other cycle, and the reader itself asks at most once per block of
+reads (96 cycles in the large build).
 
-The first grant opens the line on ``capture_request_i.ctx`` in the next
-cycle, in place of the packer's first sample. From there the line goes
+The first decision opens the line on ``capture_request_i.ctx`` in the next
+cycle, together with the grant, in place of the packer's first sample. From there the line goes
 through the address pipeline, the line queue, the burst former and the header
 queue like any line, so its block address is ``OUTPUT_BASE + line_slot *
 OUTPUT_STRIDE`` and ``line_open_o`` announces it to the compounding engine.

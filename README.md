@@ -308,8 +308,5 @@ target and partial check is listed under Known issues.
   whole only before placement (`make timing`). The three paths between the
   compounding engine and the output writer that missed the 1,000 ps that
   both port delays leave now fit, because the engine's outputs come from
-  registers. Two paths of the capture path miss it (Synthesis, section Unit
-  boundaries): the reader's block request into the writer's grant decision
-  (1,017 ps) and the loop from that request through the writer's grant back
-  into the reader's counters (1,187 ps). Both meet the period in the whole
-  design before placement.
+  registers, and so do the capture reader's request and the writer's grant,
+  which are both registers now (Synthesis, section Unit boundaries).
