@@ -866,8 +866,7 @@ module ubf_output_writer
 
   // The grant answers the request of the cycle before, once
   grant_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      capture_grant |=> capture_grant_o && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) capture_grant |=> capture_grant_o && $past(
       capture_request_i.valid
   ) && grant_ctx_q == $past(
       capture_request_i.ctx

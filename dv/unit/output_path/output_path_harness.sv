@@ -885,13 +885,13 @@ module output_path_harness
   // The grant is a register and answers the request of the cycle before, so
   // the grant rule is checked against the state of that cycle.
   logic grant_taken = 1'b0;
-  int   capture_owed = 0;
-  bit   previous_in_flight = 0;
-  bit   decision_in_flight = 0;
+  int capture_owed = 0;
+  bit previous_in_flight = 0;
+  bit decision_in_flight = 0;
   ubf_capture_request_t decision_request = '0;
-  int   decision_room = 0;
-  int   decision_owed = 0;
-  int   decision_cycle = 0;
+  int decision_room = 0;
+  int decision_owed = 0;
+  int decision_cycle = 0;
 
   always @(posedge clk) begin
     grant_taken <= capture_grant;
@@ -912,10 +912,8 @@ module output_path_harness
       if (capture_grant) begin
         capture_grants++;
         if (decision_room + decision_owed + int'(BlockBeats) > int'(Cfg.fifo_beats)) begin
-          fail(
-              $sformatf(
-              "grant with %0d beats in the FIFO and %0d owed", decision_room, decision_owed
-              ));
+          fail($sformatf(
+               "grant with %0d beats in the FIFO and %0d owed", decision_room, decision_owed));
         end
         if (decision_in_flight) fail("grant while a line was in flight");
         for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
