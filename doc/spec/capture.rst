@@ -329,11 +329,12 @@ sequencer and the writer and checks:
   the order of positions, in line order, and the end pulse, its context, its
   block count and OVERFLOW against the rule of section Frames and the lag;
 * every cycle of the request against F and ``B_n``, so a block is requested
-  neither before it is whole nor at ``F - B_n >= R - 8``, and the stop
-  exactly in the first cycle at ``R - 8``;
+  neither before it is whole nor at ``F - B_n >= R - 8``, every grant one
+  cycle after a request, and the stop exactly as the rule of section Frames
+  and the lag gives it;
 * that a readable block is requested within ``C + 8`` cycles, that
   ``capture_busy_o`` rises in the cycle after the start and falls before the
-  end, and with a writer that grants at once, within the cycles given in
+  end, and with a writer that decides at once, within the cycles given in
   section Requests and grants;
 * that no read is made while the previous line's flag is set, with pair
   reads in the lanes until after the start.
