@@ -700,10 +700,12 @@ while the FIFO is still full (it keeps zero beats), then runs a clean line.
 The capture phase sends capture lines of 1 to 12 blocks with random gaps in
 requests and beats, half of them near a 4 KB boundary and two with an error
 response on their first data burst, a line that ends early with OVERFLOW, and
-one without a block. The model checks at every grant that the FIFO's beats
-plus the beats still owed to earlier grants leave room for the block, that
-``line_in_flight_i`` was low in the cycle before and that every earlier line
-has its last beat in the FIFO. At every AW of a capture line it checks that
+one without a block. The model checks that every grant follows a request
+and never comes in two cycles in a row, and, against the state of the cycle
+of the request that it answers, that the FIFO's beats plus the beats still
+owed to earlier grants leave room for the block, that ``line_in_flight_i``
+was low in the cycle before and that every earlier line has its last beat in
+the FIFO. At every AW of a capture line it checks that
 the burst starts where the last one ended and is exactly as long as the 4 KB
 boundary, the burst length and the line's remaining beats allow. Then a
 capture is requested while a beamformed line is 60 cycles from its first
@@ -725,17 +727,17 @@ Lines checked, capture lines included                      70        70        6
 Four contexts open at once                                 yes       yes       yes
 Error responses on data bursts                             13        14        10
 Error responses on header bursts                           6         6         7
-Beamformed bursts cut at a 4 KB boundary                   25        23        12
-W beats taken before the AW handshake of their burst       8         17        32
+Beamformed bursts cut at a 4 KB boundary                   25        24        12
+W beats taken before the AW handshake of their burst       7         17        32
 Overflowed beamformed lines                                3         3         3
 Sizing phase peak FIFO occupancy (beats)                   256       134       not run
 Capture lines (OVERFLOW, without a block, WRITE_ERROR)     11 (4,    11 (4,    11 (4,
                                                            2, 2)     2, 2)     2, 2)
-Blocks granted                                             65        66        55
+Blocks granted                                             65        59        55
 Blocks taken into the stalled FIFO                         8         16        12
-Capture bursts cut at a 4 KB boundary                      26        14        2
+Capture bursts cut at a 4 KB boundary                      26        13        2
 Capture bursts cut at the configured length                0         0         33
-Capture bursts longer than 16 beats                        31        22        0
+Capture bursts longer than 16 beats                        31        21        0
 Captures whose first grant waited for a line in flight     1         1         1
 =========================================================  ========  ========  ========
 
