@@ -67,7 +67,7 @@ Port                      Dir    Type                       Description
 ``sums_ready_i``          in     16 x 4                     Partial-sum beats of each line in the read buffer so far
 ``sums_done_i``           in     4                          Every read of the line has its data
 ``capture_request_i``     in     ``ubf_capture_request_t``  The reader wants room for one more block of capture line ``ctx``
-``capture_grant_o``       out    1                          One-cycle pulse with the request: one block of FIFO room reserved
+``capture_grant_o``       out    1                          Register, one-cycle pulse the cycle after a request: one block of FIFO room reserved
 ``capture_beat_valid_i``  in     1                          One beat of the capture line, never refused
 ``capture_beat_i``        in     128                        The beat, valid with ``capture_beat_valid_i``
 ``capture_end_i``         in     ``ubf_capture_end_t``      Pulse after the line's last beat, with OVERFLOW and the blocks
@@ -337,8 +337,9 @@ Capture lines
 
 The writer keeps a count of the FIFO beats that are claimed, which are the
 beats written and not yet read plus the beats of granted blocks that have not
-arrived yet. It grants a block (``capture_grant_o`` with
-``capture_request_i.valid``) when two conditions hold:
+arrived yet. It decides to grant a block in a cycle with
+``capture_request_i.valid`` when its grant is not already out and two
+conditions hold:
 
 * Room: the claimed beats plus one block, ``capture_block_beats(Cfg)`` beats
   (96 in the large build, 48 in the small and 3 in the proof build), fit in
@@ -349,15 +350,22 @@ arrived yet. It grants a block (``capture_grant_o`` with
 
 Both conditions are worked out one cycle ahead from the next state of the
 count and the line table and registered, one order flag per context, so the
-grant is the reader's request gated by registered flags. The order flag of
-the line's own context leaves that line out, so the grants of one capture
-line follow each other in consecutive cycles when the room is there. Each
-cycle with request and grant is one block. The count takes a grant at once,
-and the rest of the writer takes it from a register in the next cycle, which
-keeps the request port away from the line table's counters.
+decision is the reader's request gated by registered flags. The decision is
+registered, and ``capture_grant_o`` comes from that register in the next
+cycle, so neither the request nor the grant passes logic on both sides of
+the port. Each ``capture_grant_o`` pulse is one block. The reader still holds
+its request in the cycle of the grant and drops it in the next (Capture
+reader specification, section Requests and grants), so no block is decided
+while the grant is out, and one held request never gets two blocks. The
+claim count takes the grant from the register, so in the cycle of the grant
+the registered room flag does not yet know the block, and that is the cycle
+in which no decision can be made. The order flag of the line's own context
+leaves that line out. A reader that kept its request up would get one block
+every other cycle, and the reader itself asks at most once per block of
+reads (96 cycles in the large build).
 
-The first grant opens the line on ``capture_request_i.ctx`` in the next
-cycle, in place of the packer's first sample. From there the line goes
+The first decision opens the line on ``capture_request_i.ctx`` in the next
+cycle, together with the grant, in place of the packer's first sample. From there the line goes
 through the address pipeline, the line queue, the burst former and the header
 queue like any line, so its block address is ``OUTPUT_BASE + line_slot *
 OUTPUT_STRIDE`` and ``line_open_o`` announces it to the compounding engine.
@@ -692,10 +700,12 @@ while the FIFO is still full (it keeps zero beats), then runs a clean line.
 The capture phase sends capture lines of 1 to 12 blocks with random gaps in
 requests and beats, half of them near a 4 KB boundary and two with an error
 response on their first data burst, a line that ends early with OVERFLOW, and
-one without a block. The model checks at every grant that the FIFO's beats
-plus the beats still owed to earlier grants leave room for the block, that
-``line_in_flight_i`` was low in the cycle before and that every earlier line
-has its last beat in the FIFO. At every AW of a capture line it checks that
+one without a block. The model checks that every grant follows a request
+and never comes in two cycles in a row, and, against the state of the cycle
+of the request that it answers, that the FIFO's beats plus the beats still
+owed to earlier grants leave room for the block, that ``line_in_flight_i``
+was low in the cycle before and that every earlier line has its last beat in
+the FIFO. At every AW of a capture line it checks that
 the burst starts where the last one ended and is exactly as long as the 4 KB
 boundary, the burst length and the line's remaining beats allow. Then a
 capture is requested while a beamformed line is 60 cycles from its first
@@ -717,17 +727,17 @@ Lines checked, capture lines included                      70        70        6
 Four contexts open at once                                 yes       yes       yes
 Error responses on data bursts                             13        14        10
 Error responses on header bursts                           6         6         7
-Beamformed bursts cut at a 4 KB boundary                   25        23        12
-W beats taken before the AW handshake of their burst       8         17        32
+Beamformed bursts cut at a 4 KB boundary                   25        24        12
+W beats taken before the AW handshake of their burst       7         17        32
 Overflowed beamformed lines                                3         3         3
 Sizing phase peak FIFO occupancy (beats)                   256       134       not run
 Capture lines (OVERFLOW, without a block, WRITE_ERROR)     11 (4,    11 (4,    11 (4,
                                                            2, 2)     2, 2)     2, 2)
-Blocks granted                                             65        66        55
+Blocks granted                                             65        59        55
 Blocks taken into the stalled FIFO                         8         16        12
-Capture bursts cut at a 4 KB boundary                      26        14        2
+Capture bursts cut at a 4 KB boundary                      26        13        2
 Capture bursts cut at the configured length                0         0         33
-Capture bursts longer than 16 beats                        31        22        0
+Capture bursts longer than 16 beats                        31        21        0
 Captures whose first grant waited for a line in flight     1         1         1
 =========================================================  ========  ========  ========
 
