@@ -10,6 +10,7 @@ rtl/front/ubf_test_pattern.sv
 rtl/front/ubf_ingress.sv
 rtl/ctrl/ubf_apb_bridge.sv
 rtl/ctrl/ubf_regs.sv
+rtl/ctrl/ubf_window_stream.sv
 rtl/ctrl/ubf_register_block.sv
 rtl/ctrl/ubf_desc_table.sv
 rtl/ctrl/ubf_sequencer.sv

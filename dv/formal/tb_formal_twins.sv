@@ -21,14 +21,15 @@ module tb_formal_twins;
 
   logic strobe_seen;
   ubf_step_t step;
+  ubf_geometry_ctx_t geometry_ctx;
   ubf_lane_ctx_t lane_ctx;
 
   ubf_formal_beam_geometry u_beam_geometry (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .strobe_seen_i(strobe_seen),
-      .step_i       (step),
-      .lane_ctx_i   (lane_ctx)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .strobe_seen_i (strobe_seen),
+      .step_i        (step),
+      .geometry_ctx_i(geometry_ctx)
   );
 
   // ---------------------------------------------------------------------------
@@ -247,16 +248,47 @@ module tb_formal_twins;
     return index - SAMPLE_INDEX_W'($urandom_range(36, 0));
   endfunction
 
-  logic [$bits(ubf_lane_ctx_t)-1:0] lane_ctx_bits;
+  // Random firing fields, drawn in one vector so the draws after them stay the same
+  typedef struct packed {
+    logic [POS_W-1:0]          beam_origin;
+    logic [POS_W-1:0]          beam_spacing;
+    logic [SIN_W-1:0]          sin_theta;
+    logic [TX_T0_W-1:0]        tx_offset;
+    logic [TX_DT0_W-1:0]       tx_beam_offset;
+    logic [TX_T1_W-1:0]        tx_slope;
+    logic [RANGE_STEP_W-1:0]   range_step;
+    logic [DEPTH_W-1:0]        start_depth;
+    logic [SAMPLE_INDEX_W-1:0] capture_index;
+    ubf_lane_settings_t        settings;
+    logic                      window_bank;
+    ubf_window_load_t          window_load;
+  } firing_fields_t;
+
+  logic [$bits(firing_fields_t)-1:0] firing_bits;
+  firing_fields_t firing;
 
   task automatic drive();
     strobe_seen = ($urandom_range(99, 0) < 5);
     step = ubf_step_t'($bits(ubf_step_t)'({$urandom, $urandom}));
     step.step = ($urandom_range(2, 0) != 0);
-    for (int word = 0; word < $bits(ubf_lane_ctx_t) / 32 + 1; word++) begin
-      lane_ctx_bits = {lane_ctx_bits, $urandom};
+    for (int word = 0; word < $bits(firing_fields_t) / 32 + 1; word++) begin
+      firing_bits = {firing_bits, $urandom};
     end
-    lane_ctx = ubf_lane_ctx_t'(lane_ctx_bits);
+    firing = firing_fields_t'(firing_bits);
+    geometry_ctx.beam_origin = firing.beam_origin;
+    geometry_ctx.beam_spacing = firing.beam_spacing;
+    geometry_ctx.sin_theta = firing.sin_theta;
+    geometry_ctx.tx_offset = firing.tx_offset;
+    geometry_ctx.tx_beam_offset = firing.tx_beam_offset;
+    geometry_ctx.tx_slope = firing.tx_slope;
+    geometry_ctx.range_step = firing.range_step;
+    geometry_ctx.start_depth = firing.start_depth;
+    geometry_ctx.aperture_slope = firing.settings.aperture_slope;
+    geometry_ctx.aperture_min = firing.settings.aperture_min;
+    lane_ctx.capture_index = firing.capture_index;
+    lane_ctx.tx_slope = firing.tx_slope;
+    lane_ctx.window_bank = firing.window_bank;
+    lane_ctx.window_load = firing.window_load;
 
     frame_go = ($urandom_range(9, 0) != 0);
     frame_sample = {SAMPLE_W'($urandom), SAMPLE_W'($urandom)};

@@ -2,11 +2,11 @@
 module ubf_formal_beam_geometry
   import ubf_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          strobe_seen_i,
-    input ubf_step_t     step_i,
-    input ubf_lane_ctx_t lane_ctx_i
+    input logic              clk,
+    input logic              rst_n,
+    input logic              strobe_seen_i,
+    input ubf_step_t         step_i,
+    input ubf_geometry_ctx_t geometry_ctx_i
 );
 
   localparam ubf_cfg_t Cfg = UBF_PROOF;
@@ -65,7 +65,7 @@ module ubf_formal_beam_geometry
   ubf_time_t time_now;
   logic period_end;
   ubf_step_t step_q;
-  ubf_lane_ctx_t lane_ctx;
+  ubf_geometry_ctx_t geometry_ctx;
 
   ubf_timebase u_timebase (
       .clk          (clk),
@@ -84,8 +84,8 @@ module ubf_formal_beam_geometry
 
   // The sequencer rejects a zero range step, and the unit asserts on one
   always_comb begin
-    lane_ctx = lane_ctx_i;
-    if (lane_ctx_i.range_step == '0) lane_ctx.range_step = RANGE_STEP_W'(1);
+    geometry_ctx = geometry_ctx_i;
+    if (geometry_ctx_i.range_step == '0) geometry_ctx.range_step = RANGE_STEP_W'(1);
   end
 
   ubf_delay_pkg::delay_bcast_t delay_bcast;
@@ -95,14 +95,14 @@ module ubf_formal_beam_geometry
   ubf_beam_geometry #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_i       (time_now),
-      .step_i       (step_q),
-      .lane_ctx_i   (lane_ctx),
-      .delay_bcast_o(delay_bcast),
-      .apod_bcast_o (apod_bcast),
-      .slot_tag_o   (slot_tag)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_i        (time_now),
+      .step_i        (step_q),
+      .geometry_ctx_i(geometry_ctx),
+      .delay_bcast_o (delay_bcast),
+      .apod_bcast_o  (apod_bcast),
+      .slot_tag_o    (slot_tag)
   );
 
   // ---------------------------------------------------------------------------

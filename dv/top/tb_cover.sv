@@ -168,7 +168,7 @@ module tb_cover
 
   c_dead_element :
   cover property (@(posedge clk) disable iff (!rst_n)
-      tb_top.u_dut.step.step && tb_top.u_dut.lane_ctx.settings.dead_mask != '0);
+      tb_top.u_dut.step.step && tb_top.u_dut.lane_settings.dead_mask != '0);
 
   // ---------------------------------------------------------------------------
   // Firings and settings

@@ -1,4 +1,4 @@
-// APB slave and register file, placed together as one block.
+// APB slave, register file and window stream, placed together as one block.
 module ubf_register_block
   import ubf_pkg::*;
 #(
@@ -18,9 +18,11 @@ module ubf_register_block
     output logic                                    enable_o,
     output logic               [    DC_SHIFT_W-1:0] dc_shift_o,
     output ubf_test_pattern_t                       test_pattern_o,
-    output ubf_lane_settings_t                      lane_settings_o,
+    output ubf_lane_shadow_t                        lane_settings_o,
     output ubf_line_settings_t                      line_settings_o,
     input  logic                                    accept_i,
+    input  ubf_window_read_t                        window_read_i,
+    output ubf_window_load_t                        window_load_o,
     input  ubf_events_t                             events_i,
     input  ubf_error_capture_t                      write_error_capture_i,
     input  ubf_error_capture_t                      read_error_capture_i,
@@ -40,6 +42,7 @@ module ubf_register_block
 
   ubf_reg_req_t reg_req;
   ubf_reg_rsp_t reg_rsp;
+  ubf_lane_settings_t lane_shadow;
 
   ubf_apb_bridge #(
       .apb_req_t (apb_req_t),
@@ -67,7 +70,7 @@ module ubf_register_block
       .enable_o             (enable_o),
       .dc_shift_o           (dc_shift_o),
       .test_pattern_o       (test_pattern_o),
-      .lane_settings_o      (lane_settings_o),
+      .lane_settings_o      (lane_shadow),
       .line_settings_o      (line_settings_o),
       .accept_i             (accept_i),
       .events_i             (events_i),
@@ -86,5 +89,20 @@ module ubf_register_block
       .last_firing_i        (last_firing_i),
       .irq_o                (irq_o)
   );
+
+  ubf_window_stream u_window_stream (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .window_read_i  (window_read_i),
+      .lane_settings_i(lane_shadow),
+      .window_load_o  (window_load_o)
+  );
+
+  always_comb begin
+    lane_settings_o.element_pitch = lane_shadow.element_pitch;
+    lane_settings_o.aperture_slope = lane_shadow.aperture_slope;
+    lane_settings_o.aperture_min = lane_shadow.aperture_min;
+    lane_settings_o.dead_mask = lane_shadow.dead_mask;
+  end
 
 endmodule

@@ -28,15 +28,17 @@ module ubf_sequencer
     input  ubf_desc_req_t                            desc_req_i,
     output ubf_desc_rsp_t                            desc_rsp_o,
     output logic                                     accept_o,
-    input  ubf_lane_settings_t                       lane_settings_i,
+    input  ubf_lane_shadow_t                         lane_settings_i,
     input  ubf_line_settings_t                       line_settings_i,
     // Only checked by an assertion: the minimum W + L already guarantees it.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                     init_busy_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output ubf_step_t                                step_o,
-    output ubf_lane_ctx_t                            init_ctx_o,
-    output ubf_lane_ctx_t                            lane_ctx_o,
+    output ubf_init_ctx_t                            init_ctx_o,
+    output ubf_geometry_ctx_t                        geometry_ctx_o,
+    output ubf_lane_firing_t                         lane_ctx_o,
+    output ubf_window_read_t                         window_read_o,
     output ubf_line_ctx_t      [       CONTEXTS-1:0] line_ctx_o,
     input  logic                                     ctx_release_i,
     input  logic               [CONTEXT_INDEX_W-1:0] ctx_release_index_i,
@@ -267,28 +269,39 @@ module ubf_sequencer
   // Firing contexts
   // ---------------------------------------------------------------------------
 
+  // A firing's context, held once for the firing being initialized and once
+  // for the firing that steps
+  typedef struct packed {
+    ubf_geometry_ctx_t         geometry;
+    logic [PITCH_W-1:0]        element_pitch;
+    logic [SAMPLE_INDEX_W-1:0] capture_index;
+    logic                      window_bank;
+  } firing_t;
+
   logic [CONTEXT_INDEX_W-1:0] firing_ctx_q;
-  ubf_lane_ctx_t init_ctx_q;
-  ubf_lane_ctx_t lane_ctx_q;
+  firing_t init_ctx_q;
+  firing_t lane_ctx_q;
+  logic [MAX_CHANNELS-1:0] dead_mask_q;
   ubf_line_ctx_t [CONTEXTS-1:0] line_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       firing_ctx_q <= '0;
       init_ctx_q   <= '0;
+      dead_mask_q  <= '0;
       line_ctx_q   <= '0;
     end else begin
       if (accept_now) begin
         firing_ctx_q <= free_index;
 
-        init_ctx_q.beam_origin <= desc3_q.beam_origin;
-        init_ctx_q.beam_spacing <= desc3_q.beam_spacing;
-        init_ctx_q.sin_theta <= desc3_q.sin_theta;
-        init_ctx_q.tx_offset <= desc_tx_offset(desc3_q);
-        init_ctx_q.tx_beam_offset <= desc3_q.tx_beam_offset;
-        init_ctx_q.tx_slope <= desc_tx_slope(desc3_q);
-        init_ctx_q.range_step <= desc3_q.range_step;
-        init_ctx_q.start_depth <= desc3_q.start_depth;
+        init_ctx_q.geometry.beam_origin <= desc3_q.beam_origin;
+        init_ctx_q.geometry.beam_spacing <= desc3_q.beam_spacing;
+        init_ctx_q.geometry.sin_theta <= desc3_q.sin_theta;
+        init_ctx_q.geometry.tx_offset <= desc_tx_offset(desc3_q);
+        init_ctx_q.geometry.tx_beam_offset <= desc3_q.tx_beam_offset;
+        init_ctx_q.geometry.tx_slope <= desc_tx_slope(desc3_q);
+        init_ctx_q.geometry.range_step <= desc3_q.range_step;
+        init_ctx_q.geometry.start_depth <= desc3_q.start_depth;
         init_ctx_q.capture_index <= capture_index3_q;
 
         line_ctx_q[free_index].firing_index <= trigger3_q.index;
@@ -307,8 +320,11 @@ module ubf_sequencer
 
       // Shadow settings, one cycle after accept_o
       if (settings_q) begin
-        init_ctx_q.settings <= lane_settings_i;
+        init_ctx_q.geometry.aperture_slope <= lane_settings_i.aperture_slope;
+        init_ctx_q.geometry.aperture_min <= lane_settings_i.aperture_min;
+        init_ctx_q.element_pitch <= lane_settings_i.element_pitch;
         init_ctx_q.window_bank <= !lane_ctx_q.window_bank;
+        dead_mask_q <= lane_settings_i.dead_mask;
         line_ctx_q[firing_ctx_q].settings <= line_settings_i;
       end
     end
@@ -349,7 +365,7 @@ module ubf_sequencer
     capture_start_o.ctx = firing_ctx_q;
     capture_start_o.capture_index = init_ctx_q.capture_index;
     capture_start_o.sample_count = line_ctx_q[firing_ctx_q].sample_count;
-    capture_start_o.dead_mask = init_ctx_q.settings.dead_mask & ChannelMask;
+    capture_start_o.dead_mask = dead_mask_q & ChannelMask;
   end
 
   // ---------------------------------------------------------------------------
@@ -359,26 +375,16 @@ module ubf_sequencer
   // The lanes hold two copies of the window table and dead mask. A new firing
   // takes the copy that the running firing does not use, its table goes there
   // one word per cycle right after its settings arrive, and its step 0 switches
-  // the lanes over together with lane_ctx_q. A capture firing sends nothing.
-  localparam int unsigned WeightDrop = WEIGHT_W - 1 - LANE_WEIGHT_FRAC;
-  localparam int unsigned LaneWeightMax = (1 << LANE_WEIGHT_W) - 1;
-
-  function automatic logic [LANE_WEIGHT_W-1:0] lane_weight(input logic [WEIGHT_W-1:0] code);
-    logic [WEIGHT_W:0] rounded;
-    rounded = ({1'b0, code} + (WEIGHT_W + 1)'(1 << (WeightDrop - 1))) >> WeightDrop;
-    return (rounded > (WEIGHT_W + 1)'(LaneWeightMax)) ? LANE_WEIGHT_W'(LaneWeightMax) :
-        LANE_WEIGHT_W'(rounded);
-  endfunction
-
+  // the lanes over together with lane_ctx_q. A capture firing sends nothing. We
+  // only name the words, and the register block sends them from its shadow set,
+  // which holds still until the next acceptance.
   logic stream_q;
   logic [WINDOW_WORD_INDEX_W-1:0] stream_word_q;
-  ubf_window_load_t window_load_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_q <= 1'b0;
       stream_word_q <= '0;
-      window_load_q <= '0;
     end else begin
       if (settings_q && !capture_firing_q) begin
         stream_q <= 1'b1;
@@ -386,18 +392,6 @@ module ubf_sequencer
       end else if (stream_q) begin
         stream_word_q <= stream_word_q + 1'b1;
         if (stream_word_q == WINDOW_WORD_INDEX_W'(WINDOW_WORDS - 1)) stream_q <= 1'b0;
-      end
-
-      window_load_q <= '0;
-      if (stream_q) begin
-        window_load_q.valid <= 1'b1;
-        window_load_q.bank <= init_ctx_q.window_bank;
-        window_load_q.word <= stream_word_q;
-        window_load_q.dead <= init_ctx_q.settings.dead_mask[stream_word_q*WINDOW_DEAD_W+:WINDOW_DEAD_W];
-        for (int k = 0; k < WINDOW_WORD_WEIGHTS; k++) begin
-          window_load_q.weight[k] <=
-              lane_weight(init_ctx_q.settings.window[stream_word_q*WINDOW_WORD_WEIGHTS+k]);
-        end
       end
     end
   end
@@ -494,11 +488,26 @@ module ubf_sequencer
 
   assign accept_o = accept_q;
   assign step_o = step_q;
-  assign init_ctx_o = init_ctx_q;
+  assign geometry_ctx_o = lane_ctx_q.geometry;
 
   always_comb begin
-    lane_ctx_o = lane_ctx_q;
-    lane_ctx_o.window_load = window_load_q;
+    init_ctx_o.beam_origin = init_ctx_q.geometry.beam_origin;
+    init_ctx_o.beam_spacing = init_ctx_q.geometry.beam_spacing;
+    init_ctx_o.sin_theta = init_ctx_q.geometry.sin_theta;
+    init_ctx_o.tx_offset = init_ctx_q.geometry.tx_offset;
+    init_ctx_o.tx_beam_offset = init_ctx_q.geometry.tx_beam_offset;
+    init_ctx_o.tx_slope = init_ctx_q.geometry.tx_slope;
+    init_ctx_o.range_step = init_ctx_q.geometry.range_step;
+    init_ctx_o.start_depth = init_ctx_q.geometry.start_depth;
+    init_ctx_o.element_pitch = init_ctx_q.element_pitch;
+
+    lane_ctx_o.capture_index = lane_ctx_q.capture_index;
+    lane_ctx_o.tx_slope = lane_ctx_q.geometry.tx_slope;
+    lane_ctx_o.window_bank = lane_ctx_q.window_bank;
+
+    window_read_o.valid = stream_q;
+    window_read_o.bank = init_ctx_q.window_bank;
+    window_read_o.word = stream_word_q;
   end
 
   assign line_ctx_o = line_ctx_q;
@@ -552,7 +561,12 @@ module ubf_sequencer
   assert property (@(posedge clk) disable iff (!rst_n) capture_firing_q |-> $stable(lane_ctx_q));
 
   capture_sends_no_window :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_firing_q |-> !window_load_q.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_firing_q |-> !stream_q);
+
+  // The register block streams from its shadow set, so no acceptance may
+  // change it before the last word
+  stream_before_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_now |-> !stream_q);
 `endif
 
 endmodule

@@ -20,7 +20,7 @@ module ubf_beam_geometry
     /* verilator lint_off UNUSEDSIGNAL */
     input  ubf_time_t                   time_i,
     input  ubf_step_t                   step_i,
-    input  ubf_lane_ctx_t               lane_ctx_i,
+    input  ubf_geometry_ctx_t           geometry_ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output ubf_delay_pkg::delay_bcast_t delay_bcast_o,
     output ubf_apod_bcast_t             apod_bcast_o,
@@ -118,12 +118,12 @@ module ubf_beam_geometry
   logic signed [TX_T0_W-1:0] tx_offset;
   logic signed [TX_DT0_W-1:0] tx_beam_offset;
 
-  assign range_step = KW'(lane_ctx_i.range_step);
-  assign tx_slope = signed'(lane_ctx_i.tx_slope);
-  assign centre_slope_value = centre_slope(lane_ctx_i.tx_slope);
-  assign centre_move_value = centre_move(lane_ctx_i.tx_slope);
-  assign tx_offset = signed'(lane_ctx_i.tx_offset);
-  assign tx_beam_offset = signed'(lane_ctx_i.tx_beam_offset);
+  assign range_step = KW'(geometry_ctx_i.range_step);
+  assign tx_slope = signed'(geometry_ctx_i.tx_slope);
+  assign centre_slope_value = centre_slope(geometry_ctx_i.tx_slope);
+  assign centre_move_value = centre_move(geometry_ctx_i.tx_slope);
+  assign tx_offset = signed'(geometry_ctx_i.tx_offset);
+  assign tx_beam_offset = signed'(geometry_ctx_i.tx_beam_offset);
 
   logic signed [MulAW-1:0] mul_a;
   logic signed [MulBW-1:0] mul_b;
@@ -145,27 +145,27 @@ module ubf_beam_geometry
       end
       5'd1: begin
         mul_a = MulAW'(range_step);
-        mul_b = MulBW'(signed'({1'b0, lane_ctx_i.settings.aperture_slope}));
+        mul_b = MulBW'(signed'({1'b0, geometry_ctx_i.aperture_slope}));
       end
       5'd2: begin
         mul_a = MulAW'(range_step);
-        mul_b = MulBW'(signed'(lane_ctx_i.sin_theta));
+        mul_b = MulBW'(signed'(geometry_ctx_i.sin_theta));
       end
       5'd3: begin
         mul_a = MulAW'(product);
-        mul_b = MulBW'(signed'({1'b0, lane_ctx_i.start_depth, 1'b0})) - MulBW'(1);
+        mul_b = MulBW'(signed'({1'b0, geometry_ctx_i.start_depth, 1'b0})) - MulBW'(1);
       end
       5'd4, 5'd5: begin
         mul_a = MulAW'(product);
-        mul_b = MulBW'(signed'({1'b0, lane_ctx_i.start_depth}));
+        mul_b = MulBW'(signed'({1'b0, geometry_ctx_i.start_depth}));
       end
       5'd6: begin
         mul_a = MulAW'(step_sin_q);
-        mul_b = MulBW'(signed'(lane_ctx_i.beam_origin));
+        mul_b = MulBW'(signed'(geometry_ctx_i.beam_origin));
       end
       5'd7: begin
         mul_a = MulAW'(step_sin_q);
-        mul_b = MulBW'(signed'(lane_ctx_i.beam_spacing));
+        mul_b = MulBW'(signed'(geometry_ctx_i.beam_spacing));
       end
       5'd8: mul_b = MulBW'(signed'({1'b0, tx_offset[SplitW-1:0]}));
       5'd9: mul_b = MulBW'(tx_offset >>> SplitW);
@@ -299,8 +299,8 @@ module ubf_beam_geometry
 
   always_comb begin
     half_width = (aperture_raw >= (1 << HalfWidthW)) ? '1 : HalfWidthW'(aperture_raw);
-    if (half_width < HalfWidthW'(lane_ctx_i.settings.aperture_min)) begin
-      half_width = HalfWidthW'(lane_ctx_i.settings.aperture_min);
+    if (half_width < HalfWidthW'(geometry_ctx_i.aperture_min)) begin
+      half_width = HalfWidthW'(geometry_ctx_i.aperture_min);
     end
     if (half_width < MinHalfWidth) half_width = MinHalfWidth;
   end
@@ -417,7 +417,7 @@ module ubf_beam_geometry
     if (slot == SLOT_W'(BCAST_SLOT_OFFSET - 1)) begin
       source.step = pending_step_q;
       source.tag = pending_q;
-      source.centre = WideCentreW'(signed'(lane_ctx_i.beam_origin)) +
+      source.centre = WideCentreW'(signed'(geometry_ctx_i.beam_origin)) +
           WideCentreW'(centre_acc_q >>> 12);
       source.gain_mant = gain_mant_q;
       source.gain_shift = gain_shift_q;
@@ -491,7 +491,7 @@ module ubf_beam_geometry
     end else begin
       term_high = term_high_q + term_beam_q[TermW-1:TermLowW] + BEAM_TERM_W'(term_carry_q);
       tx_walk = tx_walk_q + (TX16_W'(tx_beam_offset) << 10);
-      centre_walk = centre_walk_q + WideCentreW'(signed'(lane_ctx_i.beam_spacing));
+      centre_walk = centre_walk_q + WideCentreW'(signed'(geometry_ctx_i.beam_spacing));
     end
 
     // Centres beyond the Q11.8 range are held at its ends
@@ -639,7 +639,7 @@ module ubf_beam_geometry
 
   first_step_has_range_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_period && step_i.first |-> lane_ctx_i.range_step != '0);
+      step_period && step_i.first |-> geometry_ctx_i.range_step != '0);
 
   // Steps of the last two periods, taken from step_i in each slot-15 cycle. Slot s
   // of the step issued in period p leaves in time slot (s + 8) mod 16, of period

@@ -15,11 +15,11 @@ module ubf_delay_init
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
-    // Only the slot counter, init_start and the geometry of the context are used.
+    // Only the slot counter, init_start and part of the transmit slope are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ubf_time_t                  time_i,
     input  ubf_step_t                  step_i,
-    input  ubf_lane_ctx_t              init_ctx_i,
+    input  ubf_init_ctx_t              init_ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output ubf_delay_pkg::delay_load_t load_o,
     output logic                       busy_o
@@ -158,7 +158,7 @@ module ubf_delay_init
   logic signed [POS_W-1:0] spacing;
 
   assign slope = centre_slope(init_ctx_i.tx_slope);
-  assign pitch = {1'b0, init_ctx_i.settings.element_pitch};
+  assign pitch = {1'b0, init_ctx_i.element_pitch};
   assign origin = signed'(init_ctx_i.beam_origin);
   assign spacing = signed'(init_ctx_i.beam_spacing);
 
@@ -190,8 +190,8 @@ module ubf_delay_init
   logic signed [MulBW-1:0] pitch_low;
   logic signed [MulBW-1:0] pitch_high;
 
-  assign pitch_low  = MulBW'(init_ctx_i.settings.element_pitch[HalfPitchW-1:0]);
-  assign pitch_high = MulBW'(init_ctx_i.settings.element_pitch[PITCH_W-1:HalfPitchW]);
+  assign pitch_low  = MulBW'(init_ctx_i.element_pitch[HalfPitchW-1:0]);
+  assign pitch_high = MulBW'(init_ctx_i.element_pitch[PITCH_W-1:HalfPitchW]);
 
   // Operands of setup cycle i; the product arrives in cycle i + 3
   always_comb begin

@@ -377,6 +377,15 @@ package ubf_pkg;
     logic [WINDOW_ENTRIES-1:0][WEIGHT_W-1:0] window;
   } ubf_lane_settings_t;
 
+  // The lane settings that travel in the firing contexts. The window table goes
+  // to the lanes by its own stream.
+  typedef struct packed {
+    logic [PITCH_W-1:0]          element_pitch;
+    logic [APERTURE_SLOPE_W-1:0] aperture_slope;
+    logic [APERTURE_MIN_W-1:0]   aperture_min;
+    logic [MAX_CHANNELS-1:0]     dead_mask;
+  } ubf_lane_shadow_t;
+
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]    output_base;
     logic [AXI_ADDR_W-1:0]    output_stride;
@@ -397,26 +406,60 @@ package ubf_pkg;
     logic [WINDOW_WORD_WEIGHTS-1:0][LANE_WEIGHT_W-1:0] weight;
   } ubf_window_load_t;
 
+  // The word of the shadow window table and dead mask to stream in this cycle,
+  // and the lane bank it goes to
+  typedef struct packed {
+    logic                           valid;
+    logic                           bank;
+    logic [WINDOW_WORD_INDEX_W-1:0] word;
+  } ubf_window_read_t;
+
   // ---------------------------------------------------------------------------
   // Firing contexts
   // ---------------------------------------------------------------------------
 
-  // Everything the lanes, the delay generator and the apodization use.
+  // What the delay initialization reads of the firing being initialized
   typedef struct packed {
-    logic [POS_W-1:0]          beam_origin;
-    logic [POS_W-1:0]          beam_spacing;
-    logic [SIN_W-1:0]          sin_theta;
-    logic [TX_T0_W-1:0]        tx_offset;
-    logic [TX_DT0_W-1:0]       tx_beam_offset;
-    logic [TX_T1_W-1:0]        tx_slope;
-    logic [RANGE_STEP_W-1:0]   range_step;
-    logic [DEPTH_W-1:0]        start_depth;
+    logic [POS_W-1:0]        beam_origin;
+    logic [POS_W-1:0]        beam_spacing;
+    logic [SIN_W-1:0]        sin_theta;
+    logic [TX_T0_W-1:0]      tx_offset;
+    logic [TX_DT0_W-1:0]     tx_beam_offset;
+    logic [TX_T1_W-1:0]      tx_slope;
+    logic [RANGE_STEP_W-1:0] range_step;
+    logic [DEPTH_W-1:0]      start_depth;
+    logic [PITCH_W-1:0]      element_pitch;
+  } ubf_init_ctx_t;
+
+  // What the beam geometry reads of the firing that steps
+  typedef struct packed {
+    logic [POS_W-1:0]            beam_origin;
+    logic [POS_W-1:0]            beam_spacing;
+    logic [SIN_W-1:0]            sin_theta;
+    logic [TX_T0_W-1:0]          tx_offset;
+    logic [TX_DT0_W-1:0]         tx_beam_offset;
+    logic [TX_T1_W-1:0]          tx_slope;
+    logic [RANGE_STEP_W-1:0]     range_step;
+    logic [DEPTH_W-1:0]          start_depth;
+    logic [APERTURE_SLOPE_W-1:0] aperture_slope;
+    logic [APERTURE_MIN_W-1:0]   aperture_min;
+  } ubf_geometry_ctx_t;
+
+  // What the lanes read of the firing that steps
+  typedef struct packed {
     logic [SAMPLE_INDEX_W-1:0] capture_index;
-    ubf_lane_settings_t        settings;
+    logic [TX_T1_W-1:0]        tx_slope;
     // Lane copy of the window table and dead mask that the firing uses, and the stream that fills it
     logic                      window_bank;
     ubf_window_load_t          window_load;
   } ubf_lane_ctx_t;
+
+  // The sequencer's part of the lane context, without the window stream
+  typedef struct packed {
+    logic [SAMPLE_INDEX_W-1:0] capture_index;
+    logic [TX_T1_W-1:0]        tx_slope;
+    logic                      window_bank;
+  } ubf_lane_firing_t;
 
   // Everything the IQ demodulator and the output writer use for one line.
   typedef struct packed {

@@ -103,12 +103,11 @@ module ubf_lane_fanout
         .capture_block_o  (group_block_o[group])
     );
 
-    // Fields the lanes never read are tied to zero
+    // Fields of the time that the lanes never read are tied to zero
     always_comb begin
       time_o[group] = '0;
       time_o[group].running = running;
 
-      lane_ctx_o[group] = '0;
       lane_ctx_o[group].capture_index = capture_index;
       lane_ctx_o[group].tx_slope = tx_slope;
       lane_ctx_o[group].window_bank = window_bank;

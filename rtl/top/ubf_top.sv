@@ -53,7 +53,7 @@ module ubf_top
   logic enable;
   logic [DC_SHIFT_W-1:0] dc_shift;
   ubf_test_pattern_t test_pattern;
-  ubf_lane_settings_t lane_settings;
+  ubf_lane_shadow_t lane_settings;
   ubf_line_settings_t line_settings;
   logic accept;
   ubf_events_t sequencer_events;
@@ -90,8 +90,12 @@ module ubf_top
 
   // Firing control
   ubf_step_t step;
+  ubf_init_ctx_t init_ctx;
+  ubf_geometry_ctx_t geometry_ctx;
+  ubf_lane_firing_t lane_firing;
+  ubf_window_read_t window_read;
+  ubf_window_load_t window_load;
   ubf_lane_ctx_t lane_ctx;
-  ubf_lane_ctx_t init_ctx;
   ubf_line_ctx_t [CONTEXTS-1:0] line_ctx;
   logic ctx_release;
   logic [CONTEXT_INDEX_W-1:0] ctx_release_index;
@@ -200,6 +204,8 @@ module ubf_top
       .lane_settings_o      (lane_settings),
       .line_settings_o      (line_settings),
       .accept_i             (accept),
+      .window_read_i        (window_read),
+      .window_load_o        (window_load),
       .events_i             (events),
       .write_error_capture_i(write_error_capture),
       .read_error_capture_i (read_error_capture),
@@ -271,7 +277,9 @@ module ubf_top
       .init_busy_i        (init_busy),
       .step_o             (step),
       .init_ctx_o         (init_ctx),
-      .lane_ctx_o         (lane_ctx),
+      .geometry_ctx_o     (geometry_ctx),
+      .lane_ctx_o         (lane_firing),
+      .window_read_o      (window_read),
       .line_ctx_o         (line_ctx),
       .ctx_release_i      (ctx_release),
       .ctx_release_index_i(ctx_release_index),
@@ -282,6 +290,14 @@ module ubf_top
       .capture_start_o    (capture_start),
       .capture_busy_i     (capture_busy)
   );
+
+  // The window stream joins the sequencer's part of the lane context
+  always_comb begin
+    lane_ctx.capture_index = lane_firing.capture_index;
+    lane_ctx.tx_slope = lane_firing.tx_slope;
+    lane_ctx.window_bank = lane_firing.window_bank;
+    lane_ctx.window_load = window_load;
+  end
 
   ubf_delay_init #(
       .Cfg(Cfg)
@@ -298,14 +314,14 @@ module ubf_top
   ubf_beam_geometry #(
       .Cfg(Cfg)
   ) u_beam_geometry (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_i       (time_now),
-      .step_i       (step),
-      .lane_ctx_i   (lane_ctx),
-      .delay_bcast_o(delay_bcast),
-      .apod_bcast_o (apod_bcast),
-      .slot_tag_o   (slot_tag)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_i        (time_now),
+      .step_i        (step),
+      .geometry_ctx_i(geometry_ctx),
+      .delay_bcast_o (delay_bcast),
+      .apod_bcast_o  (apod_bcast),
+      .slot_tag_o    (slot_tag)
   );
 
   // ---------------------------------------------------------------------------

@@ -33,10 +33,54 @@ module tb_delay_bench
   // Timebase and sequencer model
   // ---------------------------------------------------------------------------
 
+  // A firing as the sequencer holds it, split below into the context of each unit
+  typedef struct packed {
+    logic [POS_W-1:0]          beam_origin;
+    logic [POS_W-1:0]          beam_spacing;
+    logic [SIN_W-1:0]          sin_theta;
+    logic [TX_T0_W-1:0]        tx_offset;
+    logic [TX_DT0_W-1:0]       tx_beam_offset;
+    logic [TX_T1_W-1:0]        tx_slope;
+    logic [RANGE_STEP_W-1:0]   range_step;
+    logic [DEPTH_W-1:0]        start_depth;
+    logic [SAMPLE_INDEX_W-1:0] capture_index;
+    ubf_lane_settings_t        settings;
+  } firing_ctx_t;
+
   ubf_time_t time_now;
   ubf_step_t step;
-  ubf_lane_ctx_t lane_ctx;
-  ubf_lane_ctx_t init_ctx;
+  firing_ctx_t lane_ctx;
+  firing_ctx_t init_ctx;
+  ubf_init_ctx_t init_port;
+  ubf_geometry_ctx_t geometry_port;
+  ubf_lane_ctx_t lane_port;
+
+  always_comb begin
+    init_port.beam_origin = init_ctx.beam_origin;
+    init_port.beam_spacing = init_ctx.beam_spacing;
+    init_port.sin_theta = init_ctx.sin_theta;
+    init_port.tx_offset = init_ctx.tx_offset;
+    init_port.tx_beam_offset = init_ctx.tx_beam_offset;
+    init_port.tx_slope = init_ctx.tx_slope;
+    init_port.range_step = init_ctx.range_step;
+    init_port.start_depth = init_ctx.start_depth;
+    init_port.element_pitch = init_ctx.settings.element_pitch;
+
+    geometry_port.beam_origin = lane_ctx.beam_origin;
+    geometry_port.beam_spacing = lane_ctx.beam_spacing;
+    geometry_port.sin_theta = lane_ctx.sin_theta;
+    geometry_port.tx_offset = lane_ctx.tx_offset;
+    geometry_port.tx_beam_offset = lane_ctx.tx_beam_offset;
+    geometry_port.tx_slope = lane_ctx.tx_slope;
+    geometry_port.range_step = lane_ctx.range_step;
+    geometry_port.start_depth = lane_ctx.start_depth;
+    geometry_port.aperture_slope = lane_ctx.settings.aperture_slope;
+    geometry_port.aperture_min = lane_ctx.settings.aperture_min;
+
+    lane_port = '0;
+    lane_port.capture_index = lane_ctx.capture_index;
+    lane_port.tx_slope = lane_ctx.tx_slope;
+  end
   longint unsigned cycle = 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,7 +118,7 @@ module tb_delay_bench
       .rst_n     (rst_n),
       .time_i    (time_now),
       .step_i    (step),
-      .init_ctx_i(init_ctx),
+      .init_ctx_i(init_port),
       .load_o    (delay_load),
       .busy_o    (init_busy)
   );
@@ -82,14 +126,14 @@ module tb_delay_bench
   ubf_beam_geometry #(
       .Cfg(Cfg)
   ) u_beam_geometry (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_i       (time_now),
-      .step_i       (step),
-      .lane_ctx_i   (lane_ctx),
-      .delay_bcast_o(delay_bcast),
-      .apod_bcast_o (apod_bcast),
-      .slot_tag_o   (slot_tag)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_i        (time_now),
+      .step_i        (step),
+      .geometry_ctx_i(geometry_port),
+      .delay_bcast_o (delay_bcast),
+      .apod_bcast_o  (apod_bcast),
+      .slot_tag_o    (slot_tag)
   );
 
   // Defining DELAY_BENCH_NO_ENGINE builds the bench around the initialization and
@@ -104,7 +148,7 @@ module tb_delay_bench
         .clk          (clk),
         .rst_n        (rst_n),
         .lane_index_i (LaneW'(lane)),
-        .lane_ctx_i   (lane_ctx),
+        .lane_ctx_i   (lane_port),
         .delay_bcast_i(delay_bcast),
         .delay_load_i (delay_load),
         .tap_o        (tap[lane])
@@ -157,21 +201,21 @@ module tb_delay_bench
     return (value <<< (64 - width)) >>> (64 - width);
   endfunction
 
-  function automatic real prog_sin(input ubf_lane_ctx_t ctx);
+  function automatic real prog_sin(input firing_ctx_t ctx);
     return real'(sext(longint'(ctx.sin_theta), SIN_W)) / 4096.0;
   endfunction
 
-  function automatic real prog_origin(input ubf_lane_ctx_t ctx);
+  function automatic real prog_origin(input firing_ctx_t ctx);
     return real'(sext(longint'(ctx.beam_origin), POS_W)) / 256.0;
   endfunction
 
-  function automatic real prog_spacing(input ubf_lane_ctx_t ctx);
+  function automatic real prog_spacing(input firing_ctx_t ctx);
     return real'(sext(longint'(ctx.beam_spacing), POS_W)) / 256.0;
   endfunction
 
   // Fields as software rounds them, and the physical values behind them
   function automatic void make_ctx(input geometry_t g, input int unsigned capture,
-                                   output ubf_lane_ctx_t ctx, output physical_t phys);
+                                   output firing_ctx_t ctx, output physical_t phys);
     real pitch, sin_rx, cos_rx, sin_tx, cos_tx, along, x0, dx, dr, spread, arrival, focus;
     longint t0, dt0, t1;
     ctx = '0;
@@ -227,7 +271,7 @@ module tb_delay_bench
   // ---------------------------------------------------------------------------
 
   // Double-precision delay of the programmed grid with the physical probe and transmit
-  function automatic real reference_delay(input ubf_lane_ctx_t ctx, input physical_t phys,
+  function automatic real reference_delay(input firing_ctx_t ctx, input physical_t phys,
                                           input int channel, input int beam, input int index);
     real x_e, x_b, r, s, a;
     x_e = (channel - HalfChannels) * phys.pitch;
@@ -239,7 +283,7 @@ module tb_delay_bench
   endfunction
 
   // Q = 2^52 d^2 of the programmed fields, exact
-  function automatic wide_t field_square(input ubf_lane_ctx_t ctx, input int channel,
+  function automatic wide_t field_square(input firing_ctx_t ctx, input int channel,
                                          input int beam, input int index);
     wide_t n, k, s, span;
     n = wide_t'(ctx.start_depth) + wide_t'(index);
@@ -252,7 +296,7 @@ module tb_delay_bench
   endfunction
 
   // 2^32 T of the programmed fields
-  function automatic wide_t field_transmit(input ubf_lane_ctx_t ctx, input int beam,
+  function automatic wide_t field_transmit(input firing_ctx_t ctx, input int beam,
                                            input int index);
     return (wide_t'(sext(longint'(ctx.tx_offset), TX_T0_W)) <<< 13) +
         ((wide_t'(beam) * wide_t'(sext(longint'(ctx.tx_beam_offset), TX_DT0_W))) <<< 10) +
@@ -297,18 +341,18 @@ module tb_delay_bench
   } load_model_t;
 
   // Centre move m_c = round(16 T1), ties up, and c = 32 T1 - 2 m_c in 2^-27
-  function automatic longint field_centre_move(input ubf_lane_ctx_t ctx);
+  function automatic longint field_centre_move(input firing_ctx_t ctx);
     wide_t slope;
     slope = wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W));
     return longint'((slope + (wide_t'(1) <<< 27)) >>> 28);
   endfunction
 
-  function automatic wide_t field_centre_slope(input ubf_lane_ctx_t ctx);
+  function automatic wide_t field_centre_slope(input firing_ctx_t ctx);
     return wide_t'(sext(longint'(ctx.tx_slope), TX_T1_W)) -
         (wide_t'(field_centre_move(ctx)) <<< 28);
   endfunction
 
-  function automatic load_model_t expected_load(input ubf_lane_ctx_t ctx, input int channel,
+  function automatic load_model_t expected_load(input firing_ctx_t ctx, input int channel,
                                                 input int beam);
     load_model_t model;
     wide_t square, transmit, y, term, m, pitch, step_sin, channel_term;
@@ -335,7 +379,7 @@ module tb_delay_bench
   // Broadcast update term of step j and beam b, rounded to 2^-24: the first
   // difference of 256 d^2 without its channel part, minus c (16 T(j - 1) + 1/2)
   // and c^2 / 4, in 2^-56 before the rounding
-  function automatic longint expected_beam_term(input ubf_lane_ctx_t ctx, input int beam,
+  function automatic longint expected_beam_term(input firing_ctx_t ctx, input int beam,
                                                 input int index);
     wide_t k, n, sin_k, origin, slope, value;
     k = wide_t'(ctx.range_step);
@@ -351,7 +395,7 @@ module tb_delay_bench
   endfunction
 
   // Apodization terms as the specification defines them
-  function automatic void reference_apod(input ubf_lane_ctx_t ctx, input int beam, input int index,
+  function automatic void reference_apod(input firing_ctx_t ctx, input int beam, input int index,
                                          output longint centre, output int mant, output int shift);
     longint n, k, c, origin, half, scaled;
     int zeros;
@@ -685,7 +729,7 @@ module tb_delay_bench
   // Start modes 0 to 15 give a one-cycle init_start in that slot of the trigger
   // period T. Modes 16 and 17 hold init_start for the whole period T + 2 or T + 3.
   task automatic run_case(input geometry_t g, input int start_mode);
-    ubf_lane_ctx_t ctx;
+    firing_ctx_t ctx;
     physical_t phys;
     int unsigned rate;
     int unsigned pacing;

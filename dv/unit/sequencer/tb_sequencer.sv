@@ -17,10 +17,16 @@ module tb_sequencer;
   ubf_desc_rsp_t desc_rsp;
   logic accept;
   ubf_lane_settings_t lane_settings = '0;
+  ubf_lane_shadow_t lane_shadow;
+  // The register block's shadow window, held from one acceptance to the next
+  ubf_lane_settings_t window_shadow = '0;
+  ubf_window_read_t window_read;
+  ubf_window_load_t window_load;
   ubf_line_settings_t line_settings = '0;
   ubf_step_t step;
-  ubf_lane_ctx_t init_ctx;
-  ubf_lane_ctx_t lane_ctx;
+  ubf_init_ctx_t init_ctx;
+  ubf_geometry_ctx_t geometry_ctx;
+  ubf_lane_firing_t lane_ctx;
   ubf_line_ctx_t [CONTEXTS-1:0] line_ctx;
   logic ctx_release = 1'b0;
   logic [CONTEXT_INDEX_W-1:0] ctx_release_index = '0;
@@ -45,12 +51,14 @@ module tb_sequencer;
       .desc_req_i         (desc_req),
       .desc_rsp_o         (desc_rsp),
       .accept_o           (accept),
-      .lane_settings_i    (lane_settings),
+      .lane_settings_i    (lane_shadow),
       .line_settings_i    (line_settings),
       .init_busy_i        (1'b0),
       .step_o             (step),
       .init_ctx_o         (init_ctx),
+      .geometry_ctx_o     (geometry_ctx),
       .lane_ctx_o         (lane_ctx),
+      .window_read_o      (window_read),
       .line_ctx_o         (line_ctx),
       .ctx_release_i      (ctx_release),
       .ctx_release_index_i(ctx_release_index),
@@ -60,6 +68,21 @@ module tb_sequencer;
       .last_firing_o      (last_firing),
       .capture_start_o    (capture_start),
       .capture_busy_i     (capture_busy)
+  );
+
+  always_comb begin
+    lane_shadow.element_pitch = lane_settings.element_pitch;
+    lane_shadow.aperture_slope = lane_settings.aperture_slope;
+    lane_shadow.aperture_min = lane_settings.aperture_min;
+    lane_shadow.dead_mask = lane_settings.dead_mask;
+  end
+
+  ubf_window_stream u_window_stream (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .window_read_i  (window_read),
+      .lane_settings_i(window_shadow),
+      .window_load_o  (window_load)
   );
 
   // ---------------------------------------------------------------------------
@@ -166,7 +189,7 @@ module tb_sequencer;
         if (!capture_expected) fail("capture start without a capture firing");
         start_log.push_back('{cycle, capture_start});
       end
-      if (capture_expected && lane_ctx.window_load.valid) fail("window load in a capture");
+      if (capture_expected && window_load.valid) fail("window load in a capture");
       if (capture_busy_before && !capture_busy) capture_busy_falls.push_back(cycle);
       if (busy_before && !busy) busy_falls.push_back(cycle);
     end
@@ -177,17 +200,21 @@ module tb_sequencer;
   // Window stream: its words in order in consecutive cycles, the first one three
   // cycles after accept_o
   int unsigned window_word_next = 0;
+  logic [WINDOW_WORD_WEIGHTS-1:0][LANE_WEIGHT_W-1:0] window_word1;
 
   always @(negedge clk) begin
     if (!rst_n) begin
       window_word_next = 0;
-    end else if (lane_ctx.window_load.valid) begin
+    end else if (window_load.valid) begin
+      if (window_load.word == WINDOW_WORD_INDEX_W'(1)) begin
+        window_word1 = window_load.weight;
+      end
       if (window_word_next == 0 && cycle != last_accept_cycle + 3) begin
         fail("window stream without an accepted firing");
       end
-      if (lane_ctx.window_load.word != WINDOW_WORD_INDEX_W'(window_word_next)) begin
+      if (window_load.word != WINDOW_WORD_INDEX_W'(window_word_next)) begin
         fail($sformatf(
-             "window word %0d streamed, expected %0d", lane_ctx.window_load.word, window_word_next
+             "window word %0d streamed, expected %0d", window_load.word, window_word_next
              ));
       end
       window_word_next = (window_word_next + 1) % WINDOW_WORDS;
@@ -319,6 +346,12 @@ module tb_sequencer;
   // Reference pacing model
   // ---------------------------------------------------------------------------
 
+  // Register weight to lane weight, rounded to Q1.10 and held at its largest code
+  function automatic logic [LANE_WEIGHT_W-1:0] lane_weight_model(input logic [WEIGHT_W-1:0] code);
+    int unsigned rounded = (int'(code) + 16) / 32;
+    return LANE_WEIGHT_W'((rounded > 2047) ? 2047 : rounded);
+  endfunction
+
   function automatic void expected_steps(input int unsigned t, input int unsigned wait_total,
                                          input int unsigned count, input int unsigned rate,
                                          input int unsigned ctx, ref step_record_t steps[$]);
@@ -357,6 +390,8 @@ module tb_sequencer;
     init_high_cycles = 0;
     lane_probe = '0;
     lane_probe.element_pitch = PITCH_W'(index * 7 + at_slot);
+    lane_probe.aperture_slope = APERTURE_SLOPE_W'(index * 11 + at_slot);
+    lane_probe.aperture_min = APERTURE_MIN_W'(index * 13 + at_slot);
     lane_probe.window[5] = 16'(index + 99);
     line_probe = '0;
     line_probe.nco_step = 32'(index * 1000 + at_slot);
@@ -375,6 +410,7 @@ module tb_sequencer;
     if (!busy) fail("busy_o low with accept_o");
     @(negedge clk);
     lane_settings = lane_probe;
+    window_shadow = lane_probe;
     line_settings = line_probe;
     @(negedge clk);
     lane_settings = '0;
@@ -382,14 +418,7 @@ module tb_sequencer;
     expect_outcome(prior_accept, prior, 4, $sformatf("firing %0d slot %0d", index, at_slot));
 
     if (!busy) fail("busy_o low after acceptance");
-    if (init_ctx.capture_index != SAMPLE_INDEX_W'(t + desc.capture_delay)) begin
-      fail($sformatf(
-           "capture_index %0d, expected %0d",
-           init_ctx.capture_index,
-           SAMPLE_INDEX_W'(t + desc.capture_delay)
-           ));
-    end
-    if (init_ctx.settings != lane_probe) fail("lane settings not captured");
+    if (init_ctx.element_pitch != lane_probe.element_pitch) fail("lane settings not captured");
     if (init_ctx.beam_origin != desc.beam_origin || init_ctx.tx_offset != desc_tx_offset(
             desc
         ) || init_ctx.tx_slope != desc_tx_slope(
@@ -416,7 +445,25 @@ module tb_sequencer;
     end_period = expected[$].period;
     wait_period(SAMPLE_INDEX_W'(end_period));
     if (!busy) fail("busy_o low during the last step period");
-    if (lane_ctx != init_ctx) fail("lane context differs from the firing context");
+    if (geometry_ctx.beam_origin != init_ctx.beam_origin ||
+        geometry_ctx.beam_spacing != init_ctx.beam_spacing ||
+        geometry_ctx.sin_theta != init_ctx.sin_theta || geometry_ctx.tx_offset != init_ctx.tx_offset ||
+        geometry_ctx.tx_beam_offset != init_ctx.tx_beam_offset ||
+        geometry_ctx.tx_slope != init_ctx.tx_slope || geometry_ctx.range_step != init_ctx.range_step ||
+        geometry_ctx.start_depth != init_ctx.start_depth ||
+        geometry_ctx.aperture_slope != lane_probe.aperture_slope ||
+        geometry_ctx.aperture_min != lane_probe.aperture_min) begin
+      fail("geometry context differs from the firing context");
+    end
+    if (lane_ctx.tx_slope != init_ctx.tx_slope) fail("lane context differs from the firing context");
+    if (lane_ctx.capture_index != SAMPLE_INDEX_W'(t + desc.capture_delay)) begin
+      fail($sformatf(
+           "capture_index %0d, expected %0d",
+           lane_ctx.capture_index,
+           SAMPLE_INDEX_W'(t + desc.capture_delay)
+           ));
+    end
+    if (window_word1[1] != lane_weight_model(16'(index + 99))) fail("window weight not streamed");
     wait_period(SAMPLE_INDEX_W'(end_period + 1));
     if (busy) fail("busy_o high after the last step period");
 
@@ -447,7 +494,8 @@ module tb_sequencer;
   // Capture firings
   // ---------------------------------------------------------------------------
 
-  ubf_lane_ctx_t lane_before_capture;
+  ubf_lane_firing_t lane_before_capture;
+  ubf_geometry_ctx_t geometry_before_capture;
 
   function automatic ubf_line_settings_t capture_line_probe(input int unsigned index,
                                                             input int unsigned at_slot);
@@ -490,6 +538,7 @@ module tb_sequencer;
     lane_settings = '0;
     line_settings = '0;
     lane_before_capture = lane_ctx;
+    geometry_before_capture = geometry_ctx;
     reader_stall = stall;
     capture_expected = 1'b1;
 
@@ -505,6 +554,7 @@ module tb_sequencer;
     if (!busy) fail("busy_o low with the capture's accept_o");
     @(negedge clk);
     lane_settings = lane_probe;
+    window_shadow = lane_probe;
     line_settings = line_probe;
     @(negedge clk);
     lane_settings = '0;
@@ -553,7 +603,9 @@ module tb_sequencer;
       fail($sformatf("%s: busy_o not held to the cycle after capture_busy fell", what));
     end
     if (init_high_cycles != 0 || step_log.size() != 0) fail($sformatf("%s: init or step", what));
-    if (lane_ctx != lane_before_capture) fail($sformatf("%s: lane context switched", what));
+    if (lane_ctx != lane_before_capture || geometry_ctx != geometry_before_capture) begin
+      fail($sformatf("%s: lane context switched", what));
+    end
     capture_expected = 1'b0;
   endtask
 
@@ -1000,7 +1052,8 @@ module tb_sequencer;
       ubf_desc_t capture_desc;
       ubf_desc_t beam_desc;
       ubf_desc_t other_desc;
-      ubf_lane_ctx_t first_lane_ctx;
+      ubf_lane_firing_t first_lane_ctx;
+      ubf_geometry_ctx_t first_geometry_ctx;
       logic [MAX_CHANNELS-1:0] dead;
       int unsigned capture_waits[4] = '{0, 5, 13, 65519};
       int unsigned fall_cycle;
@@ -1097,7 +1150,9 @@ module tb_sequencer;
       release_reader(fall_cycle);
       if (busy_falls.size() != 0) fail("busy_o fell before capture_busy");
       if (init_high_cycles != 0 || step_log.size() != 0) fail("init or step in a capture");
-      if (lane_ctx != lane_before_capture) fail("lane context switched by a capture");
+      if (lane_ctx != lane_before_capture || geometry_ctx != geometry_before_capture) begin
+        fail("lane context switched by a capture");
+      end
       capture_expected = 1'b0;
       accepted_firing(93, 6, beam_desc, 1, 1'b1);
       if (fire_cycle != fall_cycle + 1 || busy_falls[0] != fire_cycle) begin
@@ -1113,11 +1168,14 @@ module tb_sequencer;
       write_desc(95, capture_desc);
       accepted_firing(93, 2, beam_desc, 0, 1'b0);
       first_lane_ctx = lane_ctx;
+      first_geometry_ctx = geometry_ctx;
       capture_slot   = 11;
       capture_firing(95, capture_slot, capture_desc, 1, {2{64'h0123_4567_89AB_CDEF}}, 1'b0,
                      capture_period);
       finish_capture("capture between two firings");
-      if (lane_ctx != first_lane_ctx) fail("lane context moved by the capture");
+      if (lane_ctx != first_lane_ctx || geometry_ctx != first_geometry_ctx) begin
+        fail("lane context moved by the capture");
+      end
       accepted_firing(94, 8, other_desc, 2, 1'b0);
       if (lane_ctx.window_bank == first_lane_ctx.window_bank) fail("window bank not switched");
       if (line_ctx[0].capture || line_ctx[0].settings.nco_step != 32'(93 * 1000 + 2) ||
