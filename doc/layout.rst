@@ -317,8 +317,9 @@ Sequencer floorplan
 The sequencer holds the descriptor table, 1,024 descriptors of 256 bits in
 four ``fakeram7_256x256`` of 33.25 x 84 um. Each macro has all 522 of its
 signal pins on one long edge, on M4 at a pitch of 0.144 um, and it blocks M1
-to M4 over its whole area. The unit also has more ports than any other,
-5,760 port bits.
+to M4 over its whole area. On the earlier RTL the unit had more ports than
+any other, 5,760 port bits, and on the capture RTL 5,939. The narrower
+boundary of section Sequencer boundary brings it to 2,455.
 
 With the shared floorplan (40 % utilization, a 193 um square die) the flow's
 macro placer put the four macros in a row along the bottom edge, 4 um apart,
@@ -360,24 +361,26 @@ macros apart and turns every macro's pin edge towards the core:
 ==========================  ========================================  ============================================
 Setting                     Value                                     Reason
 ==========================  ========================================  ============================================
-``DIE_AREA``,               260 x 260 um, core 1 um inside the die    The 5,760 pins need 553 um of edge at one
-``CORE_AREA``               (22 % utilization)                        pin every 0.096 um, after 352 um of edge is
+``DIE_AREA``,               193 x 193 um, the shared die, core 1 um   The 2,455 pins need 236 um of edge at one
+``CORE_AREA``               inside it                                 pin every 0.096 um, after 352 um of edge is
                                                                       kept free behind the macros. The rest holds
-                                                                      7,106 pin slots, 81 % of them used
+                                                                      4,375 pin slots, 56 % of them used
 ``MACRO_PLACEMENT_TCL``     Two columns of two macros on the left     Every pin edge faces the core and none faces
                             and right core edges, 4 um apart,         another macro. The clock pins face the
                             centred in height. The left column is     core, so clock buffers can sit next to them
                             mirrored (``MY``), the right one is
                             ``R0``
-``PLACE_PINS_ARGS``         ``-exclude left:42-218``                  No block pin behind a macro column
-                            ``-exclude right:42-218``
+``PLACE_PINS_ARGS``         ``-exclude left:8.5-184.5``               No block pin behind a macro column
+                            ``-exclude right:8.5-184.5``
 ``MACRO_ROWS_HALO_X``       5 um instead of the platform's 2 um       Room for each macro's 522 pins to fan out
                                                                       before the first cell row
 ``PLACE_DENSITY``           0.5, as in every unit
 ==========================  ========================================  ============================================
 
-The die is larger than the shared one (260 against 193 um) because of the
-pins. The standard cells take the same area, since the placer keeps the
+The third run had the 5,760 pins of the earlier RTL, so its die was larger
+than the shared one, 260 x 260 um (22 % utilization) with the pins kept off
+the left and right edges from 42 to 218 um, which left 7,106 pin slots, 81 %
+of them used. The standard cells take the same area, since the placer keeps the
 same density, but the block's pins are further from their logic. At pin
 placement the I/O nets measure 894,891 um (half-perimeter) against
 493,409 um. We compared the two placements by hand, with the same global
@@ -439,9 +442,38 @@ into tiles of 7 x 7 global-routing cells (about 4 x 4 um), routes them in
 four interleaved sets, and keeps the tiles of a set in memory until the set
 is done. The 260 um die has 4,356 tiles, about 1,090 to a set, and each
 tile held about 20 MB. The 193 um die of the shared floorplan has about 600
-tiles to a set. The sequencer is therefore not laid out, and a next
-floorplan must keep the die near the shared size while it keeps the
-block's pins from crossing the macros.
+tiles to a set. The sequencer was therefore not laid out, and a next
+floorplan had to keep the die near the shared size while it keeps the
+block's pins from crossing the macros. The narrower boundary below does
+that with the same floorplan on the shared 193 um die. It has not been laid
+out yet.
+
+Sequencer boundary
+~~~~~~~~~~~~~~~~~~
+
+Most of the sequencer's port bits were settings that the unit across never
+read. The lane contexts carried every lane setting, the 1,024-bit window
+table among them, although the window reaches the lanes by its own stream.
+Each context is now a struct of exactly the fields that its reader uses
+(Sequencer specification, Firing contexts), and the window stream reads the
+register block's shadow set instead of a copy in the sequencer. Behaviour is
+unchanged, cycle for cycle.
+
+==========================  ============  ============  ==========================================
+Port bits                   Capture RTL   Narrower      Make target, source
+==========================  ============  ============  ==========================================
+``ubf_sequencer``           5,939         2,455         ``make synth-unit UNIT=ubf_sequencer``,
+                                                        ports of ``synth_stat.txt``
+``ubf_register_block``      1,936         976           ``make synth-unit
+                                                        UNIT=ubf_register_block``, input and output
+                                                        bits of the netlist
+``ubf_delay_init``          1,666         407           the same, ``UNIT=ubf_delay_init``
+==========================  ============  ============  ==========================================
+
+Of the sequencer's 2,455 bits, 508 are inputs and 1,947 outputs. The line
+contexts are the largest part (1,228 bits), then the two geometry contexts
+(203 and 205) and the capture start (162). Every one of them is read across
+the port. The counts of ``synth_stat.txt`` include ``clk`` and ``rst_n``.
 
 Lane fan-out group
 ------------------

@@ -400,6 +400,53 @@ time limits, so every before and after pair was taken in one sitting.
      - 666
      - ``Cfg`` parameter with ``Cfg.write_bursts`` bursts outstanding. The
        large build keeps 16, so the netlist is the same
+   * - ``ubf_sequencer``
+     - 24,999
+     - 13,824
+     - none of its own
+     - 640
+     - Contexts narrowed to the fields their readers use, the window stream
+       named word by word instead of sent from a copy of the table. Port
+       bits 5,939 to 2,455 (690 ps of slack before)
+   * - ``ubf_register_block``
+     - 18,468
+     - 20,455
+     - none of its own
+     - 451
+     - ``ubf_window_stream``, the window stream from the shadow set, moved in
+       from the sequencer. Port bits 1,936 to 976 (650 ps of slack before)
+   * - ``ubf_delay_init``
+     - 20,935
+     - 20,935
+     - 45,000 with the beam geometry
+     - 89
+     - ``init_ctx_i`` narrowed to ``ubf_init_ctx_t``, port bits 1,666 to 407
+   * - ``ubf_beam_geometry``
+     - 14,190
+     - 14,190
+     - see above
+     - 292
+     - ``lane_ctx_i`` replaced by ``geometry_ctx_i`` (``ubf_geometry_ctx_t``)
+
+The sequencer's boundary change was measured with ``make synth-unit`` on
+main's RTL and on the changed RTL in one sitting. The port bits are the
+``port bits`` line of the unit's module in ``synth_stat.txt``, which counts
+``clk`` and ``rst_n``, and they agree with a count of the input and output
+bits of the netlist. The sequencer loses 11,175 cells. Most of them are
+flip-flops that held settings for the ports: the lane context of the firing
+that steps carried all 1,214 bits of the lane settings, the window table
+among them, and the 1,024-bit copy of the table that fed the stream is gone
+with the 16-to-1 word multiplexer and the weight rounding. The sequencer's
+worst path is now the timebase input into ``countdown_q`` (+640 ps). The
+register block gains 1,987 cells, the stream's multiplexer, rounding and
+66-bit output register, and its worst path is now ``window_read_i`` into
+the stream's output register (+451 ps), which leaves 80 % of the period to
+the sequencer's registers ahead of it. The delay initialization and the
+beam geometry keep their netlists, because they never read the fields that
+their ports lost. The IQ demodulator (30,173 cells, +209 ps), the output
+writer (13,604, +391 ps) and the compounding engine (12,821, +424 ps) were
+measured on main in the same sitting. Their ports did not change, so they
+were not run again.
 
 The capture path's changes to the three output units were measured with
 ``make synth-unit`` on the RTL before and after them. The baselines of the
@@ -824,8 +871,9 @@ A feed row gives the part in the unit ahead first (the register block's
 ``desc_req_o``, the sequencer's ``step_o`` and ``line_ctx_o``, the output
 writer's ``wr_cmd_o`` and ``wr_data_valid_o``, the AXI master's
 ``rd_data_valid_o``, ``wr_resp_valid_o`` and ``wr_resp_o``). The delay
-initialization's ``busy_o`` also reaches ``init_busy_i`` of the sequencer,
-which only an assertion reads, so that port has no timing path.
+initialization's ``busy_o`` reached ``init_busy_i`` of the sequencer as
+well, which only an assertion read. That assertion now sits in ``ubf_top``,
+and the port is gone.
 
 Two nets pass logic of ``ubf_top`` itself, which no layout holds and the unit
 figures leave out. ``idle_i`` is the AND of five busy outputs and the line

@@ -552,7 +552,7 @@ Port                Use
 ==================  ====================================================
 ``time_i``          ``running`` and ``slot`` pace the schedule
 ``step_i``          ``step``, ``first``, ``last``, ``index`` and ``ctx``
-``lane_ctx_i``      geometry, transmit terms and aperture settings
+``geometry_ctx_i``  geometry, transmit terms and aperture settings
 ``delay_bcast_o``   the slot and its delay terms, with ``first`` set in
                     the broadcasts of step 0
 ``apod_bcast_o``    gain_mant of the step, and centre times gain_mant and

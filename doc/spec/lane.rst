@@ -117,16 +117,16 @@ position never changes under a pair in flight.
 The window table and the dead mask reach the lanes as a narrow stream in
 ``lane_ctx_i.window_load`` (``ubf_window_load_t``, 64 wires in the large
 build) instead of the 1,152-bit table and mask. One cycle after the sequencer
-captures the shadow settings of an accepted firing it sends 16 words, one per
-cycle. Word w carries window entries 4w to 4w + 3 as lane weights and dead-mask
+captures the shadow settings of an accepted firing, the register block sends
+16 words from the shadow set, one per cycle, as the sequencer names them. Word w carries window entries 4w to 4w + 3 as lane weights and dead-mask
 bits 8w to 8w + 7, and every lane writes the weights into a register file of
 two banks (``ubf_ram_1r1w``, 32 words of 44 bits, one ``fakeregfile_32x46`` in
 the large build) and keeps the dead bits of its own channels, also in two
 banks. Like the weights, the dead bits are firing settings and a reset keeps
 them. The stream goes to the bank that the running firing does not use, and
-``init_ctx.window_bank`` records it. At step 0 the sequencer copies the firing
-context into ``lane_ctx_i``, so the lanes switch to the new bank together with
-the rest of the context. A trigger is accepted only after the last step of
+the firing's ``window_bank`` records it. At step 0 the sequencer switches
+``lane_ctx_i`` to the new firing, so the lanes switch to the new bank together
+with the rest of the context. A trigger is accepted only after the last step of
 the previous firing, so the stream never writes the bank that any pair in
 flight reads.
 

@@ -320,6 +320,29 @@ Port                       Dir  Type                     Description
 ``irq_o``                  out  1                        Interrupt, registered level
 =========================  ===  =======================  =======================================
 
+Window stream
+-------------
+
+The register block (``ubf_register_block``) holds the APB bridge, the
+register file and ``ubf_window_stream``, which sends the shadow window table
+and dead mask to the lanes one word per cycle (Lane specification). The
+sequencer names the word and the lane bank of each cycle in
+``window_read_i``, and one cycle later ``window_load_o`` carries that word
+of the shadow set, with window entries 4w to 4w + 3 rounded to lane weights
+and dead-mask bits 8w to 8w + 7. The stream needs no copy of its own,
+because the shadow set changes only on an acceptance and the sequencer
+accepts no trigger while it names words. The block's other ports are those
+of the bridge and the register file, except that ``lane_settings_o`` leaves
+out the window table (``ubf_lane_shadow_t``).
+
+====================  ===  =====================  ====================================
+Port                  Dir  Type                   Description
+====================  ===  =====================  ====================================
+``window_read_i``     in   ``ubf_window_read_t``  Word and bank to send, from the sequencer
+``window_load_o``     out  ``ubf_window_load_t``  Word of the stream, to the lanes
+``lane_settings_o``   out  ``ubf_lane_shadow_t``  Shadow lane settings without the window table
+====================  ===  =====================  ====================================
+
 Verification
 ------------
 

@@ -33,7 +33,8 @@ t + 4      Outcome decided, line context reserved, frame number advanced
 t + 5      ``accept_o`` or one event pulse in ``events_o``
 t + 6      Shadow settings presented by the register file and captured
 t + 7      ``init_ctx_o`` and ``line_ctx_o[ctx]`` complete, ``capture_start_o``
-           of a capture firing
+           of a capture firing, first word of the window stream named in
+           ``window_read_o`` for a beamforming firing
 =========  ================================================================
 
 Triggers can follow each other in consecutive cycles, and each one is decided
@@ -141,11 +142,11 @@ Event                                                        When
 ===========================================================  ==================================================
 ``accept_o``, ``busy_o`` rises                               cycle t + 5 (period T or T + 1)
 ``step_o.init_start`` high, with ``step_o.ctx`` = new ctx    the sixteen cycles of period T + 2
-Capture opens: m = 0 is the frame of period T + W            ``init_ctx_o.capture_index = (T + W) mod 2^16``
+Capture opens: m = 0 is the frame of period T + W            ``capture_index = (T + W) mod 2^16``
 Pacing starts                                                period T + W + L
 Step j (``step_o.step``, ``index`` = j)                      the period in which the accumulator carries for
                                                              the (j + 1)th time
-``lane_ctx_o`` takes ``init_ctx_o``                          the slot-15 edge that begins the period of step 0
+``geometry_ctx_o`` and ``lane_ctx_o`` take the new firing    the slot-15 edge that begins the period of step 0
 ``busy_o`` falls                                             the slot-15 edge that ends the period of step N - 1
 Next trigger can be accepted                                 the period after step N - 1
 ===========================================================  ==================================================
@@ -190,7 +191,7 @@ t + 4      Line context reserved with ``capture`` = 1 and
            ``capture_position`` = m0 mod 8, frame number advanced on
            ``frame_end``
 t + 5      ``accept_o``, ``busy_o`` rises
-t + 6      Shadow settings captured into the line context and ``init_ctx_o``
+t + 6      Shadow settings captured into the line context and the lane context
 t + 7      ``capture_start_o.valid`` for this one cycle
 t + 8      ``capture_busy_i`` rises (reader)
 c          ``capture_busy_i`` low, a trigger in this cycle is still an overrun
@@ -210,12 +211,13 @@ Field              Value
 =================  ====================================================================
 
 A capture starts no initialization countdown and leaves the pacing idle, so
-``step_o`` keeps its previous values with ``init_start`` and ``step`` low, and ``lane_ctx_o`` keeps the context of the previous
+``step_o`` keeps its previous values with ``init_start`` and ``step`` low,
+and ``geometry_ctx_o`` and ``lane_ctx_o`` keep the context of the previous
 beamforming firing. The window table is not streamed to the lanes either, so
-their spare copy keeps what it held. ``init_ctx_o`` is written with the
-capture's descriptor fields and settings as for any firing, but it has no
-user until the next beamforming firing overwrites it. Its ``capture_index``
-and dead mask feed the start pulse.
+their spare copy keeps what it held. The firing being started is written
+with the capture's descriptor fields and settings as for any firing, but
+``init_ctx_o`` has no user until the next beamforming firing overwrites it.
+Its ``capture_index`` and dead mask feed the start pulse.
 
 The hold ends only when ``capture_busy_i`` has been seen high and then low.
 The reader raises it in t + 8 (an assertion checks this), so a capture with
@@ -229,20 +231,50 @@ the next firing is accepted.
 Firing contexts
 ---------------
 
-``init_ctx_o`` is the lane context of the firing being started: the descriptor
-geometry (beam origin and spacing, sin theta, T0, dT0, T1, range step, start
-depth), ``capture_index`` and the shadow lane settings. T0 and T1 are joined
-from their two descriptor words with ``ubf_pkg::desc_tx_offset`` and
-``ubf_pkg::desc_tx_slope``. The descriptor part is
-written at the end of cycle t + 4 and the settings at the end of t + 6, and the
-context stays until the next acceptance. ``lane_ctx_o`` is the copy that the
-lanes use. It changes only at step 0 of a firing and holds through the firing
-and the periods after it.
+The sequencer holds two lane contexts, one for the firing being started and
+one for the firing that steps. The first takes the descriptor geometry (beam
+origin and spacing, sin theta, T0, dT0, T1, range step, start depth) and
+``capture_index`` at the end of cycle t + 4, and the shadow lane settings
+(element pitch, aperture slope and minimum, dead mask) and the window bank
+at the end of t + 6. It stays until the next acceptance. T0 and T1 are
+joined from their two descriptor words with ``ubf_pkg::desc_tx_offset`` and
+``ubf_pkg::desc_tx_slope``. At step 0 the whole context is copied into the
+second, which holds through the firing and the periods after it.
+
+Each unit gets only the fields it reads, in a struct of its own:
+
+===================  =======================  ==========================  ============================================================================
+Port                 Type                     Reader                      Fields
+===================  =======================  ==========================  ============================================================================
+``init_ctx_o``       ``ubf_init_ctx_t``       delay initialization        geometry of the firing being started, ``element_pitch``
+``geometry_ctx_o``   ``ubf_geometry_ctx_t``   beam geometry               geometry of the firing that steps, ``aperture_slope``, ``aperture_min``
+``lane_ctx_o``       ``ubf_lane_firing_t``    lanes, through the fan-out  ``capture_index``, ``tx_slope`` and ``window_bank`` of the firing that steps
+``window_read_o``    ``ubf_window_read_t``    register block              word and bank of the window stream
+``capture_start_o``  ``ubf_capture_start_t``  capture reader              section Capture firing
+===================  =======================  ==========================  ============================================================================
+
+At the top level the window stream joins ``lane_ctx_o`` as
+``window_load`` to make the lanes' ``ubf_lane_ctx_t``.
+
+The window table and the dead mask reach the lanes by a stream of 16 words
+(Lane specification). It goes to the bank that the running firing does not
+use, which the firing's ``window_bank`` records, so its step 0 switches the
+lanes over together with the rest of the context. The sequencer does not
+keep a copy of the table. From cycle t + 7 it names one word per cycle in
+``window_read_o``, and the register block sends that word of its shadow set
+(Register specification, Window stream). The shadow set changes only on an
+acceptance, and the next trigger is accepted only after the last step of
+this firing, long after the sixteenth word, so the stream carries exactly
+the table that the firing captured. An assertion checks that no trigger is
+accepted during a stream. A capture firing names no words.
 
 There are four line contexts. An accepted firing takes the lowest free one.
 ``line_ctx_o[ctx]`` holds the firing index, frame number, ``frame_gap``, angle,
 accumulate and frame-end flags, line slot, n0, N, the ``capture`` flag, the
 ``capture_position`` (0 for a beamforming firing) and the shadow line settings.
+Every field is read by the IQ demodulator, the output writer or the
+compounding engine, but not every field by each of them. The low four bits
+of OUTPUT_BASE and OUTPUT_STRIDE are always zero and not read.
 It is written at the end of t + 4 and t + 6 and holds until the firing is
 accepted into that context again. ``ctx_release_i`` frees ``ctx_release_index_i`` at the end of
 its cycle, so a release in cycle t + 3 is seen by the decision in cycle t + 4
@@ -291,12 +323,13 @@ Port                     Dir  Type                     Description
 ``desc_req_i``           in   ``ubf_desc_req_t``       Descriptor word access
 ``desc_rsp_o``           out  ``ubf_desc_rsp_t``       Its answer
 ``accept_o``             out  1                        Trigger accepted, cycle t + 5
-``lane_settings_i``      in   ``ubf_lane_settings_t``  Shadow lane settings
+``lane_settings_i``      in   ``ubf_lane_shadow_t``    Shadow lane settings without the window table
 ``line_settings_i``      in   ``ubf_line_settings_t``  Shadow line settings
-``init_busy_i``          in   1                        Delay initialization busy, checked only
 ``step_o``               out  ``ubf_step_t``           Step of the current period
-``init_ctx_o``           out  ``ubf_lane_ctx_t``       Lane context of the firing being started
-``lane_ctx_o``           out  ``ubf_lane_ctx_t``       Lane context of the firing being stepped
+``init_ctx_o``           out  ``ubf_init_ctx_t``       Firing being started, for the delay initialization
+``geometry_ctx_o``       out  ``ubf_geometry_ctx_t``   Firing being stepped, for the beam geometry
+``lane_ctx_o``           out  ``ubf_lane_firing_t``    Firing being stepped, for the lanes
+``window_read_o``        out  ``ubf_window_read_t``    Word of the window stream, from cycle t + 7
 ``line_ctx_o``           out  4 x ``ubf_line_ctx_t``   Line contexts
 ``ctx_release_i``        in   1                        Release a line context
 ``ctx_release_index_i``  in   2                        Context to release
@@ -310,12 +343,13 @@ Port                     Dir  Type                     Description
 
 Assertions in the RTL check that ``step_o`` moves only on slot-15 edges, that
 acceptance happens only when no firing is busy and takes a free context, that
-only reserved contexts are released, that ``init_busy_i`` is low at step 0,
-that the count of frame advances never passes 65,536, and that ``lane_ctx_o``
-is constant once a firing has stepped. For a capture they check that
+only reserved contexts are released, that the count of frame advances never
+passes 65,536, that no trigger is accepted during a window stream, and that
+the lane context of the firing that steps is constant once it has stepped.
+The top level checks that the delay initialization is done at step 0. For a capture they check that
 ``capture_busy_i`` rises in the cycle after the start pulse and is high only
 during a capture firing, and that a capture firing has no ``init_start``, no
-step, no window load and a constant ``lane_ctx_o``.
+step, no window stream and a constant lane context.
 
 Verification
 ------------
@@ -335,11 +369,13 @@ It covers:
   rates between 0.3 and 1.0, checking ``accept_o`` at t + 5, ``init_start``
   in exactly period T + 2, ``capture_index``, every step's period, index,
   first and last flags and context, ``busy_o`` through the last step period
-  and low after it, ``lane_ctx_o``, and the captured descriptor fields and
-  settings,
-* the window stream of every beamforming firing, its 16 words in order in
-  consecutive cycles from the third cycle after ``accept_o``, and no stream
-  without an acceptance, also in the cycles after each ``rst_n``,
+  and low after it, ``geometry_ctx_o`` and ``lane_ctx_o`` against the
+  firing, and the captured descriptor fields and settings,
+* the window stream of every beamforming firing through a
+  ``ubf_window_stream`` fed from a shadow-set model, its 16 words in order
+  in consecutive cycles from the third cycle after ``accept_o``, one weight
+  against the rounding of its register value, and no stream without an
+  acceptance, also in the cycles after each ``rst_n``,
 * overruns while a firing is busy, in the period of its last step, by a
   second trigger in a period after an ignored first one, by triggers in four
   consecutive cycles across a period edge, and by a trigger in the decision
@@ -365,7 +401,7 @@ It covers:
   the start pulse in exactly t + 7 with its context, m0, N and dead mask
   (bits at or above C set in the shadow mask and cleared in the pulse), the
   line context with ``capture``, ``capture_position``, settings and frame,
-  no ``init_start``, no step, no window load and ``lane_ctx_o`` unchanged,
+  no ``init_start``, no step, no window load and the lane contexts unchanged,
   and ``busy_o`` falling exactly one cycle after ``capture_busy_i``,
 * a capture rejected for N = 0, for ``accumulate`` and for W = 65,520, and accepted with
   N = 1 and N = 32,767,
@@ -380,15 +416,18 @@ It covers:
   cycle after the reset and a capture into the same context.
 
 Not covered by this test: a firing at the smallest step rate (one step every
-32,768 periods), which is too long to simulate, and ``init_busy_i``, which is
-tied low.
+32,768 periods), which is too long to simulate.
 
 Area
 ----
 
 ``make synth-unit UNIT=ubf_sequencer`` (large build, before placement) gives
-24,972 cells and four RAM macros, with 690 ps of worst slack on the
-descriptor table's APB input. The capture firing added 131 cells to the
+13,824 cells and four RAM macros, with 640 ps of worst slack from the
+timebase input into the wait countdown, and 2,455 port bits. With the wider
+contexts of the capture RTL the unit gave 24,999 cells, 690 ps and 5,939
+port bits in the same sitting (Synthesis, section Units). Before that, with
+24,972 cells, the worst slack was on the descriptor table's APB input. The
+capture firing added 131 cells to the
 24,841 that the unit gave without it in the same sitting, and its new paths
 have at least 907 ps of slack. Before the frame-advance count the unit gave
 24,393 cells with the same slack, and 24,833 with it. The count and

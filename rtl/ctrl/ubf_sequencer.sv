@@ -30,10 +30,6 @@ module ubf_sequencer
     output logic                                     accept_o,
     input  ubf_lane_shadow_t                         lane_settings_i,
     input  ubf_line_settings_t                       line_settings_i,
-    // Only checked by an assertion: the minimum W + L already guarantees it.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                     init_busy_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output ubf_step_t                                step_o,
     output ubf_init_ctx_t                            init_ctx_o,
     output ubf_geometry_ctx_t                        geometry_ctx_o,
@@ -530,10 +526,6 @@ module ubf_sequencer
   release_reserved_context :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_release_i |-> !ctx_free_q[ctx_release_index_i]);
-
-  init_done_before_step0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_o.step && step_o.first |-> !init_busy_i);
 
   frame_advances_held :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(frame_advances_q) <= (1 << FRAME_W));

@@ -55,12 +55,18 @@ module ubf_window_stream
   // The shadow set holds still from one word of a stream to the next
   shadow_stable_in_stream :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_read_i.valid && window_read_i.word != '0 |-> $stable(lane_settings_i));
+      window_read_i.valid && window_read_i.word != '0 |-> $stable(
+      lane_settings_i
+  ));
 
   words_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       window_read_i.valid && window_read_i.word != '0 |->
-      $past(window_read_i.valid) && window_read_i.word == $past(window_read_i.word) + 1'b1);
+      $past(
+      window_read_i.valid
+  ) && window_read_i.word == $past(
+      window_read_i.word
+  ) + 1'b1);
 `endif
 
 endmodule

@@ -274,7 +274,6 @@ module ubf_top
       .accept_o           (accept),
       .lane_settings_i    (lane_settings),
       .line_settings_i    (line_settings),
-      .init_busy_i        (init_busy),
       .step_o             (step),
       .init_ctx_o         (init_ctx),
       .geometry_ctx_o     (geometry_ctx),
@@ -597,6 +596,10 @@ module ubf_top
   line_end_after_last_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_end_sample |-> line_in_flight_q[out_sample.ctx]);
+
+  // The minimum W + L leaves the delay initialization done before step 0
+  init_done_before_step0 :
+  assert property (@(posedge clk) disable iff (!rst_n) step.step && step.first |-> !init_busy);
 
   idle_means_no_sample :
   assert property (@(posedge clk) disable iff (!rst_n)

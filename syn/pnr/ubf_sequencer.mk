@@ -10,12 +10,12 @@ export ADDER_MAP_FILE =
 # With the shared floorplan they stood in a row along the bottom edge, two
 # pairs facing each other across 4 um, and global routing overflowed where the
 # nets of the block pins behind that row crossed it. The block pins therefore
-# keep off the die edge behind each column. The unit has 5,760 port bits, and
-# a 260 um square die leaves about 7,100 pin slots on the rest of its edge
-# (one pin every 0.096 um). Note that the detailed router's memory grows with
-# the die area, and on this die it was stopped by the out-of-memory killer at
-# 18.8 GB in its first pass.
-UBF_DIE_SIDE = 260
+# keep off the die edge behind each column. The unit has 2,455 port bits, and
+# the 193 um square die of the shared floorplan leaves about 4,370 pin slots on
+# the rest of its edge (one pin every 0.096 um). The detailed router's memory
+# grows with the die area, and on the 260 um die that the earlier 5,939 port
+# bits needed it was stopped by the out-of-memory killer at 18.8 GB.
+UBF_DIE_SIDE = 193
 UBF_MACRO_HEIGHT = 84
 export UBF_MACRO_COLUMN_GAP = 4
 export UBF_MACRO_COLUMN_LOW := $(shell awk 'BEGIN { print ($(UBF_DIE_SIDE) - 2 * $(UBF_MACRO_HEIGHT) - $(UBF_MACRO_COLUMN_GAP)) / 2 }')

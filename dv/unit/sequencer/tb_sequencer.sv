@@ -53,7 +53,6 @@ module tb_sequencer;
       .accept_o           (accept),
       .lane_settings_i    (lane_shadow),
       .line_settings_i    (line_settings),
-      .init_busy_i        (1'b0),
       .step_o             (step),
       .init_ctx_o         (init_ctx),
       .geometry_ctx_o     (geometry_ctx),
