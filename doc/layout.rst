@@ -468,12 +468,18 @@ Port bits                   Capture RTL   Narrower      Make target, source
                                                         UNIT=ubf_register_block``, input and output
                                                         bits of the netlist
 ``ubf_delay_init``          1,666         407           the same, ``UNIT=ubf_delay_init``
+``ubf_lane_fanout_group``   3,918         2,565         the same, ``UNIT=ubf_lane_fanout_group``
+``ubf_lane``                2,187         834           the same, ``UNIT=ubf_lane``
 ==========================  ============  ============  ==========================================
 
 Of the sequencer's 2,455 bits, 508 are inputs and 1,947 outputs. The line
 contexts are the largest part (1,228 bits), then the two geometry contexts
-(203 and 205) and the capture start (162). Every one of them is read across
-the port. The counts of ``synth_stat.txt`` include ``clk`` and ``rst_n``.
+(203 and 205) and the capture start (162). Every field of them is read
+across the port, except the low four bits of OUTPUT_BASE and OUTPUT_STRIDE
+in the line contexts, which are always zero. The counts include ``clk`` and
+``rst_n``. The lane and the lane fan-out group lose the 1,353 input bits of
+the lane context that had no load, but the group's die (section Lane fan-out
+group) is still the one sized for 4,000 pins.
 
 Lane fan-out group
 ------------------

@@ -427,6 +427,19 @@ time limits, so every before and after pair was taken in one sitting.
      - see above
      - 292
      - ``lane_ctx_i`` replaced by ``geometry_ctx_i`` (``ubf_geometry_ctx_t``)
+   * - ``ubf_lane_fanout_group``
+     - 1,996
+     - 1,996
+     - see above
+     - 1,142
+     - ``lane_ctx_i`` narrowed to the fields that the lanes read, port bits
+       3,918 to 2,565
+   * - ``ubf_lane``
+     - 10,947
+     - 10,947
+     - see above
+     - 141
+     - ``lane_ctx_i`` narrowed the same way, port bits 2,187 to 834
 
 The sequencer's boundary change was measured with ``make synth-unit`` on
 main's RTL and on the changed RTL in one sitting. The port bits are the
@@ -443,7 +456,7 @@ register block gains 1,987 cells, the stream's multiplexer, rounding and
 the stream's output register (+451 ps), which leaves 80 % of the period to
 the sequencer's registers ahead of it. The delay initialization and the
 beam geometry keep their netlists, because they never read the fields that
-their ports lost. The IQ demodulator (30,173 cells, +209 ps), the output
+their ports lost, and so do the lane and the lane fan-out group. The IQ demodulator (30,173 cells, +209 ps), the output
 writer (13,604, +391 ps) and the compounding engine (12,821, +424 ps) were
 measured on main in the same sitting. Their ports did not change, so they
 were not run again.

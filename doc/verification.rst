@@ -1505,7 +1505,7 @@ condition true.
      - ``frame_valid``, ``dc_shift``
    * - ``c_dead_element``
      - A step of a firing with a dead element
-     - ``step``, ``lane_ctx``
+     - ``step``, ``lane_settings``
    * - ``c_shadow_commit``
      - Acceptance with SHADOW_COMMIT pending
      - ``accept``, ``u_register_block.u_regs.commit_pending_q``
