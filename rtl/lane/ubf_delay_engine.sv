@@ -62,13 +62,17 @@ module ubf_delay_engine
     $error("ubf_delay_engine: pipeline or formats do not match ubf_delay_pkg");
   end
 
-  // Three-operand sum through one carry-save layer; the spare carry LSB takes cin
+  // Three-operand sum where c is zero below the grid of an integer. The
+  // carry-save layer covers only the bits above, b takes the free carry row
+  // below, and cin enters the carry chain.
+  localparam term_t UpperMask = {HW{1'b1}} << TERM_FRAC;
+
   function automatic term_t add3(input term_t a, input term_t b, input term_t c, input logic cin);
     term_t sum;
     term_t carry;
-    sum = a ^ b ^ c;
-    carry = (((a & b) | (a & c) | (b & c)) << 1) | term_t'(cin);
-    return sum + carry;
+    sum = ((a ^ b ^ c) & UpperMask) | (a & ~UpperMask);
+    carry = ((((a & b) | (a & c) | (b & c)) & UpperMask) << 1) | (b & ~UpperMask);
+    return sum + carry + term_t'(cin);
   endfunction
 
   // Control of one pass
@@ -187,84 +191,64 @@ module ubf_delay_engine
 
   // The previous step moved K by m_c (unless it was step 0) plus its offset o, so
   // P takes delta = c m_c + c o. Every pass applies this and clears o, so a pass
-  // without a step writes back the same state in this form.
-  localparam int unsigned DeltaW = CENTRE_TERM_W + 2;
+  // without a step writes back the same state in this form. abs(delta) stays
+  // below 48 x 2^27, so it has the width of C m_c.
+  localparam int unsigned DeltaW = CENTRE_TERM_W;
+  localparam int unsigned Digits = (OW + 1) / 2;
 
   typedef logic [DeltaW-1:0] delta_t;
 
+  if (Digits != 3) begin : g_digit_check
+    $error("ubf_delay_engine: the move term is built for three offset digits");
+  end
+
   // The rows take o and the flag from the file directly, and a load clears the
-  // result in cycle 2 instead, to keep the load select off this path.
-  logic update;
+  // result in cycle 2 instead, to keep the load select off this path. Passes
+  // that do not access the files never use delta, so the rows are not gated.
   logic signed [OW-1:0] stored_offset;
   logic stored_moved;
-  delta_t delta_row[OW+1];
+  logic [Digits-1:0] digit_neg;
+  logic [Digits-1:0] digit_one;
+  logic [Digits-1:0] digit_two;
+  delta_t delta_row[Digits+1];
 
-  assign update = pass_q[0].access;
   assign stored_offset = state_rdata[KW+HW+:OW];
   assign stored_moved = state_rdata[KW+HW+OW];
 
+  // Radix-4 digits of o from -2 to 2, so c o takes three rows
   always_comb begin
-    delta_row[0] = (update && stored_moved) ? delta_t'(signed'(delay_bcast_i.centre_term)) : '0;
-    for (int index = 0; index < OW - 1; index++) begin
-      delta_row[index+1] = (update && stored_offset[index]) ? delta_t'(slope) << index : '0;
+    logic [2*Digits:0] bits;
+    bits = {{(2 * Digits - OW) {stored_offset[OW-1]}}, stored_offset, 1'b0};
+    for (int digit = 0; digit < Digits; digit++) begin
+      digit_neg[digit] = bits[2*digit+2];
+      digit_one[digit] = bits[2*digit+1] ^ bits[2*digit];
+      digit_two[digit] = bits[2*digit+2-:3] == 3'b100 || bits[2*digit+2-:3] == 3'b011;
     end
-    delta_row[OW] = (update && stored_offset[OW-1]) ? ~(delta_t'(slope) << (OW - 1)) : '0;
   end
 
-  // Carry-save reduction of the rows
-  localparam int unsigned DeltaRows = OW + 1;
-
-  function automatic int unsigned rows_after(input int unsigned rows, input int unsigned levels);
-    int unsigned count;
-    count = rows;
-    for (int unsigned level = 0; level < levels; level++) count = 2 * (count / 3) + count % 3;
-    return count;
-  endfunction
-
-  function automatic int unsigned tree_levels(input int unsigned rows);
-    int unsigned count;
-    int unsigned levels;
-    count = rows;
-    levels = 0;
-    while (count > 2) begin
-      count = 2 * (count / 3) + count % 3;
-      levels++;
+  // A negative digit inverts its row, and its +1 enters at bit 0
+  always_comb begin
+    delta_row[0] = stored_moved ? delta_t'(signed'(delay_bcast_i.centre_term)) : '0;
+    for (int digit = 0; digit < Digits; digit++) begin
+      delta_t magnitude;
+      magnitude = '0;
+      if (digit_one[digit]) magnitude = delta_t'(slope);
+      if (digit_two[digit]) magnitude = delta_t'(slope) << 1;
+      delta_row[digit+1] = (magnitude << (2 * digit)) ^ {DeltaW{digit_neg[digit]}};
     end
-    return levels;
-  endfunction
+  end
 
-  localparam int unsigned DeltaLevels = tree_levels(DeltaRows);
+  // Two carry-save layers, each carry row taking one +1 in its free bit 0
+  delta_t delta_sum[2];
+  delta_t delta_carry[2];
 
-  for (genvar level = 0; level <= DeltaLevels; level++) begin : g_tree
-    localparam int unsigned Rows = rows_after(DeltaRows, level);
-    delta_t row[Rows];
-
-    if (level == 0) begin : g_leaf
-      for (genvar index = 0; index < Rows; index++) begin : g_row
-        assign row[index] = delta_row[index];
-      end
-    end else begin : g_layer
-      localparam int unsigned Above = rows_after(DeltaRows, level - 1);
-
-      for (genvar group = 0; group < Above / 3; group++) begin : g_group
-        delta_t a, b, c;
-        assign a = g_tree[level-1].row[3*group];
-        assign b = g_tree[level-1].row[3*group+1];
-        assign c = g_tree[level-1].row[3*group+2];
-        assign row[2*group] = a ^ b ^ c;
-        // The carry of the first group takes the +1 of the inverted top offset row
-        if (group == 0) begin : g_cin
-          assign row[2*group+1] = (((a & b) | (a & c) | (b & c)) << 1) |
-              delta_t'((level == 1) && update && stored_offset[OW-1]);
-        end else begin : g_plain
-          assign row[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
-        end
-      end
-
-      for (genvar rest = 0; rest < Above % 3; rest++) begin : g_rest
-        assign row[2*(Above/3)+rest] = g_tree[level-1].row[3*(Above/3)+rest];
-      end
-    end
+  always_comb begin
+    delta_sum[0] = delta_row[0] ^ delta_row[1] ^ delta_row[2];
+    delta_carry[0] = (((delta_row[0] & delta_row[1]) | (delta_row[0] & delta_row[2]) |
+                       (delta_row[1] & delta_row[2])) << 1) | delta_t'(digit_neg[0]);
+    delta_sum[1] = delta_sum[0] ^ delta_carry[0] ^ delta_row[3];
+    delta_carry[1] = (((delta_sum[0] & delta_carry[0]) | (delta_sum[0] & delta_row[3]) |
+                       (delta_carry[0] & delta_row[3])) << 1) | delta_t'(digit_neg[1]);
   end
 
   term_t read_term_q;
@@ -276,7 +260,7 @@ module ubf_delay_engine
   always_ff @(posedge clk) begin
     read_term_q <= read_term;
     read_pair_q <= read_pair;
-    delta_q <= g_tree[DeltaLevels].row[0] + g_tree[DeltaLevels].row[1];
+    delta_q <= delta_sum[1] + delta_carry[1] + delta_t'(digit_neg[2]);
     loaded_q <= load_hit;
     landing_z_q <= z_int;
   end
@@ -302,6 +286,8 @@ module ubf_delay_engine
     else limit = LW'(landing_z_q);
   end
 
+  // Passes without a step keep h, selected after the add rather than by
+  // clearing three operands ahead of it
   logic stepping;
   term_t pair_step;
   term_t delta_step;
@@ -310,10 +296,9 @@ module ubf_delay_engine
   term_t step_carry;
 
   assign stepping = pass_q[1].stepping;
-  assign pair_step = stepping ? term_t'(signed'(read_pair_q)) : '0;
-  assign delta_step = stepping ? term_t'(signed'(delta_q)) : '0;
-  assign beam_step = stepping ?
-      term_t'(signed'(delay_bcast_i.beam_term)) << (TERM_FRAC - BEAM_TERM_FRAC) : '0;
+  assign pair_step = term_t'(signed'(read_pair_q));
+  assign delta_step = term_t'(signed'(delta_q));
+  assign beam_step = term_t'(signed'(delay_bcast_i.beam_term)) << (TERM_FRAC - BEAM_TERM_FRAC);
 
   always_comb begin
     term_t middle_sum;
@@ -335,7 +320,7 @@ module ubf_delay_engine
   logic [PLateW-1:0] search_pair_q[Moves+1];
 
   always_ff @(posedge clk) begin
-    search_term_q[0] <= step_sum + step_carry;
+    search_term_q[0] <= stepping ? step_sum + step_carry : read_term_q;
     search_z_q[0] <= landing_z_q;
     search_offset_q[0] <= '0;
     search_limit_q[0] <= limit;
