@@ -230,9 +230,21 @@ module ubf_formal_delay_state
       state_we == write_pass.access && (!state_we || state_waddr == AddrW'(write_pass.slot)) &&
       pair_we == pair_pass.access && (!pair_we || pair_waddr == AddrW'(pair_pass.slot));
 
-  // The load stands in for the data read in its pass
-  assign load_data_ok = u_dut.read_tap == load.tap && u_dut.read_term == load.term &&
-      u_dut.read_pair == load.pair_term;
+  // The load stands in for the data read in its pass, and its pair term for P
+  // plus the move term one cycle later
+  logic load_hit_q;
+  logic [PAIR_TERM_W-1:0] load_pair_term_q;
+  logic load_pair_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_hit_q <= 1'b0;
+    else load_hit_q <= load_hit;
+  end
+
+  always_ff @(posedge clk) load_pair_term_q <= load.pair_term;
+
+  assign load_data_ok = u_dut.read_tap == load.tap && u_dut.read_term == load.term;
+  assign load_pair_ok = u_dut.pair_next_q == load_pair_term_q;
 
   // ---------------------------------------------------------------------------
   // Watched pair
@@ -260,7 +272,7 @@ module ubf_formal_delay_state
   logic [StateW-1:0] read_state_q;
   logic [PEarlyW-1:0] read_pair_q;
   logic read_loaded_q;
-  logic [PAIR_TERM_W-1:0] delta_q;
+  logic [PAIR_TERM_W-1:0] moved_pair_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,29 +306,26 @@ module ubf_formal_delay_state
       read_pair_q <= pair_rdata;
       read_loaded_q <= load_hit;
     end
-    if (watch_pair_write) delta_q <= PAIR_TERM_W'(signed'(u_dut.delta_q));
+    if (watch_pair_write) moved_pair_q <= u_dut.pair_next_q;
   end
 
   // A pass without a step keeps K and h, clears the offset and the centre-move
-  // flag, and adds the engine's move term to P, which is zero when both were
-  // clear. That the term is c m_c plus c o is left to the delay testbenches,
-  // because the solver does not get through the arithmetic at this depth.
+  // flag, and writes the top of P in stage c8 as it formed P in stage c2. When
+  // both were clear, P is written back as read. The move term that P takes
+  // otherwise is left to the delay testbenches, because the solver does not
+  // get through the arithmetic at this depth.
   logic [PAIR_TERM_W-1:0] read_pair_term;
   logic signed [OFFSET_W-1:0] read_offset;
   logic read_moved;
   logic [TERM_W-1:0] read_term;
   logic [TAP_POS_W-1:0] read_tap;
-  logic [PAIR_TERM_W-1:0] idle_pair_term;
-  logic [PAIR_TERM_W-1:0] idle_pair_now;
   logic [StateW-1:0] idle_state;
 
   always_comb begin
     logic [PLateW-1:0] pair_late;
     {pair_late, read_moved, read_offset, read_term, read_tap} = read_state_q;
     read_pair_term = {pair_late, read_pair_q};
-    idle_pair_term = read_pair_term + delta_q;
-    idle_pair_now = read_pair_term + PAIR_TERM_W'(signed'(u_dut.delta_q));
-    idle_state = {idle_pair_term[PAIR_TERM_W-1:PEarlyW], 1'b0, OFFSET_W'(0), read_term, read_tap};
+    idle_state = {moved_pair_q[PAIR_TERM_W-1:PEarlyW], 1'b0, OFFSET_W'(0), read_term, read_tap};
   end
 
   logic idle_pass;
@@ -382,6 +391,7 @@ module ubf_formal_delay_state
         delay_state_linked : assert (state_linked);
         ram_ports_of_pass : assert (ports_ok);
         load_replaces_read : assert (!load_hit || load_data_ok);
+        load_replaces_pair : assert (!load_hit_q || load_pair_ok);
         read_one_period_after_write :
         assert (!watch_read || !issued_q || (written_q && age_q == ReadAge &&
                                              pair_written_q && pair_age_q == PairReadAge));
@@ -392,10 +402,9 @@ module ubf_formal_delay_state
       end
       if (CheckIdle) begin
         idle_pass_keeps_state : assert (!idle_pass || state_wdata == idle_state);
-        idle_pass_keeps_pair :
-        assert (!idle_pair_pass || pair_wdata == idle_pair_now[PEarlyW-1:0]);
         idle_pass_without_move :
-        assert (!idle_pair_pass || read_moved || read_offset != '0 || u_dut.delta_q == '0);
+        assert (!idle_pair_pass || read_moved || read_offset != '0 ||
+                u_dut.pair_next_q == read_pair_term);
       end
     end
   end
@@ -406,6 +415,9 @@ module ubf_formal_delay_state
 
   load_replaces_read_sva :
   assert property (@(posedge clk) disable iff (!rst_n) load_hit |-> load_data_ok);
+
+  load_replaces_pair_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) load_hit |=> load_pair_ok);
 
   read_one_period_after_write_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -423,13 +435,9 @@ module ubf_formal_delay_state
   idle_pass_keeps_state_sva :
   assert property (@(posedge clk) disable iff (!rst_n) idle_pass |-> state_wdata == idle_state);
 
-  idle_pass_keeps_pair_sva :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      idle_pair_pass |-> pair_wdata == idle_pair_now[PEarlyW-1:0]);
-
   idle_pass_without_move_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle_pair_pass && !read_moved && read_offset == '0 |-> u_dut.delta_q == '0);
+      idle_pair_pass && !read_moved && read_offset == '0 |-> u_dut.pair_next_q == read_pair_term);
 `endif
 
 endmodule

@@ -157,7 +157,7 @@ module ubf_delay_engine
   logic load_hit;
   logic [KW-1:0] read_tap;
   term_t read_term;
-  logic [PW-1:0] read_pair;
+  logic [PW-1:0] stored_pair;
 
   assign load_hit = delay_load_i.valid && (7'(lane_index_i) == delay_load_i.lane);
 
@@ -165,13 +165,13 @@ module ubf_delay_engine
     if (load_hit) begin
       read_tap = delay_load_i.tap;
       read_term = delay_load_i.term;
-      read_pair = delay_load_i.pair_term;
     end else begin
       read_tap = state_rdata[KW-1:0];
       read_term = state_rdata[KW+:HW];
-      read_pair = {state_rdata[StateW-1-:PLateW], pair_rdata};
     end
   end
+
+  assign stored_pair = {state_rdata[StateW-1-:PLateW], pair_rdata};
 
   // Integer part of Z at the landing K + m_c. In passes without a search the
   // base is taken as zero at both ends, so K passes through whatever the
@@ -191,31 +191,25 @@ module ubf_delay_engine
 
   // The previous step moved K by m_c (unless it was step 0) plus its offset o, so
   // P takes delta = c m_c + c o. Every pass applies this and clears o, so a pass
-  // without a step writes back the same state in this form. abs(delta) stays
-  // below 48 x 2^27, so it has the width of C m_c.
-  localparam int unsigned DeltaW = CENTRE_TERM_W;
+  // without a step writes back the same state in this form.
   localparam int unsigned Digits = (OW + 1) / 2;
 
-  typedef logic [DeltaW-1:0] delta_t;
+  typedef logic [PW-1:0] pair_t;
 
   if (Digits != 3) begin : g_digit_check
     $error("ubf_delay_engine: the move term is built for three offset digits");
   end
 
-  // The rows take o and the flag from the file directly, and a load clears the
-  // result in cycle 2 instead, to keep the load select off this path. Passes
-  // that do not access the files never use delta, so the rows are not gated.
+  // Radix-4 digits of o from -2 to 2, so c o takes three rows
   logic signed [OW-1:0] stored_offset;
   logic stored_moved;
   logic [Digits-1:0] digit_neg;
   logic [Digits-1:0] digit_one;
   logic [Digits-1:0] digit_two;
-  delta_t delta_row[Digits+1];
 
   assign stored_offset = state_rdata[KW+HW+:OW];
   assign stored_moved = state_rdata[KW+HW+OW];
 
-  // Radix-4 digits of o from -2 to 2, so c o takes three rows
   always_comb begin
     logic [2*Digits:0] bits;
     bits = {{(2 * Digits - OW) {stored_offset[OW-1]}}, stored_offset, 1'b0};
@@ -226,54 +220,86 @@ module ubf_delay_engine
     end
   end
 
-  // A negative digit inverts its row, and its +1 enters at bit 0
+  // Each signed row has its sign bit flipped and no extension, and the constant
+  // that this takes out of the sum sits above the row of digit 0, which is
+  // widened to make room for it. A negative digit inverts its row, and its +1
+  // enters at bit 0 of a carry row.
+  function automatic int unsigned digit_width(input int unsigned digit);
+    return CENTRE_SLOPE_W + 1 + 2 * ((digit == 0) ? 1 : digit);
+  endfunction
+
+  function automatic pair_t sign_constant();
+    pair_t total;
+    total = -(pair_t'(1) << (CENTRE_TERM_W - 1));
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      total = total - (pair_t'(1) << (digit_width(digit) - 1));
+    end
+    return total;
+  endfunction
+
+  localparam pair_t SignConstant = sign_constant();
+
+  if (SignConstant[digit_width(0)-1:0] != '0) begin : g_constant_check
+    $error("ubf_delay_engine: the sign constant overlaps the row of digit 0");
+  end
+
+  pair_t move_row[Digits+1];
+
   always_comb begin
-    delta_row[0] = stored_moved ? delta_t'(signed'(delay_bcast_i.centre_term)) : '0;
-    for (int digit = 0; digit < Digits; digit++) begin
-      delta_t magnitude;
+    move_row[0] = stored_moved ? pair_t'(delay_bcast_i.centre_term) : '0;
+    move_row[0][CENTRE_TERM_W-1] = !move_row[0][CENTRE_TERM_W-1];
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      pair_t magnitude;
+      pair_t row;
       magnitude = '0;
-      if (digit_one[digit]) magnitude = delta_t'(slope);
-      if (digit_two[digit]) magnitude = delta_t'(slope) << 1;
-      delta_row[digit+1] = (magnitude << (2 * digit)) ^ {DeltaW{digit_neg[digit]}};
+      if (digit_one[digit]) magnitude = pair_t'(slope);
+      if (digit_two[digit]) magnitude = pair_t'(slope) << 1;
+      row = ((magnitude << (2 * digit)) ^ {PW{digit_neg[digit]}}) &
+          ~({PW{1'b1}} << digit_width(digit));
+      row[digit_width(digit)-1] = !row[digit_width(digit)-1];
+      move_row[digit+1] = row;
+    end
+    move_row[1] = move_row[1] | SignConstant;
+  end
+
+  // P and the move term in three carry-save layers and one add. The rows join
+  // in the order their digits settle, and the pair term of a load is selected
+  // after the add, which keeps the late load select off the whole tree.
+  pair_t pair_sum[Digits];
+  pair_t pair_carry[Digits];
+
+  always_comb begin
+    pair_t sum;
+    pair_t carry;
+    sum = stored_pair;
+    carry = move_row[0];
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      pair_t row;
+      row = move_row[digit+1];
+      pair_sum[digit] = sum ^ carry ^ row;
+      pair_carry[digit] = (((sum & carry) | (sum & row) | (carry & row)) << 1) |
+          pair_t'(digit_neg[digit]);
+      sum = pair_sum[digit];
+      carry = pair_carry[digit];
     end
   end
 
-  // Two carry-save layers, each carry row taking one +1 in its free bit 0
-  delta_t delta_sum[2];
-  delta_t delta_carry[2];
-
-  always_comb begin
-    delta_sum[0] = delta_row[0] ^ delta_row[1] ^ delta_row[2];
-    delta_carry[0] = (((delta_row[0] & delta_row[1]) | (delta_row[0] & delta_row[2]) |
-                       (delta_row[1] & delta_row[2])) << 1) | delta_t'(digit_neg[0]);
-    delta_sum[1] = delta_sum[0] ^ delta_carry[0] ^ delta_row[3];
-    delta_carry[1] = (((delta_sum[0] & delta_carry[0]) | (delta_sum[0] & delta_row[3]) |
-                       (delta_carry[0] & delta_row[3])) << 1) | delta_t'(digit_neg[1]);
-  end
-
   term_t read_term_q;
-  logic [PW-1:0] read_pair_q;
-  delta_t delta_q;
-  logic loaded_q;
+  pair_t pair_next_q;
   logic signed [KW-1:0] landing_z_q;
 
   always_ff @(posedge clk) begin
     read_term_q <= read_term;
-    read_pair_q <= read_pair;
-    delta_q <= delta_sum[1] + delta_carry[1] + delta_t'(digit_neg[2]);
-    loaded_q <= load_hit;
+    pair_next_q <= load_hit ? delay_load_i.pair_term : pair_sum[Digits-1] + pair_carry[Digits-1];
     landing_z_q <= z_int;
   end
 
   // ---------------------------------------------------------------------------
-  // c2: P + delta, written back at once, and the step h + P + delta + beam term
+  // c2: P written back, and the step h + P + beam term
   // ---------------------------------------------------------------------------
 
-  logic [PW-1:0] pair_next;
-
-  assign pair_next = read_pair_q + (loaded_q ? '0 : PW'(signed'(delta_q)));
   assign pair_we = pass_q[1].access && rst_n;
-  assign pair_wdata = pair_next[PEarlyW-1:0];
+  assign pair_wdata = pair_next_q[PEarlyW-1:0];
 
   // Offsets are compared with floor(Z0) held to the reach of the search
   logic signed [LW-1:0] limit;
@@ -287,29 +313,19 @@ module ubf_delay_engine
   end
 
   // Passes without a step keep h, selected after the add rather than by
-  // clearing three operands ahead of it
+  // clearing the operands ahead of it
   logic stepping;
   term_t pair_step;
-  term_t delta_step;
   term_t beam_step;
   term_t step_sum;
   term_t step_carry;
 
   assign stepping = pass_q[1].stepping;
-  assign pair_step = term_t'(signed'(read_pair_q));
-  assign delta_step = term_t'(signed'(delta_q));
+  assign pair_step = term_t'(signed'(pair_next_q));
   assign beam_step = term_t'(signed'(delay_bcast_i.beam_term)) << (TERM_FRAC - BEAM_TERM_FRAC);
-
-  always_comb begin
-    term_t middle_sum;
-    term_t middle_carry;
-    middle_sum = pair_step ^ delta_step ^ beam_step;
-    middle_carry = ((pair_step & delta_step) | (pair_step & beam_step) |
-                    (delta_step & beam_step)) << 1;
-    step_sum = middle_sum ^ middle_carry ^ read_term_q;
-    step_carry = ((middle_sum & middle_carry) | (middle_sum & read_term_q) |
-                  (middle_carry & read_term_q)) << 1;
-  end
+  assign step_sum = pair_step ^ beam_step ^ read_term_q;
+  assign step_carry = ((pair_step & beam_step) | (pair_step & read_term_q) |
+                       (beam_step & read_term_q)) << 1;
 
   // Search registers, index k holds the state before the move of 2^(Moves-1-k)
   term_t search_term_q[Moves+1];
@@ -325,7 +341,7 @@ module ubf_delay_engine
     search_offset_q[0] <= '0;
     search_limit_q[0] <= limit;
     search_z_nonneg_q[0] <= landing_z_q >= 0;
-    search_pair_q[0] <= pair_next[PW-1:PEarlyW];
+    search_pair_q[0] <= pair_next_q[PW-1:PEarlyW];
   end
 
   // ---------------------------------------------------------------------------
