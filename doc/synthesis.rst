@@ -266,12 +266,14 @@ time limits, so every before and after pair was taken in one sitting.
      - Slack (ps)
      - Change
    * - ``ubf_delay_engine``
-     - 9,420
      - 6,148
+     - 5,333
      - 6,000
-     - 199
-     - Search centred on the transmit move with four moves, pair term P in
-       place of R and the fold, only floor(Z) in flight (768 flip-flops)
+     - 128
+     - Carry-save layers of the moves only above the integer grid, the
+       step's stored h selected after its add, radix-4 digits in the move
+       term of P, and P added to its move term in the load cycle (731
+       flip-flops, 199 ps of slack before)
    * - ``ubf_apodization``
      - 2,394
      - 1,858
@@ -419,8 +421,8 @@ queue into ``reserved_q``. The three units now take 37,549 cells, 549 over
 the 37,000 of their line in the area budget, and the 629 cells of these
 changes are counted against the capture path's 10,000.
 
-The apodization misses its share by 58 cells, the interpolator by 21 and the
-delay engine by 148. The delay initialization and the beam geometry together
+The apodization misses its share by 58 cells and the interpolator by 21, and
+the delay engine is 667 below its share. The delay initialization and the beam geometry together
 take 35,125 cells of their 45,000, and the three output units 36,802 of their
 37,000 (the writer and AXI master as measured before the record's run
 number). About 29 of the sequencer's 440 added cells are the new count (21
@@ -465,8 +467,8 @@ and slack of the table above. None has negative slack:
 ==========================  ======  ==========  ==========================================================
 Unit                        Cells   Slack (ps)  Worst path
 ==========================  ======  ==========  ==========================================================
-``ubf_lane``                10,947  141         ``u_delay_engine/search_term_q`` to ``search_term_q``
-``ubf_delay_engine``        6,148   199         ``search_term_q`` to ``search_term_q``
+``ubf_lane``                10,171  120         ``u_delay_engine/u_state_ram`` macro to ``pair_next_q``
+``ubf_delay_engine``        5,333   128         ``u_state_ram`` macro to ``pair_next_q``
 ``ubf_iq_demod``            30,156  209         ``coef_q`` to ``u_filter/part_q``
 ``ubf_interpolator``        1,821   311         ``phase_i`` to ``low_carry_q``
 ``ubf_apodization``         1,858   373         ``apod_bcast_i`` to ``diff_high_q``
@@ -478,8 +480,9 @@ Unit                        Cells   Slack (ps)  Worst path
 ==========================  ======  ==========  ==========================================================
 
 The lane, the two fan-out rows and the capture reader were measured with the
-capture path in place (see below). The other rows are those of the earlier
-runs.
+capture path in place (see below), and the lane and the delay engine again
+with the trimmed engine (section Inside the lane). The other rows are those
+of the earlier runs.
 
 Raw channel capture
 ~~~~~~~~~~~~~~~~~~~
@@ -521,7 +524,7 @@ still had the previous delay engine, which kept the sub-units apart:
 =======================  ===========  ==========================  ===========
 Sub-unit                 Alone        Inside ``ubf_lane`` alone   Share
 =======================  ===========  ==========================  ===========
-``ubf_delay_engine``     6,148        not measured                6,000
+``ubf_delay_engine``     5,333        not measured                6,000
 ``ubf_apodization``      1,858        1,912                       1,800
 ``ubf_interpolator``     1,821        1,818                       1,800
 ``ubf_sample_buffer``    881          892                         1,300 with
@@ -530,9 +533,19 @@ Sub-unit                 Alone        Inside ``ubf_lane`` alone   Share
 
 A lane holds 6 macros: one ``fakeregfile_128x64`` per sample-buffer bank, one
 ``fakeregfile_32x46`` for the window table and three for the delay state.
-The delay engine's 6,148 cells are about 770 flip-flops, seven wide carry
-chains and the inverters that the adder-cell mapping puts on full-adder and
-half-adder outputs.
+The delay engine's 5,333 cells are 731 flip-flops, seven wide carry chains
+with the carry-save layers beside them, and the inverters that the
+adder-cell mapping puts on full-adder and half-adder outputs.
+
+The engine was trimmed from 6,148 cells and +199 ps to 5,333 cells and
++128 ps in ``make synth-unit UNIT=ubf_delay_engine``, both runs in one
+sitting, with the tap positions unchanged (Delay generator specification,
+section Timing and area, gives each step). In the same sitting ``make
+synth-unit UNIT=ubf_lane`` gave 10,947 cells and +141 ps on the lane before
+the trim and 10,171 cells and +120 ps after it, so the lane saves 776 cells,
+about 49,700 over the 64 lanes of the large build. The lane's worst path
+moved from the engine's search into its add of P. The whole design was not
+synthesized again.
 
 Unit boundaries
 ---------------

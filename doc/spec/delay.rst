@@ -93,9 +93,12 @@ which the initialization rounds once to 2^-24.
 
 When the search of step j has moved K by m_c + o in all (by o alone at step
 0), P takes c (m_c + o). The per-firing constant ``C m_c`` comes from the
-broadcast, and ``C o`` is a sum of the five offset bits of o times shifted C,
-so the update is exact and never needs a multiplier. The engine applies it at
-the start of the next pass, from o and a flag that the search stored.
+broadcast, and ``C o`` is a sum of three rows, one per radix-4 digit of o
+(each digit is -2 to 2, so a row is 0, C or 2C, shifted and possibly
+negated). The update is exact and never needs a multiplier. The engine
+applies it at the start of the next pass, from o and a flag that the search
+stored. For example, o = -11 has the digits 1, 1 and -1, which stand for
+1 + 4 - 16.
 
 A move of K by delta changes Z by -delta and h by ``2 delta Z - delta^2``.
 With the offset o of the search from the landing K + m_c and Z0 the Z of the
@@ -119,7 +122,7 @@ h                 55     27        modulo 2^55, true value below 2^27
 P                 50     27        signed, exact, true value below 2^49
 C                 28     27        signed, exact
 C m_c             34     27        signed, exact
-c (m_c + o)       36     27        signed, exact
+c (m_c + o)       34     27        signed, exact, below 48 x 2^27
 beam term         52     24        modulo 2^52
 offset o          5      0         -16 to 15
 ================  =====  ========  ==============================================
@@ -250,24 +253,24 @@ holds no copy of it.
 Cycle  Operation
 =====  =========================================================================
 0      Both register files read at the broadcast slot.
-1      The load replaces the read data in its pass. ``floor(Z0) = base - K -
-       m_c``, a 21-bit add, with m_c only in steps after step 0 and the base
-       taken as zero in passes without a search. The move of the previous step
-       for P, ``C m_c`` (when that step moved by m_c) plus the five rows of
-       ``C o``, in a carry-save tree and one 36-bit add.
-2      P plus that move, written back to the first file. In steps after step
-       0, h + P + move + beam term in two carry-save layers and one 55-bit
-       add, which lands h on K + m_c. At step 0 and in idle periods h is the
-       stored value. floor(Z0) clamped to [-16, 16] for the test Z >= 0.
+1      The load replaces the K and h read in its pass. ``floor(Z0) = base -
+       K - m_c``, a 21-bit add, with m_c only in steps after step 0 and the
+       base taken as zero in passes without a search. P plus the move of the
+       previous step, ``C m_c`` (when that step moved by m_c) and the three
+       digit rows of ``C o``, in three carry-save layers and one 50-bit add.
+       The pair term of a load is selected after that add.
+2      P written back to the first file. In steps after step 0, h + P + beam
+       term in one carry-save layer and one 55-bit add, which lands h on
+       K + m_c. At step 0 and in idle periods the stored h is selected after
+       the add. floor(Z0) clamped to [-16, 16] for the test Z >= 0.
 3-6    Moves of 8, 4, 2 and 1. The direction comes from the sign of h and the
        flag Z >= 0, and the next flag is set by comparing the new offset with
-       the clamped floor(Z0). Each move is one carry-save layer (h, Z0
-       shifted, and the small constant) and one 55-bit add. In idle periods
-       nothing moves.
+       the clamped floor(Z0). Each move is one 55-bit add of h, Z0 shifted,
+       and the small constant, with a carry-save layer only from bit 27 up,
+       where the constant lies. In idle periods nothing moves.
 7      Final correction of one down when pass(K) fails, with
-       ``2 o - 1 - 2 Z0`` added to h in one carry-save layer and one 55-bit
-       add. ``K = base - floor(Z0) + o`` with the base of the slot from the
-       broadcast.
+       ``2 o - 1 - 2 Z0`` added to h in the same way. ``K = base - floor(Z0)
+       + o`` with the base of the slot from the broadcast.
 8      Write-back of K, h, o, the centre-move flag and the top four bits of
        P, and the tap position K + 16 x capture index.
 =====  =========================================================================
@@ -311,7 +314,7 @@ the load.
 Port                Use
 ==================  ====================================================
 ``lane_index_i``    selects the loads addressed to this lane
-``lane_ctx_i``      ``tx_slope`` for C and m_c in cycles 1 and 2, and
+``lane_ctx_i``      ``tx_slope`` for C and m_c in cycle 1, and
                     ``capture_index`` in cycle 8
 ``delay_bcast_i``   slot, step flags and the per-slot terms
 ``delay_load_i``    start-depth state of a pair
@@ -633,15 +636,16 @@ Timing and area
 ---------------
 
 The engine's adds are at most 55 bits, one per stage, and the narrow adds
-beside them (the 21-bit K and floor(Z0), the 36-bit move term, the 5-bit
-offsets) are short. The reads of the register files start each pass. The
-first file is written from the output of the 50-bit add of P, and the second
-from flip-flops.
+beside them (the 21-bit K and floor(Z0), the 5-bit offsets) are short. The
+reads of the register files start each pass, and both files are written from
+flip-flops.
 
 The engine was synthesized alone with ``make synth-unit UNIT=ubf_delay_engine``
 (large build, ``UBF_ASAP7_MACROS``, slow corner, cells without the three
 register-file macros, slack of the worst setup path before placement, with
-the unit constraints' input delay of 20 % of the period on every port):
+the unit constraints' input delay of 20 % of the period on every port). The
+last five rows were measured in one sitting, each on the RTL of the row above
+plus its own change:
 
 =============================================  ========  ==========  ===========
 Revision                                       Cells     Flip-flops  Worst slack
@@ -652,25 +656,45 @@ Centred search, update of P and the step in    6,138                 -695 ps
 one cycle after the load select
 Move term of P in a cycle of its own           6,145                 -47 ps
 Clamp of floor(Z0) after its register, the     6,148     768         +199 ps
-load select off the move term (current)
+load select off the move term
+Carry-save layer of the moves and the          5,749     768         +162 ps
+correction only from bit 27 up
+Stored h selected after the step's add         5,663     768         +117 ps
+Radix-4 digits of o in the move term           5,572     766         +209 ps
+P and its move term in cycle 1, the load's     5,333     731         +128 ps
+pair term selected after the add (current)
 =============================================  ========  ==========  ===========
 
-Inside ``make synth-unit UNIT=ubf_lane`` the lane measured 12,591 cells
-against 15,466 with the previous engine (worst slack -61 ps against -59 ps,
-in both runs on a path of the apodization). On the present RTL the lane
-measures 10,939 cells at +141 ps in ``make synth-unit UNIT=ubf_lane``, with its
-worst path in the engine's search (Synthesis document, section Units), and
-10,913 cells inside ``make synth SYNTH_BUILD=large``.
+Most of the saving is in adder cells. The mapping gives every full adder
+(``FAx1``) and half adder (``HAxp5``) about one inverter per inverted output,
+so a bit of a carry-save layer ahead of an add costs about three cells. The
+small constant of a move is an integer, zero below bit 27, but the layer ran
+over all 55 bits, so each lower bit paid a half adder in the layer and
+another in the add. Those bits now go straight into the add, and the +1 of a
+move down enters as the add's carry in. The step used to clear three
+operands in passes without a step, where one select after the add does the
+same. Three digit rows in place of five offset rows take one carry-save layer
+out of the move term. Adding P into the same tree removes the 36-bit add of
+the move term, its register, and one of the two carry-save layers of the
+step. The worst path now runs from the register file through the digit
+decode, the tree and the 50-bit add into ``pair_next_q``.
 
-The engine's share is 6,000 cells per lane, and the design misses it by about
-150 cells. Of its cells, 768 are flip-flops in flight, 640 full adders
-and 650 half adders with one inverter per inverted output, in seven wide
-carry chains (the step, four moves, the correction and the 50-bit add of P)
-and the carry-save layers beside them. The first trial put the update of P
-and the step into one cycle after the load select and failed timing by
-695 ps, so the move term of P got a cycle of its own and is added to P and h
-in the next, and the load select was taken off the path of the move term.
-Tuning stopped there.
+Two trials of the last step were dropped. Clearing the digits for a load
+put the load's lane compare ahead of the tree and failed by 58 ps (5,316
+cells), so the load's pair term is selected after the add. With the rows in
+plain order the path through the slowest digit decode crossed all three
+layers (+35 ps, 5,305 cells). The rows now join in the order their digits
+settle, P and the centre row first. Taking the reset off the tap index and
+phase and the slot fields of the pass pipeline gave 5,355 cells, 22 more
+than with it, so the reset stays.
+
+Inside ``make synth-unit UNIT=ubf_lane`` the lane measures 10,171 cells at
++120 ps, with its worst path in the engine's add of P, against 10,947 cells
+at +141 ps on the RTL before this revision in the same sitting (worst path
+in the engine's search). The engine's share is 6,000 cells per lane, so the
+present engine leaves 667 cells per lane, or 42,688 over the 64 lanes of the
+large build. Of its cells, 731 are flip-flops, 537 full adders and 506 half
+adders, and 1,088 are inverters.
 
 Verification
 ------------
@@ -786,11 +810,12 @@ broadcasts and loads (``dv/formal/delay_state.sby`` and ``delay_idle.sby``,
 k-induction at depth 14, with concurrent twins run by ``make formal-sim``).
 The first shows that the state read for a slot is the one written back for it
 one period earlier or the load, with both register files written at their own
-stage and nothing else touching them. The second shows that a pass without a
-step or a load writes back K and h as read, with o and the centre-move flag
-clear, and P plus the engine's move term, which is zero when no move is
-pending. That the move term equals C m_c plus C o is checked by the delay
-testbenches, not by the proof.
+stage and nothing else touching them, and that a load's pair term is the P
+of its pass. The second shows that a pass without a step or a load writes
+back K and h as read, with o and the centre-move flag clear, and the top of
+P as it was formed in cycle 1, and that P is written back as read when no
+move is pending. That the move term equals C m_c plus C o is checked by the
+delay testbenches, not by the proof.
 
 Defining ``DELAY_BENCH_NO_ENGINE`` builds the bench without the engines. It
 then checks the loads and broadcasts alone and fails for want of taps.

@@ -632,8 +632,10 @@ Assertion                         Meaning
 ``ram_ports_of_pass``             Both files are read only by passes, at their own slot in
                                   the broadcast cycle, and written only at that pass's slot,
                                   the low part of P in stage 2 and the rest in stage 8.
-``load_replaces_read``            A load for the lane takes the place of the tap position,
-                                  midpoint term and pair term read in its pass.
+``load_replaces_read``            A load for the lane takes the place of the tap position
+                                  and midpoint term read in its pass.
+``load_replaces_pair``            One cycle later the engine's P for that pass is the
+                                  load's pair term.
 ``read_one_period_after_write``   Every read of the watched pair after its first one follows
                                   write-backs of that pair to both files, each made by the
                                   pass one period earlier.
@@ -660,11 +662,10 @@ Assertion                      Meaning
 =============================  ===============================================================
 ``idle_pass_keeps_state``      A pass of the watched pair without a step and without a load
                                writes back K and h as read, with the offset and the
-                               centre-move flag clear, and the top of P plus the move term.
-``idle_pass_keeps_pair``       The same pass writes back the low part of P plus the move
-                               term.
-``idle_pass_without_move``     The move term is zero when the word read has no offset and no
-                               centre move.
+                               centre-move flag clear, and the top of P as the pass formed
+                               it in stage 1.
+``idle_pass_without_move``     The same pass forms P as read when the word read has no
+                               offset and no centre move.
 =============================  ===============================================================
 
 The engine carries the same rule as its own immediate and concurrent
@@ -761,15 +762,15 @@ concurrent SVA forms run in Verilator.
      - ``ubf_formal_delay_state`` (``delay_state.sby``, smtbmc yices)
      - proved, k-induction 14
      - 47 s, 102 s
-     - ``ram_ports_of_pass_sva``, ``load_replaces_read_sva``,
+     - ``ram_ports_of_pass_sva``, ``load_replaces_read_sva``, ``load_replaces_pair_sva``,
        ``read_one_period_after_write_sva``, ``state_read_is_last_write_sva``,
        ``pair_read_is_last_write_sva`` (``make formal-sim``)
    * - A delay pass without a step or load keeps the state
      - ``ubf_formal_delay_state`` (``delay_idle.sby``, smtbmc yices)
      - proved, k-induction 14
      - 28 s, 58 s
-     - ``idle_pass_keeps_state_sva``, ``idle_pass_keeps_pair_sva``,
-       ``idle_pass_without_move_sva`` (``make formal-sim``)
+     - ``idle_pass_keeps_state_sva``, ``idle_pass_without_move_sva``
+       (``make formal-sim``)
    * - A compounding read never passes a write of an earlier line to its slot
      - ``ubf_formal_compound`` (``compound_order.sby``, smtbmc yices)
      - proved, k-induction 2, limit 1,200 s

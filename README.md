@@ -220,10 +220,10 @@ target and partial check is listed under Known issues.
 ## Known issues
 
 - Area shares of single units, with the best figure of the last round of
-  trims by `make synth-unit`: the delay engine takes 6,148 cells against its
-  6,000, the apodization 1,858 against 1,800 and the interpolator 1,821
-  against 1,800. The whole large build is within the 900,000-cell target
-  (Measured results).
+  trims by `make synth-unit`: the apodization takes 1,858 cells against its
+  1,800 and the interpolator 1,821 against 1,800. The delay engine now takes
+  5,333 against its 6,000. The whole large build is within the 900,000-cell
+  target (Measured results).
 - Layout: `ubf_sequencer` fails `make pnr` after three runs. The first stopped
   in the hold repair after clock-tree synthesis with ODB-1200 at the SN pin of
   a HAxp5 half adder, after the clock tree had given its four descriptor RAM
