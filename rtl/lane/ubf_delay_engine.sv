@@ -208,7 +208,7 @@ module ubf_delay_engine
   logic [Digits-1:0] digit_two;
 
   assign stored_offset = state_rdata[KW+HW+:OW];
-  assign stored_moved = state_rdata[KW+HW+OW];
+  assign stored_moved  = state_rdata[KW+HW+OW];
 
   always_comb begin
     logic [2*Digits:0] bits;
@@ -254,8 +254,8 @@ module ubf_delay_engine
       magnitude = '0;
       if (digit_one[digit]) magnitude = pair_t'(slope);
       if (digit_two[digit]) magnitude = pair_t'(slope) << 1;
-      row = ((magnitude << (2 * digit)) ^ {PW{digit_neg[digit]}}) &
-          ~({PW{1'b1}} << digit_width(digit));
+      row = ((magnitude << (2 * digit)) ^
+             {PW{digit_neg[digit]}}) & ~({PW{1'b1}} << digit_width(digit));
       row[digit_width(digit)-1] = !row[digit_width(digit)-1];
       move_row[digit+1] = row;
     end
@@ -265,13 +265,13 @@ module ubf_delay_engine
   // P and the move term in three carry-save layers and one add. The rows join
   // in the order their digits settle, and the pair term of a load is selected
   // after the add, which keeps the late load select off the whole tree.
-  pair_t pair_sum[Digits];
+  pair_t pair_sum  [Digits];
   pair_t pair_carry[Digits];
 
   always_comb begin
     pair_t sum;
     pair_t carry;
-    sum = stored_pair;
+    sum   = stored_pair;
     carry = move_row[0];
     for (int unsigned digit = 0; digit < Digits; digit++) begin
       pair_t row;
@@ -314,7 +314,7 @@ module ubf_delay_engine
 
   // Passes without a step keep h, selected after the add rather than by
   // clearing the operands ahead of it
-  logic stepping;
+  logic  stepping;
   term_t pair_step;
   term_t beam_step;
   term_t step_sum;
