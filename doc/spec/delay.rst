@@ -794,7 +794,8 @@ Proof  600,344     1.0 x 10^-6 sample  0.03125 sample     99.9998 %    0.0002 % 
 =====  ==========  ==================  =================  ===========  =================  ========
 
 The loads checked are 31,232, 7,808 and 244, and the broadcasts 216,144,
-1,200,688 and 300,172. Every line reaches dK - m_c between -8 and +13, and the
+1,200,688 and 300,172. The engine of this revision (section Timing and area)
+gives the same taps, errors and counts in all three runs. Every line reaches dK - m_c between -8 and +13, and the
 line meant to reach +13 does.
 
 Every K equals floor(16 tau + 1/2) of the programmed fields in all three runs,

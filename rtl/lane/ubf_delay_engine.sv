@@ -62,9 +62,9 @@ module ubf_delay_engine
     $error("ubf_delay_engine: pipeline or formats do not match ubf_delay_pkg");
   end
 
-  // Three-operand sum where c is zero below the grid of an integer. The
-  // carry-save layer covers only the bits above, b takes the free carry row
-  // below, and cin enters the carry chain.
+  // Three-operand sum for a c that is zero below bit TERM_FRAC, the integer grid
+  // of h. The carry-save layer covers only the bits from there up, b takes the
+  // empty carry row below, and cin enters the carry chain of the add.
   localparam term_t UpperMask = {HW{1'b1}} << TERM_FRAC;
 
   function automatic term_t add3(input term_t a, input term_t b, input term_t c, input logic cin);
@@ -150,8 +150,8 @@ module ubf_delay_engine
   end
 
   // ---------------------------------------------------------------------------
-  // c1: the load in place of the read, Z at the landing, and the move of the
-  // previous step for P
+  // c1: the load in place of the read, Z at the landing, and P plus the move of
+  // the previous step
   // ---------------------------------------------------------------------------
 
   logic load_hit;
