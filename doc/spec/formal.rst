@@ -678,6 +678,15 @@ As a check that the proof can fail, a copy of the engine that writes back to
 the next slot was run in bmc mode, and ``ram_ports_of_pass`` failed at cycle
 14.
 
+The engine now adds the move term to P in stage 1 and selects a load's pair
+term after that add, so the harness checks the load's pair term one cycle
+later (``load_replaces_pair``) and takes the P of an idle pass from the
+engine's ``pair_next_q``. Both proofs were run again alone with sby on that
+engine and passed, ``delay_state.sby`` in 26 s and ``delay_idle.sby`` in
+8 s, and ``make formal`` was not run again. In bmc mode a copy without the
+load select failed ``load_replaces_pair``, and a copy without the sign
+constant of the move term failed ``idle_pass_without_move``.
+
 Results
 -------
 
