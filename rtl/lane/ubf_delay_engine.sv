@@ -62,13 +62,17 @@ module ubf_delay_engine
     $error("ubf_delay_engine: pipeline or formats do not match ubf_delay_pkg");
   end
 
-  // Three-operand sum through one carry-save layer; the spare carry LSB takes cin
+  // Three-operand sum for a c that is zero below bit TERM_FRAC, the integer grid
+  // of h. The carry-save layer covers only the bits from there up, b takes the
+  // empty carry row below, and cin enters the carry chain of the add.
+  localparam term_t UpperMask = {HW{1'b1}} << TERM_FRAC;
+
   function automatic term_t add3(input term_t a, input term_t b, input term_t c, input logic cin);
     term_t sum;
     term_t carry;
-    sum = a ^ b ^ c;
-    carry = (((a & b) | (a & c) | (b & c)) << 1) | term_t'(cin);
-    return sum + carry;
+    sum = ((a ^ b ^ c) & UpperMask) | (a & ~UpperMask);
+    carry = ((((a & b) | (a & c) | (b & c)) & UpperMask) << 1) | (b & ~UpperMask);
+    return sum + carry + term_t'(cin);
   endfunction
 
   // Control of one pass
@@ -146,14 +150,14 @@ module ubf_delay_engine
   end
 
   // ---------------------------------------------------------------------------
-  // c1: the load in place of the read, Z at the landing, and the move of the
-  // previous step for P
+  // c1: the load in place of the read, Z at the landing, and P plus the move of
+  // the previous step
   // ---------------------------------------------------------------------------
 
   logic load_hit;
   logic [KW-1:0] read_tap;
   term_t read_term;
-  logic [PW-1:0] read_pair;
+  logic [PW-1:0] stored_pair;
 
   assign load_hit = delay_load_i.valid && (7'(lane_index_i) == delay_load_i.lane);
 
@@ -161,13 +165,13 @@ module ubf_delay_engine
     if (load_hit) begin
       read_tap = delay_load_i.tap;
       read_term = delay_load_i.term;
-      read_pair = delay_load_i.pair_term;
     end else begin
       read_tap = state_rdata[KW-1:0];
       read_term = state_rdata[KW+:HW];
-      read_pair = {state_rdata[StateW-1-:PLateW], pair_rdata};
     end
   end
+
+  assign stored_pair = {state_rdata[StateW-1-:PLateW], pair_rdata};
 
   // Integer part of Z at the landing K + m_c. In passes without a search the
   // base is taken as zero at both ends, so K passes through whatever the
@@ -188,108 +192,114 @@ module ubf_delay_engine
   // The previous step moved K by m_c (unless it was step 0) plus its offset o, so
   // P takes delta = c m_c + c o. Every pass applies this and clears o, so a pass
   // without a step writes back the same state in this form.
-  localparam int unsigned DeltaW = CENTRE_TERM_W + 2;
+  localparam int unsigned Digits = (OW + 1) / 2;
 
-  typedef logic [DeltaW-1:0] delta_t;
+  typedef logic [PW-1:0] pair_t;
 
-  // The rows take o and the flag from the file directly, and a load clears the
-  // result in cycle 2 instead, to keep the load select off this path.
-  logic update;
-  logic signed [OW-1:0] stored_offset;
-  logic stored_moved;
-  delta_t delta_row[OW+1];
-
-  assign update = pass_q[0].access;
-  assign stored_offset = state_rdata[KW+HW+:OW];
-  assign stored_moved = state_rdata[KW+HW+OW];
-
-  always_comb begin
-    delta_row[0] = (update && stored_moved) ? delta_t'(signed'(delay_bcast_i.centre_term)) : '0;
-    for (int index = 0; index < OW - 1; index++) begin
-      delta_row[index+1] = (update && stored_offset[index]) ? delta_t'(slope) << index : '0;
-    end
-    delta_row[OW] = (update && stored_offset[OW-1]) ? ~(delta_t'(slope) << (OW - 1)) : '0;
+  if (Digits != 3) begin : g_digit_check
+    $error("ubf_delay_engine: the move term is built for three offset digits");
   end
 
-  // Carry-save reduction of the rows
-  localparam int unsigned DeltaRows = OW + 1;
+  // Radix-4 digits of o from -2 to 2, so c o takes three rows
+  logic signed [OW-1:0] stored_offset;
+  logic stored_moved;
+  logic [Digits-1:0] digit_neg;
+  logic [Digits-1:0] digit_one;
+  logic [Digits-1:0] digit_two;
 
-  function automatic int unsigned rows_after(input int unsigned rows, input int unsigned levels);
-    int unsigned count;
-    count = rows;
-    for (int unsigned level = 0; level < levels; level++) count = 2 * (count / 3) + count % 3;
-    return count;
-  endfunction
+  assign stored_offset = state_rdata[KW+HW+:OW];
+  assign stored_moved  = state_rdata[KW+HW+OW];
 
-  function automatic int unsigned tree_levels(input int unsigned rows);
-    int unsigned count;
-    int unsigned levels;
-    count = rows;
-    levels = 0;
-    while (count > 2) begin
-      count = 2 * (count / 3) + count % 3;
-      levels++;
+  always_comb begin
+    logic [2*Digits:0] bits;
+    bits = {{(2 * Digits - OW) {stored_offset[OW-1]}}, stored_offset, 1'b0};
+    for (int digit = 0; digit < Digits; digit++) begin
+      digit_neg[digit] = bits[2*digit+2];
+      digit_one[digit] = bits[2*digit+1] ^ bits[2*digit];
+      digit_two[digit] = bits[2*digit+2-:3] == 3'b100 || bits[2*digit+2-:3] == 3'b011;
     end
-    return levels;
+  end
+
+  // Each signed row has its sign bit flipped and no extension, and the constant
+  // that this takes out of the sum sits above the row of digit 0, which is
+  // widened to make room for it. A negative digit inverts its row, and its +1
+  // enters at bit 0 of a carry row.
+  function automatic int unsigned digit_width(input int unsigned digit);
+    return CENTRE_SLOPE_W + 1 + 2 * ((digit == 0) ? 1 : digit);
   endfunction
 
-  localparam int unsigned DeltaLevels = tree_levels(DeltaRows);
+  function automatic pair_t sign_constant();
+    pair_t total;
+    total = -(pair_t'(1) << (CENTRE_TERM_W - 1));
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      total = total - (pair_t'(1) << (digit_width(digit) - 1));
+    end
+    return total;
+  endfunction
 
-  for (genvar level = 0; level <= DeltaLevels; level++) begin : g_tree
-    localparam int unsigned Rows = rows_after(DeltaRows, level);
-    delta_t row[Rows];
+  localparam pair_t SignConstant = sign_constant();
 
-    if (level == 0) begin : g_leaf
-      for (genvar index = 0; index < Rows; index++) begin : g_row
-        assign row[index] = delta_row[index];
-      end
-    end else begin : g_layer
-      localparam int unsigned Above = rows_after(DeltaRows, level - 1);
+  if (SignConstant[digit_width(0)-1:0] != '0) begin : g_constant_check
+    $error("ubf_delay_engine: the sign constant overlaps the row of digit 0");
+  end
 
-      for (genvar group = 0; group < Above / 3; group++) begin : g_group
-        delta_t a, b, c;
-        assign a = g_tree[level-1].row[3*group];
-        assign b = g_tree[level-1].row[3*group+1];
-        assign c = g_tree[level-1].row[3*group+2];
-        assign row[2*group] = a ^ b ^ c;
-        // The carry of the first group takes the +1 of the inverted top offset row
-        if (group == 0) begin : g_cin
-          assign row[2*group+1] = (((a & b) | (a & c) | (b & c)) << 1) |
-              delta_t'((level == 1) && update && stored_offset[OW-1]);
-        end else begin : g_plain
-          assign row[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
-        end
-      end
+  pair_t move_row[Digits+1];
 
-      for (genvar rest = 0; rest < Above % 3; rest++) begin : g_rest
-        assign row[2*(Above/3)+rest] = g_tree[level-1].row[3*(Above/3)+rest];
-      end
+  always_comb begin
+    move_row[0] = stored_moved ? pair_t'(delay_bcast_i.centre_term) : '0;
+    move_row[0][CENTRE_TERM_W-1] = !move_row[0][CENTRE_TERM_W-1];
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      pair_t magnitude;
+      pair_t row;
+      magnitude = '0;
+      if (digit_one[digit]) magnitude = pair_t'(slope);
+      if (digit_two[digit]) magnitude = pair_t'(slope) << 1;
+      row = ((magnitude << (2 * digit)) ^
+             {PW{digit_neg[digit]}}) & ~({PW{1'b1}} << digit_width(digit));
+      row[digit_width(digit)-1] = !row[digit_width(digit)-1];
+      move_row[digit+1] = row;
+    end
+    move_row[1] = move_row[1] | SignConstant;
+  end
+
+  // P and the move term in three carry-save layers and one add. The rows join
+  // in the order their digits settle, and the pair term of a load is selected
+  // after the add, which keeps the late load select off the whole tree.
+  pair_t pair_sum  [Digits];
+  pair_t pair_carry[Digits];
+
+  always_comb begin
+    pair_t sum;
+    pair_t carry;
+    sum   = stored_pair;
+    carry = move_row[0];
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      pair_t row;
+      row = move_row[digit+1];
+      pair_sum[digit] = sum ^ carry ^ row;
+      pair_carry[digit] = (((sum & carry) | (sum & row) | (carry & row)) << 1) |
+          pair_t'(digit_neg[digit]);
+      sum = pair_sum[digit];
+      carry = pair_carry[digit];
     end
   end
 
   term_t read_term_q;
-  logic [PW-1:0] read_pair_q;
-  delta_t delta_q;
-  logic loaded_q;
+  pair_t pair_next_q;
   logic signed [KW-1:0] landing_z_q;
 
   always_ff @(posedge clk) begin
     read_term_q <= read_term;
-    read_pair_q <= read_pair;
-    delta_q <= g_tree[DeltaLevels].row[0] + g_tree[DeltaLevels].row[1];
-    loaded_q <= load_hit;
+    pair_next_q <= load_hit ? delay_load_i.pair_term : pair_sum[Digits-1] + pair_carry[Digits-1];
     landing_z_q <= z_int;
   end
 
   // ---------------------------------------------------------------------------
-  // c2: P + delta, written back at once, and the step h + P + delta + beam term
+  // c2: P written back, and the step h + P + beam term
   // ---------------------------------------------------------------------------
 
-  logic [PW-1:0] pair_next;
-
-  assign pair_next = read_pair_q + (loaded_q ? '0 : PW'(signed'(delta_q)));
   assign pair_we = pass_q[1].access && rst_n;
-  assign pair_wdata = pair_next[PEarlyW-1:0];
+  assign pair_wdata = pair_next_q[PEarlyW-1:0];
 
   // Offsets are compared with floor(Z0) held to the reach of the search
   logic signed [LW-1:0] limit;
@@ -302,29 +312,20 @@ module ubf_delay_engine
     else limit = LW'(landing_z_q);
   end
 
-  logic stepping;
+  // Passes without a step keep h, selected after the add rather than by
+  // clearing the operands ahead of it
+  logic  stepping;
   term_t pair_step;
-  term_t delta_step;
   term_t beam_step;
   term_t step_sum;
   term_t step_carry;
 
   assign stepping = pass_q[1].stepping;
-  assign pair_step = stepping ? term_t'(signed'(read_pair_q)) : '0;
-  assign delta_step = stepping ? term_t'(signed'(delta_q)) : '0;
-  assign beam_step = stepping ?
-      term_t'(signed'(delay_bcast_i.beam_term)) << (TERM_FRAC - BEAM_TERM_FRAC) : '0;
-
-  always_comb begin
-    term_t middle_sum;
-    term_t middle_carry;
-    middle_sum = pair_step ^ delta_step ^ beam_step;
-    middle_carry = ((pair_step & delta_step) | (pair_step & beam_step) |
-                    (delta_step & beam_step)) << 1;
-    step_sum = middle_sum ^ middle_carry ^ read_term_q;
-    step_carry = ((middle_sum & middle_carry) | (middle_sum & read_term_q) |
-                  (middle_carry & read_term_q)) << 1;
-  end
+  assign pair_step = term_t'(signed'(pair_next_q));
+  assign beam_step = term_t'(signed'(delay_bcast_i.beam_term)) << (TERM_FRAC - BEAM_TERM_FRAC);
+  assign step_sum = pair_step ^ beam_step ^ read_term_q;
+  assign step_carry = ((pair_step & beam_step) | (pair_step & read_term_q) |
+                       (beam_step & read_term_q)) << 1;
 
   // Search registers, index k holds the state before the move of 2^(Moves-1-k)
   term_t search_term_q[Moves+1];
@@ -335,12 +336,12 @@ module ubf_delay_engine
   logic [PLateW-1:0] search_pair_q[Moves+1];
 
   always_ff @(posedge clk) begin
-    search_term_q[0] <= step_sum + step_carry;
+    search_term_q[0] <= stepping ? step_sum + step_carry : read_term_q;
     search_z_q[0] <= landing_z_q;
     search_offset_q[0] <= '0;
     search_limit_q[0] <= limit;
     search_z_nonneg_q[0] <= landing_z_q >= 0;
-    search_pair_q[0] <= pair_next[PW-1:PEarlyW];
+    search_pair_q[0] <= pair_next_q[PW-1:PEarlyW];
   end
 
   // ---------------------------------------------------------------------------
