@@ -684,15 +684,9 @@ Apodization and interpolator:
 =======================  ===========  ==========================  ===========
 Sub-unit                 Alone        Inside ``ubf_lane`` alone   Share
 =======================  ===========  ==========================  ===========
-<<<<<<< HEAD
-``ubf_delay_engine``     6,148        not measured                6,000
+``ubf_delay_engine``     5,333        not measured                6,000
 ``ubf_apodization``      1,784        1,800                       1,800
 ``ubf_interpolator``     1,515        1,493                       1,800
-=======
-``ubf_delay_engine``     5,333        not measured                6,000
-``ubf_apodization``      1,858        1,912                       1,800
-``ubf_interpolator``     1,821        1,818                       1,800
->>>>>>> delaytrim
 ``ubf_sample_buffer``    881          892                         1,300 with
 ``ubf_lane`` own logic                214                         the line above
 =======================  ===========  ==========================  ===========
