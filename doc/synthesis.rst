@@ -103,22 +103,31 @@ synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``:
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    893,811          424     +109              0           about 25 min, one thread, loaded
-Small    362,732          163     +71               0           about 12 min, one thread, loaded
+Large    812,442          424     +125.7            0           about 29 min, two threads, loaded
+Small    336,160          163     +122.0            0           about 6 min, two threads, loaded
 =======  ===============  ======  ================  ==========  ==============================
 
-Both rows are of the RTL with raw channel capture. On the RTL of release 1.0
-the same runs gave 886,606 and 357,872 cells with +129 ps and +147 ps, and a
-run of the large build on the capture's base (the release RTL with the
+Both rows are of the RTL with raw channel capture, the registered capture
+grant, the narrower sequencer boundary and the trimmed delay engine,
+apodization and interpolator. In the large build the lane has 9,765 cells,
+against 10,913 in the run before these changes, so the 64 lanes take 73,472
+cells fewer. The sequencer has 9,816 cells and its descriptor table 2,013,
+and the window stream, now in the register block, 2,056. The large build is
+81,369 cells below the run before these changes (893,811) and 87,558 below
+its target of 900,000. The capture path's 11,063 cells of that earlier run,
+1,063 over its budget, are therefore paid for. The worst path of both builds
+is now the lane's pair state read from its register file into
+``pair_next_q`` (+125.7 ps large, +122.0 ps small). The small build's lane
+has 11,195 cells.
+
+The runs before these changes, on the RTL with raw channel capture alone,
+gave 893,811 cells (+109 ps, on the ingress's test-pattern divider) and
+362,732 cells (+71 ps, in the lane's delay search). On the RTL of release
+1.0 the same runs gave 886,606 and 357,872 cells with +129 ps and +147 ps,
+and a run of the large build on the capture's base (the release RTL with the
 capture's configuration fields and types, which change no logic), taken on
 the same machine shortly before the capture run, gave 882,748 cells. Against
-that run the capture path costs 11,063 cells in the large build, a little
-over its budget of about 10,000, and the large build stays within its
-900,000 cells with 6,189 to spare. The large build's worst path is still the
-ingress's test-pattern divider (+109.4 ps). The small build's is now the
-lane's delay search (+70.6 ps, from ``search_term_q[3]`` to
-``search_term_q[4]``), whose RTL the capture did not change, so the move
-from +147 ps is the mapping's spread between runs.
+that run the capture path cost 11,063 cells in the large build.
 
 The paragraph below describes the release 1.0 run.
 
