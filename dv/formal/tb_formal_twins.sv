@@ -229,6 +229,57 @@ module tb_formal_twins;
   );
 
   // ---------------------------------------------------------------------------
+  // Capture lines through the output writer
+  // ---------------------------------------------------------------------------
+
+  logic writer_start;
+  logic [CONTEXT_INDEX_W-1:0] writer_start_ctx;
+  logic [AXI_ADDR_W-1:0] writer_start_base;
+  logic [CAPTURE_POSITION_W-1:0] writer_start_position;
+  logic [COUNT_W-1:0] writer_start_count;
+  logic [FRAME_W-1:0] writer_start_frame;
+  logic [FIRING_INDEX_W-1:0] writer_start_firing;
+  logic [ANGLE_W-1:0] writer_start_angle;
+  logic writer_start_frame_end;
+  logic [LINE_SLOT_W-1:0] writer_start_slot;
+  logic writer_raise;
+  logic writer_stop;
+  logic writer_stop_overflow;
+  logic writer_beat;
+  logic [AXI_DATA_W-9:0] writer_beat_data;
+  logic writer_end;
+  logic writer_cmd_ready;
+  logic writer_data_ready;
+  logic writer_resp_valid;
+  logic writer_resp_error;
+  int unsigned writer_stall_odds;
+
+  ubf_formal_capture_writer u_capture_writer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_i          (writer_start),
+      .start_ctx_i      (writer_start_ctx),
+      .start_base_i     (writer_start_base),
+      .start_position_i (writer_start_position),
+      .start_count_i    (writer_start_count),
+      .start_frame_i    (writer_start_frame),
+      .start_firing_i   (writer_start_firing),
+      .start_angle_i    (writer_start_angle),
+      .start_frame_end_i(writer_start_frame_end),
+      .start_slot_i     (writer_start_slot),
+      .raise_i          (writer_raise),
+      .stop_i           (writer_stop),
+      .stop_overflow_i  (writer_stop_overflow),
+      .beat_i           (writer_beat),
+      .beat_data_i      (writer_beat_data),
+      .end_i            (writer_end),
+      .wr_cmd_ready_i   (writer_cmd_ready),
+      .wr_data_ready_i  (writer_data_ready),
+      .resp_valid_i     (writer_resp_valid),
+      .resp_error_i     (writer_resp_error)
+  );
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
 
@@ -248,6 +299,21 @@ module tb_formal_twins;
   endfunction
 
   logic [$bits(ubf_lane_ctx_t)-1:0] lane_ctx_bits;
+
+  // The writer's stimulus draws from its own generator, so the streams of the
+  // other harnesses stay as they were
+  logic [31:0] writer_seed = 32'h2545_F491;
+
+  function automatic logic [31:0] writer_random();
+    writer_seed ^= writer_seed << 13;
+    writer_seed ^= writer_seed >> 17;
+    writer_seed ^= writer_seed << 5;
+    return writer_seed;
+  endfunction
+
+  function automatic int unsigned writer_range(input int unsigned high, input int unsigned low);
+    return low + writer_random() % (high - low + 1);
+  endfunction
 
   task automatic drive();
     strobe_seen = ($urandom_range(99, 0) < 5);
@@ -364,6 +430,31 @@ module tb_formal_twins;
     capture_grant_go = ($urandom_range(capture_grant_odds - 1, 0) == 0);
     capture_line_in_flight = ($urandom_range(15, 0) == 0) ||
         (u_capture_ring.line_in_flight_q && $urandom_range(7, 0) != 0);
+
+    // Capture lines of a few blocks, some near a 4 KB boundary, with AXI
+    // stalls of changing length so the FIFO fills now and then
+    if (cycle % 500 == 0) writer_stall_odds = writer_range(3, 0);
+    writer_start = (writer_range(7, 0) == 0);
+    writer_start_ctx = CONTEXT_INDEX_W'(writer_random());
+    writer_start_base = (writer_range(1, 0) == 0) ?
+        {20'(writer_random()), 8'(writer_range(255, 240)), 4'(writer_random())} : writer_random();
+    writer_start_position = CAPTURE_POSITION_W'(writer_random());
+    writer_start_count = COUNT_W'(writer_random());
+    writer_start_frame = FRAME_W'(writer_random());
+    writer_start_firing = FIRING_INDEX_W'(writer_random());
+    writer_start_angle = ANGLE_W'(writer_random());
+    writer_start_frame_end = 1'(writer_random());
+    writer_start_slot = LINE_SLOT_W'(writer_random());
+    writer_raise = (writer_range(3, 0) != 0);
+    writer_stop = (writer_range(11, 0) == 0);
+    writer_stop_overflow = (writer_range(3, 0) == 0);
+    writer_beat = (writer_range(3, 0) != 0);
+    writer_beat_data = {writer_random(), writer_random(), writer_random(), 24'(writer_random())};
+    writer_end = (writer_range(1, 0) == 0);
+    writer_cmd_ready = (writer_range(writer_stall_odds * 4, 0) == 0);
+    writer_data_ready = (writer_range(writer_stall_odds * 4, 0) == 0);
+    writer_resp_valid = (writer_range(writer_stall_odds * 2, 0) == 0);
+    writer_resp_error = (writer_range(15, 0) == 0);
   endtask
 
   // Non-vacuity counts
@@ -381,6 +472,12 @@ module tb_formal_twins;
   int unsigned capture_late_grants = 0;
   int unsigned capture_ends = 0;
   int unsigned capture_overflows = 0;
+  int unsigned writer_data_beats = 0;
+  int unsigned writer_headers = 0;
+  int unsigned writer_full_grants = 0;
+  int unsigned writer_edge_bursts = 0;
+  int unsigned writer_error_headers = 0;
+  int unsigned writer_empty_headers = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -402,6 +499,21 @@ module tb_formal_twins;
       if (u_capture_ring.capture_end.valid) begin
         capture_ends++;
         if (u_capture_ring.capture_end.overflow) capture_overflows++;
+      end
+      if (u_capture_writer.data_out) writer_data_beats++;
+      if (u_capture_writer.header_out) begin
+        writer_headers++;
+        if (u_capture_writer.wr_data.data[65]) writer_error_headers++;
+        if (u_capture_writer.wr_data.data[108:96] == '0) writer_empty_headers++;
+      end
+      if (u_capture_writer.request_q && !u_capture_writer.capture_grant &&
+          !u_capture_writer.u_dut.room_free_q) begin
+        writer_full_grants++;
+      end
+      if (u_capture_writer.command_taken && !u_capture_writer.command_header &&
+          u_capture_writer.command_beats == u_capture_writer.command_room &&
+          32'(u_capture_writer.command_room) < UBF_PROOF.capture_burst_beats) begin
+        writer_edge_bursts++;
       end
       if (accept && u_regs.u_dut.commit_pending_q && u_regs.u_dut.local_write &&
           u_regs.u_dut.hit_ctrl && u_regs.reg_req_q.strb[0] && u_regs.reg_req_q.wdata[1]) begin
@@ -433,12 +545,19 @@ module tb_formal_twins;
              state_reads, idle_passes, loads_written);
     $display("capture reads: %0d, grants at a lag of 20 or more: %0d, ends: %0d, with OVERFLOW: %0d",
              capture_reads, capture_late_grants, capture_ends, capture_overflows);
+    $display(
+        "capture beats written: %0d, capture headers: %0d, requests held for room: %0d, bursts cut at 4 KB: %0d",
+        writer_data_beats, writer_headers, writer_full_grants, writer_edge_bursts);
+    $display("capture headers with WRITE_ERROR: %0d, without a block: %0d", writer_error_headers,
+             writer_empty_headers);
     if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10 ||
         compound_reads < 100 || compound_held_reads < 20 || u_compound.record_continued < 10 ||
         u_compound.gap_refused < 2 ||
         state_reads < 1000 ||
         idle_passes < 200 || loads_written < 300 || capture_reads < 300 ||
-        capture_late_grants < 3 || capture_ends < 15 || capture_overflows < 3) begin
+        capture_late_grants < 3 || capture_ends < 15 || capture_overflows < 3 ||
+        writer_data_beats < 2000 || writer_headers < 100 || writer_full_grants < 50 ||
+        writer_edge_bursts < 10 || writer_error_headers < 20 || writer_empty_headers < 5) begin
       $display("TEST FAILED: too few checked events");
       $fatal(1);
     end

@@ -16,6 +16,9 @@ rtl/top/ubf_lane_fanout.sv
 rtl/capture/ubf_capture.sv
 rtl/ctrl/ubf_regs.sv
 rtl/output/ubf_flop_fifo.sv
+rtl/output/ubf_output_fifo.sv
+rtl/output/ubf_output_packer.sv
+rtl/output/ubf_output_writer.sv
 rtl/output/ubf_compound_record.sv
 rtl/output/ubf_compound_reader.sv
 rtl/output/ubf_compound.sv
@@ -25,4 +28,5 @@ dv/formal/ubf_formal_regs.sv
 dv/formal/ubf_formal_compound.sv
 dv/formal/ubf_formal_delay_state.sv
 dv/formal/ubf_formal_capture_ring.sv
+dv/formal/ubf_formal_capture_writer.sv
 dv/formal/tb_formal_twins.sv
