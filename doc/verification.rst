@@ -1191,6 +1191,14 @@ Proof                       Property
 ``delay_state.sby``         The delay state read for a slot is its write-back of one
                             period earlier or its load.
 ``delay_idle.sby``          A delay pass without a step or a load keeps the state.
+``capture_ring.sby``        Every capture read finds a whole block of written samples in
+                            its lane's ring, and the reader begins and stops blocks by the
+                            overflow rule.
+``capture_writer.sby``      Every capture beat granted leaves the writer once and in order,
+                            its commands stay inside the line, and the header counts the
+                            blocks and beats passed.
+``capture_marker.sby``      A capture header is issued only after the last data response
+                            of its line and carries the final OVERFLOW and WRITE_ERROR.
 ==========================  ============================================================
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, one changed

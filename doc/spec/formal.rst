@@ -26,8 +26,9 @@ the repository root and fails if any of them does not pass. Paths in the
 sby resolves them from the working directory and not from the ``.sby`` file.
 
 The compounding order proof carries a time limit of 1,200 s, the bounded
-output path proof one of 3,600 s, the output writer proof one of 1,800 s and
-the packer, FIFO and AXI master proofs of the output path one of 900 s each,
+output path proof and the two capture writer proofs one of 3,600 s each, the
+output writer proof one of 1,800 s and the packer, FIFO and AXI master proofs
+of the output path one of 900 s each,
 all of wall-clock time (``timeout`` in the ``[options]`` of their ``.sby``). A proof that reaches it ends as TIMEOUT, and a proof that ends
 undecided ends as UNKNOWN. ``make formal`` passes a proof only when sby returns
 zero and its log ends in ``DONE (PASS``, so both count as failures. The other
@@ -51,8 +52,8 @@ assumed in one cycle and proved in the next).
 
 Each property has a concurrent SVA twin in the harness under
 ``ifndef FORMAL``. ``tb_formal_twins`` instantiates the harnesses of the slot
-coverage, sample buffer, shadow set, delay state and compounding order proofs
-with random stimulus on a fixed seed and runs them in Verilator, with the
+coverage, sample buffer, shadow set, delay state, compounding order, capture
+ring and capture writer proofs with random stimulus on a fixed seed and runs them in Verilator, with the
 units' own assertions on. It counts the events that the properties check and
 fails if too few of them happen. It is built and run from the repository root by
 ``make formal-sim``. The output path harness runs in Verilator in the unit
@@ -605,6 +606,152 @@ boolector or bitwuzla. With the structural helpers alone, without the marker
 count, it had not finished after 3 minutes either. These helpers are not part
 of the harness.
 
+Capture lines through the writer
+--------------------------------
+
+A capture line reaches the output writer as ready-made beats, one granted
+block of FIFO room at a time (Output path specification, section Capture
+lines). ``capture_writer.sby`` and ``capture_marker.sby`` run
+``ubf_output_writer`` of the proof build with the harness
+``ubf_formal_capture_writer``, which plays the capture reader on one side
+and the AXI master on the other. The proof build's sizes are what make these
+proofs reach the ends of bursts and lines: a block is 3 beats, a capture
+burst at most 4 (``capture_burst_beats``) and the FIFO 32 beats, so a line of
+two blocks already holds a full burst, a short last burst and its header.
+
+The reader side is built in the harness as the reader drives its ports. One
+capture is open at a time, on a context that the writer has released, and
+the next starts at the earliest in the cycle after the end pulse. The request
+is a register that rises freely while the capture is open, is held until a
+grant meets it and is low in the cycle after each grant. It falls otherwise
+only when the reader stops, which it may do at any time. The harness makes
+no assumption on how soon the grant comes, so a writer that grants in the
+cycle of the request and one that grants from a register a cycle or more
+later are both covered by the properties. The helpers below read the
+writer's present grant, claim and pending-end registers, so they will have to
+follow a change to the grant. Beats come at any time after the cycle of their
+block's grant, never more than three per granted block, and the end pulse
+comes after the stop and the cycle of the last beat, with the blocks granted
+and OVERFLOW (always set for a capture without a block). A capture has at
+most 4,097 blocks, the largest K of the Interface specification. The line
+contexts hold free values of the fields that a capture header carries (p, N,
+frame, firing, angle, frame end and line slot) and a free base address, with
+a zero stride, from the start of the capture until the writer releases the
+context. No beamformed line is written, so ``line_in_flight_i`` is low.
+
+Every beat is numbered. Bit 127 is set and bits 126:120 carry the beat's
+number modulo 128 in the order passed in, and the other 120 bits are free.
+The header of a capture line has bit 127 clear (word 3 bit 31, above N), so
+the harness tells data beats from headers on W by that bit. The writer never
+looks at a beat's data, so numbering the beats this way loses nothing for
+the order of beats. The FIFO's flags and read data are cut to free values
+(``cutpoint`` in the ``.sby``), and the harness ties them to what
+``output_fifo.sby`` proves. The flags follow the fill, and
+the k-th read returns the k-th write, so its number is k.
+``fifo_write_order`` then proves that the k-th write is the k-th beat passed
+in, which keeps the cut sound. In ``make formal-sim`` the FIFO is not cut,
+and ``fifo_model_sva`` checks that the real FIFO returns what the model
+gives.
+
+The AXI master side takes commands and beats whenever it likes, up to four
+commands unanswered, and answers them in the order taken, each only after
+its burst's last W beat has gone, as AXI pairs W bursts with AW in order. A
+header is answered only after its own beat has gone on W. W beats may lead
+their commands, and every response may carry an error.
+
+``capture_writer.sby`` asserts the following:
+
+================================  ==========================================================
+Assertion                         Meaning
+================================  ==========================================================
+``capture_grant_with_request``    A grant comes only while the request is up.
+``capture_beat_caused``           No data beat leaves on W unless a beat passed in is still
+                                  owed.
+``capture_beat_in_order``         Every data beat on W carries the number of the next beat
+                                  owed, so no beat is lost, repeated or reordered.
+``capture_beats_delivered``       Once the writer is idle and no capture is open, every beat
+                                  passed in has left on W.
+``capture_data_command_in_line``  A data command of a capture line starts where the line's
+                                  previous one ended (the block address plus 16 for the
+                                  first), has at most ``capture_burst_beats`` beats, stays
+                                  inside its 4 KB page, covers only beats already passed in
+                                  and never follows the line's header.
+``capture_header_command_last``   The header command comes after the end pulse and after
+                                  data commands for every beat of the line, once, at the
+                                  block address with one beat.
+``capture_header_counts``         The header beat on W belongs to the oldest line whose
+                                  header has not gone, after its end, with CAPTURE set, valid
+                                  beats of 3 times the blocks granted and that block count.
+``capture_header_fields``         Every other field of the header is that of the line's
+                                  context, and every bit not in the layout is zero.
+``fifo_room``                     The FIFO is never written when full (what ``output_fifo.sby``
+                                  assumes).
+``fifo_read_held``                The FIFO is never read when empty (likewise).
+``fifo_write_order``              The k-th FIFO write is the k-th beat passed in.
+================================  ==========================================================
+
+``capture_marker.sby`` runs the same harness with ``MarkerProof`` set and
+asserts the header's order and status in place of the beat flow:
+
+==================================  ========================================================
+Assertion                           Meaning
+==================================  ========================================================
+``capture_header_after_responses``  The header command of a capture line appears only after
+                                    the end pulse, once every data beat of the line is in a
+                                    command taken by the AXI side and every such command is
+                                    answered.
+``capture_header_status``           The header beat on W carries the OVERFLOW of the end
+                                    pulse and WRITE_ERROR exactly when a data response of the
+                                    line had an error.
+==================================  ========================================================
+
+Both proofs also assert the helpers, which make the induction close at
+depth 2:
+
+=================  ===========================================================================
+Helper             Meaning
+=================  ===========================================================================
+``queues_link``    The pointers and counts of the writer's five queues agree, and the beat
+                   buffer's credit counts its entries and the beat being read.
+``capture_link``   The claimed count is the FIFO fill plus the beat in the packer's register
+                   plus the beats granted and not yet passed in, the grant, first-grant and
+                   pending-end registers belong to the harness's capture, and the numbers of
+                   the FIFO's writes and reads run on from the beats passed in.
+``reader_link``    Every held line but the open capture has ended with three beats per
+                   block, and the held lines sit back to back in the beat numbering, in
+                   start order.
+``lines_link``     The line table of each context agrees with the harness (blocks, end,
+                   OVERFLOW, WRITE_ERROR, address), the pending beats plus the beats in
+                   commands taken or queued are the beats passed in, the open bursts are the
+                   data commands queued or unanswered, and a line is in exactly one of the
+                   line queue, the header queue, the command queue or the AXI side.
+``commands_link``  The queued commands of a line run on in address order from the harness's
+                   next address, each inside its page, and a header command sits at the block
+                   address.
+``beats_link``     The FIFO holds the beats pending at the lines plus those owed by data
+                   bursts in the order queue, and the beat buffer and the read register hold
+                   the next beats in number order.
+``headers_link``   The headers in the beat buffer, the read register, the order queue, the
+                   header queue and the line queue follow the contexts in start order, and a
+                   header in the beat buffer equals the expected header of its line.
+=================  ===========================================================================
+
+Both proofs are k-inductions of depth 2 with smtbmc and bitwuzla. With
+yices, the induction step of ``capture_writer.sby`` had not finished after 10
+minutes, while bitwuzla closed it in 6 minutes on the same two cores. A
+helper that placed each header on W after every data beat of its own line
+was tried and left out, because its induction needs the ownership of every
+data burst in the order queue, which the helpers above do not follow.
+
+Note that the W stream is followed by beat numbers and by the header's
+place among the lines, but the position of a header among the data beats of
+later lines, the ``last`` flags and the pairing of W bursts with their
+commands are not stated. They follow from the writer pushing every burst
+into its command queue and its order queue in the same cycle, which these
+proofs do not check. The bounded proof of the whole path and the unit test
+``output_path`` check them for beamformed lines, and the top-level capture
+tests for capture lines.
+
 Delay state
 -----------
 
@@ -777,10 +924,36 @@ concurrent SVA forms run in Verilator.
      - ``read_never_passes_write_sva``, ``read_only_accumulating_sva``, ``lines_link_sva``,
        ``read_queue_link_sva``, ``read_order_link_sva``, ``runs_link_sva``,
        ``read_command_link_sva`` (``make formal-sim``)
+   * - Every capture beat granted leaves the writer once and in order, inside its line, and
+       the header counts what was passed
+     - ``ubf_formal_capture_writer`` (``capture_writer.sby``, smtbmc bitwuzla)
+     - proved, k-induction 2, limit 3,600 s
+     - 389 s, 357 s beside a busy job
+     - ``capture_grant_with_request_sva``, ``capture_beat_caused_sva``,
+       ``capture_beat_in_order_sva``, ``capture_beats_delivered_sva``,
+       ``capture_data_command_in_line_sva``, ``capture_header_command_last_sva``,
+       ``capture_header_counts_sva``, ``capture_header_fields_sva``,
+       ``fifo_write_order_sva`` (``make formal-sim``)
+   * - A capture header is issued only after the last data response of its line and carries
+       the final status
+     - ``ubf_formal_capture_writer`` (``capture_marker.sby``, smtbmc bitwuzla)
+     - proved, k-induction 2, limit 3,600 s
+     - 273 s, 277 s beside a busy job
+     - ``capture_header_after_responses_sva``, ``capture_header_status_sva``
+       (``make formal-sim``)
 
 The whole ``make formal`` run took 8 minutes 32 s of wall-clock time on the
 two cores. Run alone one after another, the proofs take 7 minutes 32 s, of which
 the output path takes 186 s.
+
+The two capture writer proofs were added later still and come from sby runs
+pinned to cores 0 and 1 (``taskset -c 0,1``) while layouts and other builds
+kept the rest of the machine busy (load average 20 to 24 on 8 cores). The
+first figure is each proof alone on the two cores, the second the same proof
+beside one busy job of the same priority on them. For ``capture_writer.sby``
+that job was a yices run of the same proof, and for ``capture_marker.sby`` a
+``yes``. Neither proof has been run within ``make formal`` yet. The CPU time
+of the runs alone was 366 s and 272 s.
 
 The four proofs of the output path's pieces were added later, so their rows
 come from other runs. The times alone are sby runs at ``nice`` 19 without
@@ -799,12 +972,26 @@ without pinning (load average 9 to 17).
 ``tb_formal_twins`` (``make formal-sim``) runs 40,000 cycles with a reset
 every 5,000, and fails if fewer than its minimum number of tag windows, valid
 taps, shadow changes, watched delay-state reads, idle passes and loads were
-checked, and likewise for compounding reads and reads after a hold. A run of
-``make formal-sim`` on the present RTL checked 1,626 tag windows with a step,
-5,478 valid taps (41 of the watched sample), 145 shadow changes, 271
-compounding reads (211 of them after a hold on their slot), 22 lines
-continued from the slot record and 4 refused after a frame gap, 2,478 reads
-of the watched delay pair, 656 idle passes and 828 loads.
+checked, and likewise for compounding reads and reads after a hold, capture
+reads and ends, and capture beats, headers and bursts. The capture writer's
+stimulus draws from a generator of its own, so the other harnesses see the
+same stimulus as before it was added. A run of ``make formal-sim`` on the
+present RTL checked 1,614 tag windows with a step, 5,529 valid taps (27 of
+the watched sample), 133 shadow changes, 235 compounding reads (182 of them
+after a hold on their slot), 29 lines continued from the slot record and 2
+refused after a frame gap, 2,480 reads of the watched delay pair, 639 idle
+passes and 818 loads, 525 capture reads and 40 capture ends (24 with
+OVERFLOW). Through the writer it checked 7,884 capture beats on W and 619
+capture headers (118 with WRITE_ERROR and 71 without a block), with 1,154
+cycles of a request held for FIFO room and 166 capture bursts cut at a 4 KB
+boundary.
+
+As a check that the capture writer's twins can fail, two broken copies of
+the writer, kept outside the repository, were run in ``make formal-sim``'s
+testbench. With a capture beat dropped when it arrives in the cycle after a
+grant, ``capture_beat_in_order_sva`` and ``capture_header_command_last_sva``
+fire. With the WRITE_ERROR of data responses never recorded,
+``capture_header_status_sva`` fires.
 
 Not covered
 -----------
@@ -821,5 +1008,10 @@ sample buffer and delay state proofs run on the behavioural array
 of ``ubf_ram_1r1w``, not on the macro mapping used for synthesis, which the
 unit test ``ram_wrappers`` compares against an array model instead. The
 delay state proofs do not check the values the search computes, which the
-delay testbenches compare against their model. The units' own concurrent
+delay testbenches compare against their model. The capture writer proofs
+write capture lines only, so they say nothing about the order rule between a
+capture line and beamformed lines or ``line_in_flight_i``, which the unit
+test ``output_path`` and the top-level capture tests check. Their stride is
+zero, so the slot times stride product of the block address is not covered,
+and the FIFO is cut, so they rest on ``output_fifo.sby`` for it. The units' own concurrent
 assertions run in simulation only.
