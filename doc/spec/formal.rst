@@ -928,7 +928,7 @@ concurrent SVA forms run in Verilator.
        the header counts what was passed
      - ``ubf_formal_capture_writer`` (``capture_writer.sby``, smtbmc bitwuzla)
      - proved, k-induction 2, limit 3,600 s
-     - 389 s, 357 s beside a busy job
+     - 389 s, 368 s beside a busy job
      - ``capture_grant_with_request_sva``, ``capture_beat_caused_sva``,
        ``capture_beat_in_order_sva``, ``capture_beats_delivered_sva``,
        ``capture_data_command_in_line_sva``, ``capture_header_command_last_sva``,
@@ -950,10 +950,10 @@ The two capture writer proofs were added later still and come from sby runs
 pinned to cores 0 and 1 (``taskset -c 0,1``) while layouts and other builds
 kept the rest of the machine busy (load average 20 to 24 on 8 cores). The
 first figure is each proof alone on the two cores, the second the same proof
-beside one busy job of the same priority on them. For ``capture_writer.sby``
-that job was a yices run of the same proof, and for ``capture_marker.sby`` a
-``yes``. Neither proof has been run within ``make formal`` yet. The CPU time
-of the runs alone was 366 s and 272 s.
+beside one busy job of the same priority on them (``yes``). Neither proof
+has been run within ``make formal`` yet. The CPU time of the runs alone was
+366 s and 272 s. An earlier run of ``capture_writer.sby`` beside a yices run
+of the same proof on the same two cores took 357 s.
 
 The four proofs of the output path's pieces were added later, so their rows
 come from other runs. The times alone are sby runs at ``nice`` 19 without
