@@ -1275,7 +1275,10 @@ that compiles its line. A row is never edited, and it leaves the table only
 when it does not build or its line is gone. A row whose line has moved is
 found by its text, which must then be unique in the file.
 
-The table has 44 rows. Rows m01 to m33 (30 rows) were drawn across all units.
+The table has 43 rows. Rows m01 to m33 were drawn across all units, and 29 of
+them remain. Row m26 left the table when the beam geometry's context port was
+renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
+the line of the row, which read ``lane_ctx_i.beam_spacing``.
 Rows m34 to m43, five control and five data rows, were drawn from the lines
 that raw channel capture added or changed since release 1.0, and rows m44 to
 m47, two control and two data rows, from the capture reader alone, which the
