@@ -23,7 +23,9 @@ COVERAGE_DIR := $(BUILD)/coverage
 # the longest. Never add -march=native: gcc 12 miscompiles the models under it on
 # some hosts.
 SIM_CXX_OPT ?= -O1
-VERILATOR_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# An elaboration-time $error of a design check is only a warning in Verilator, and
+# -Wno-fatal would let the build go on with the check unmet, so it is made an error.
+VERILATOR_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 --output-split 20000 --output-groups $$(($(SIM_JOBS) * 2)) \
 	-j $(SIM_JOBS) -MAKEFLAGS OPT_FAST=$(SIM_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_CXX_OPT)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
