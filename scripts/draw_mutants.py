@@ -54,11 +54,32 @@ def unit_tests():
     return {path: test for path, (test, _) in owner.items()}
 
 
+def elaboration_checks(lines):
+    """Numbers of the lines of generate ifs that only stop the elaboration with $error or $fatal."""
+    numbers = set()
+    for index, text in enumerate(lines):
+        if not re.search(r"^\s*\$(error|fatal)\b", text):
+            continue
+        for start in range(index - 1, -1, -1):
+            code = lines[start].split("//")[0].strip()
+            if not code or code.endswith(";"):
+                break
+            if re.match(r"if\b", code):
+                numbers.update(range(start + 1, index + 2))
+                break
+    return numbers
+
+
 def logic_lines(path):
-    """Yields (number, text) of statement lines outside comments, declarations and assertions."""
+    """Yields (number, text) of statement lines outside comments, declarations, assertions and
+    elaboration checks."""
     skip_depth = 0
-    for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
+    lines = Path(path).read_text().splitlines()
+    checks = elaboration_checks(lines)
+    for number, text in enumerate(lines, start=1):
         stripped = text.strip()
+        if number in checks:
+            continue
         if stripped.startswith("`ifndef SYNTHESIS"):
             skip_depth += 1
         if skip_depth:
