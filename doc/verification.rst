@@ -1270,16 +1270,16 @@ passes only when eqy proves the changed RTL equal to the original. A mutant
 that survives fails the run unless its row is waived with a reason, and more
 than two waivers fail it as well. ``make mutants-draw`` appends rows drawn with
 shuf from the statement lines of every unit except the package, the build tops
-and the wrappers, and each row names the unit test with the fewest RTL files
-that compiles its line. A row is never edited, and it leaves the table only
+and the wrappers. Assertions and the generate ifs of elaboration checks are
+left out, and each row names the unit test with the fewest RTL files that
+compiles its line. A row is never edited, and it leaves the table only
 when it does not build or its line is gone. A row whose line has moved is
 found by its text, which must then be unique in the file.
 
-The table has 43 rows. Rows m01 to m33 were drawn across all units, and 29 of
+The table has 53 rows. Rows m01 to m33 were drawn across all units, and 29 of
 them remain. Row m26 left the table when the beam geometry's context port was
 renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
-the line of the row, which read ``lane_ctx_i.beam_spacing``.
-Rows m34 to m43, five control and five data rows, were drawn from the lines
+the line of the row, which read ``lane_ctx_i.beam_spacing``. Rows m34 to m43, five control and five data rows, were drawn from the lines
 that raw channel capture added or changed since release 1.0, and rows m44 to
 m47, two control and two data rows, from the capture reader alone, which the
 first capture draw reached only once:
@@ -1328,6 +1328,53 @@ found by its unique text, 21 of them away from the line number of their
 draw. Rows m44 to m47 were each applied by hand to a copy of the tree and
 run with ``make unit UNIT=capture``, and all four failed with the assertion
 named in the table.
+
+Rows m48 to m58 come from the lines changed since revision 0b128df, which
+registered the capture grant, narrowed the sequencer's boundary, streamed the
+window table from the register block and trimmed the lane's delay engine,
+apodization and interpolator. The first draw gave five control and five data
+rows, m48 to m57. Row m49 fell on the delay engine's elaboration check
+``if (Digits != 3)``, and its mutant stops the elaboration with ``$error``, so
+it does not build and left the table. We drew m58 in its place with a second
+draw of one control row. Since then the draw leaves out generate ifs that
+only stop the elaboration, and the simulation builds treat an elaboration-time
+``$error`` as an error (Verilator reports it as a warning otherwise, and the
+m49 mutant then built and passed its test). The draws reached no line of the
+interpolator or its coefficient table.
+
+.. code-block:: text
+
+   python3 scripts/draw_mutants.py --count 10 --seed 28 --changed-since 0b128df
+   python3 scripts/draw_mutants.py --count 1 --control 1 --data 0 --seed 29 --changed-since 0b128df
+
+===  =============================  ==============================================  ===============  ===================================
+Row  Line                           Change                                          Test             Failure
+===  =============================  ==============================================  ===============  ===================================
+m48  ``ubf_delay_init.sv:161``      element pitch with its sign bit set             ``delay_small``  pair load of channel 0 beam 0 with
+                                                                                                     the wrong K and h
+m50  ``ubf_capture.sv:287``         reads done only on an overflow ``&&`` no        ``capture``      no capture end, watchdog after
+                                    blocks left                                                      1,500,000 cycles
+m51  ``ubf_beam_geometry.sv:148``   aperture slope with its sign bit set            ``delay_small``  gain mantissa 2048, expected 4095
+m52  ``ubf_window_stream.sv:26``    rounded lane weight shifted left                ``sequencer``    window weight not streamed
+m53  ``ubf_apodization.sv:554``     weighted sum row held uninverted                ``apodization``  weighted sample mismatch, then
+                                                                                                     assertion
+                                                                                                     ``no_error_without_weight``
+m54  ``ubf_apodization.sv:315``     low element product taken uninverted            ``apodization``  23,535 mismatches or missed cases
+m55  ``ubf_delay_engine.sv:257``    move term rows shifted right by their digit     ``delay_small``  K away from the exact delay from
+                                                                                                     step 10 of the largest depth
+m56  ``ubf_delay_engine.sv:73``     three-operand sum joins its halves with ``&``   ``delay_small``  delay 297.8125 against 297.5202 at
+                                                                                                     step 0
+m57  ``ubf_apodization.sv:363``     low difference sum cast one bit short of        ``apodization``  59,334 mismatches or missed cases
+                                    ``LowW``, which drops its carry
+m58  ``ubf_apodization.sv:283``     held low product stored uninverted              ``apodization``  35,339 mismatches or missed cases
+===  =============================  ==============================================  ===============  ===================================
+
+Rows m48 and m50 to m52 and m58 are control rows, and m53 to m57 are data rows.
+Each row was run with ``SIM_JOBS=2 MUTANT_JOBS=2 python3 scripts/run_mutants.py``
+and the row names, niced, in ten minutes for m48 to m57 and three for m58.
+Each of the ten rows failed its test on its first run, so none needed a new
+test or a proof. m50 is killed by the capture testbench's cycle watchdog, because
+without an overflow the reader never ends its capture.
 
 Deliberate test bugs
 --------------------
