@@ -1370,11 +1370,19 @@ m58  ``ubf_apodization.sv:283``     held low product stored uninverted          
 ===  =============================  ==============================================  ===============  ===================================
 
 Rows m48 and m50 to m52 and m58 are control rows, and m53 to m57 are data rows.
-Each row was run with ``SIM_JOBS=2 MUTANT_JOBS=2 python3 scripts/run_mutants.py``
-and the row names, niced, in ten minutes for m48 to m57 and three for m58.
+The rows were run with ``SIM_JOBS=2 MUTANT_JOBS=2 python3 scripts/run_mutants.py``
+and their ids, niced, in ten minutes for m48 to m57 and three for m58.
 Each of the ten rows failed its test on its first run, so none needed a new
 test or a proof. m50 is killed by the capture testbench's cycle watchdog, because
 without an overflow the reader never ends its capture.
+
+On the tree of these rows every older row is found by its unique text, so none
+of them left the table for the changes since 0b128df except m26. The 43 older
+rows were run again with ``MUTANT_JOBS=2 python3 scripts/run_mutants.py`` and
+their ids, niced, in 33 minutes, with an elaboration-time ``$error`` failing
+the build.
+The run killed 40 rows and proved m03, m09 and m12 equivalent, with none
+waived. The 53 rows have not been run together in one ``make mutants``.
 
 Deliberate test bugs
 --------------------
