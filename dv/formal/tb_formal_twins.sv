@@ -510,6 +510,7 @@ module tb_formal_twins;
   int unsigned writer_edge_bursts = 0;
   int unsigned writer_error_headers = 0;
   int unsigned writer_empty_headers = 0;
+  int unsigned writer_stopped_grants = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -542,6 +543,7 @@ module tb_formal_twins;
           !u_capture_writer.u_dut.room_free_q) begin
         writer_full_grants++;
       end
+      if (u_capture_writer.capture_grant && !u_capture_writer.request_q) writer_stopped_grants++;
       if (u_capture_writer.command_taken && !u_capture_writer.command_header &&
           u_capture_writer.command_beats == u_capture_writer.command_room &&
           32'(u_capture_writer.command_room) < UBF_PROOF.capture_burst_beats) begin
@@ -580,8 +582,8 @@ module tb_formal_twins;
     $display(
         "capture beats written: %0d, capture headers: %0d, requests held for room: %0d, bursts cut at 4 KB: %0d",
         writer_data_beats, writer_headers, writer_full_grants, writer_edge_bursts);
-    $display("capture headers with WRITE_ERROR: %0d, without a block: %0d", writer_error_headers,
-             writer_empty_headers);
+    $display("capture headers with WRITE_ERROR: %0d, without a block: %0d, grants after a stop: %0d",
+             writer_error_headers, writer_empty_headers, writer_stopped_grants);
     if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10 ||
         compound_reads < 100 || compound_held_reads < 20 || u_compound.record_continued < 10 ||
         u_compound.gap_refused < 2 ||
@@ -589,7 +591,8 @@ module tb_formal_twins;
         idle_passes < 200 || loads_written < 300 || capture_reads < 300 ||
         capture_late_grants < 3 || capture_ends < 15 || capture_overflows < 3 ||
         writer_data_beats < 2000 || writer_headers < 100 || writer_full_grants < 50 ||
-        writer_edge_bursts < 10 || writer_error_headers < 20 || writer_empty_headers < 5) begin
+        writer_edge_bursts < 10 || writer_error_headers < 20 || writer_empty_headers < 5 ||
+        writer_stopped_grants < 3) begin
       $display("TEST FAILED: too few checked events");
       $fatal(1);
     end

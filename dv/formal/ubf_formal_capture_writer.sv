@@ -147,13 +147,17 @@ module ubf_formal_capture_writer
   // One capture at a time, from its start to the cycle after its end pulse.
   // No beamformed line is written here, so no earlier line is ever in flight.
   // The request is a register that rises freely once the capture is open and
-  // is held until a grant meets it, so a grant in any later cycle is taken. It is low in the cycle
-  // after a grant and falls otherwise only to stop. Beats come at any time
-  // after the cycle of their block's grant, never more than granted, and the
-  // end follows the stop and the last beat.
+  // is held until its grant arrives, a cycle after the writer's decision. It
+  // is low in the cycle after a grant and falls otherwise only to stop, as
+  // the reader's request does at the overflow limit. The writer may have
+  // decided on the request in the cycle it falls, so every grant is counted
+  // and the end waits for it. Beats come at any time after the cycle of their
+  // block's grant, never more than granted, and the end follows the stop and
+  // the last beat.
   logic open_q;
   logic [CONTEXT_INDEX_W-1:0] ctx_q;
   logic request_q;
+  logic request_open_q;
   logic stopped_q;
   logic stop_overflow_q;
   logic end_q;
@@ -170,11 +174,11 @@ module ubf_formal_capture_writer
   logic [BeatsW-1:0] owed;
 
   assign start = start_i && !open_q && !end_q && !held_q[start_ctx_i];
-  assign grant = capture_grant && request_q;
+  assign grant = capture_grant;
   assign stop = stop_i && open_q && !stopped_q;
   assign owed = BeatsW'(blocks_q[ctx_q]) * BeatsW'(BlockBeats) - beats_q[ctx_q];
   assign beat = beat_i && open_q && owed != '0;
-  assign end_go = end_i && open_q && stopped_q && !request_q && owed == BeatsW'(beat);
+  assign end_go = end_i && open_q && stopped_q && !request_q && !grant && owed == BeatsW'(beat);
 
   assign capture_request.valid = request_q;
   assign capture_request.ctx = ctx_q;
@@ -194,6 +198,7 @@ module ubf_formal_capture_writer
       open_q <= 1'b0;
       ctx_q <= '0;
       request_q <= 1'b0;
+      request_open_q <= 1'b0;
       stopped_q <= 1'b0;
       stop_overflow_q <= 1'b0;
       end_q <= 1'b0;
@@ -213,6 +218,7 @@ module ubf_formal_capture_writer
       end
       request_q <= open_q && !stop && !stopped_q &&
           (request_q ? !grant : raise_i && 32'(blocks_q[ctx_q]) < MaxBlocks);
+      request_open_q <= request_q && !grant;
       if (beat) in_count_q <= in_count_q + 1'b1;
     end
   end
@@ -601,9 +607,13 @@ module ubf_formal_capture_writer
       (!u_dut.capture_write_q ||
        u_dut.beat_data[AXI_DATA_W-1-:TagW+1] == {1'b1, writes_q}) &&
       writes_q - reads_q == TagW'(fill_q) &&
-      (!u_dut.grant_q || (open_q && u_dut.grant_ctx_q == ctx_q && blocks_q[ctx_q] != '0)) &&
+      (!u_dut.grant_q || (open_q && request_open_q && u_dut.grant_ctx_q == ctx_q &&
+                          32'(u_dut.claimed_q) + BlockBeats <= FifoBeats &&
+                          (u_dut.grant_opens_q || (u_dut.active_q[ctx_q] &&
+                                                   blocks_q[ctx_q] != '0)))) &&
       (!u_dut.grant_opens_q || (u_dut.grant_q && !u_dut.active_q[ctx_q] &&
-                                blocks_q[ctx_q] == BlocksW'(1))) &&
+                                blocks_q[ctx_q] == '0)) &&
+      (!request_open_q || open_q) && (!u_dut.grant_q || request_q || stopped_q) &&
       (!u_dut.capture_write_q || (u_dut.capture_ctx_q == ctx_q && u_dut.active_q[ctx_q] &&
                                   !u_dut.ended_q[ctx_q] && (open_q || end_q))) &&
       (!open_q || held_q[ctx_q]) && (!end_q || (held_q[ctx_q] && !open_q)) &&
@@ -719,10 +729,7 @@ module ubf_formal_capture_writer
             u_dut.pending_beats_q[ctx] == '0 && !u_dut.issued_q[ctx];
       end
       if (u_dut.active_q[ctx]) begin
-        lines_linked = lines_linked &&
-            u_dut.valid_beats_q[ctx] +
-            16'(u_dut.grant_q && u_dut.grant_ctx_q == CONTEXT_INDEX_W'(ctx)) ==
-            16'(blocks_q[ctx]);
+        lines_linked = lines_linked && u_dut.valid_beats_q[ctx] == 16'(blocks_q[ctx]);
         lines_linked = lines_linked && u_dut.ended_q[ctx] == ended_q[ctx] &&
             u_dut.overflow_q[ctx] == (ended_q[ctx] && end_overflow_q[ctx]) &&
             u_dut.write_error_q[ctx] == write_error_q[ctx] &&
@@ -830,7 +837,7 @@ module ubf_formal_capture_writer
     reader_linked = reader_linked && (header_count_q == '0 || stream_end == in_count_q);
     reader_linked = reader_linked && (!(open_q || end_q) || !ended_q[ctx_q]) &&
         (open_q || owed == '0) && (!stopped_q || !request_q) &&
-        32'(blocks_q[ctx_q]) + 32'(request_q) <= MaxBlocks &&
+        32'(blocks_q[ctx_q]) + 32'(request_q || u_dut.grant_q) <= MaxBlocks &&
         32'(beats_q[ctx_q]) <= 32'(blocks_q[ctx_q]) * BlockBeats;
   end
 
@@ -968,7 +975,7 @@ module ubf_formal_capture_writer
   assign fifo_read_of_held = !(fifo_read && fill_q == '0);
   assign fifo_write_in_order = !fifo_write ||
       u_dut.beat_data[AXI_DATA_W-1-:TagW+1] == {1'b1, writes_q};
-  assign grant_with_request = !capture_grant || request_q;
+  assign grant_with_request = !capture_grant || request_open_q;
 
   // Beats on W, in order and once
   logic beat_caused;
@@ -1046,7 +1053,7 @@ module ubf_formal_capture_writer
 
 `ifndef FORMAL
   capture_grant_with_request_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_grant |-> request_q);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_grant |-> request_open_q);
 
   capture_beat_caused_sva :
   assert property (@(posedge clk) disable iff (!rst_n) data_out |-> out_count_q != in_count_q);
