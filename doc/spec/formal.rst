@@ -622,17 +622,17 @@ two blocks already holds a full burst, a short last burst and its header.
 The reader side is built in the harness as the reader drives its ports. One
 capture is open at a time, on a context that the writer has released, and
 the next starts at the earliest in the cycle after the end pulse. The request
-is a register that rises freely while the capture is open, is held until a
-grant meets it and is low in the cycle after each grant. It falls otherwise
-only when the reader stops, which it may do at any time. The harness makes
-no assumption on how soon the grant comes, so a writer that grants in the
-cycle of the request and one that grants from a register a cycle or more
-later are both covered by the properties. The helpers below read the
-writer's present grant, claim and pending-end registers, so they will have to
-follow a change to the grant. Beats come at any time after the cycle of their
-block's grant, never more than three per granted block, and the end pulse
-comes after the stop and the cycle of the last beat, with the blocks granted
-and OVERFLOW (always set for a capture without a block). A capture has at
+is a register that rises freely while the capture is open, is held until its
+grant arrives and is low in the cycle after each grant. It falls otherwise
+only when the reader stops, which it may do at any time, as the reader drops
+its request at the overflow limit. The writer decides on the request of one
+cycle and sends the grant from ``grant_q`` in the next, so a request that
+falls in the cycle of a decision still gets its grant. The harness counts
+every grant it receives, as ``ubf_capture`` does, and holds the end pulse
+back until that grant has come. Beats come at any time after the cycle of
+their block's grant, never more than three per granted block, and the end
+pulse comes after the stop and the cycle of the last beat, with the blocks
+granted and OVERFLOW (always set for a capture without a block). A capture has at
 most 4,097 blocks, the largest K of the Interface specification. The line
 contexts hold free values of the fields that a capture header carries (p, N,
 frame, firing, angle, frame end and line slot) and a free base address, with
@@ -664,7 +664,8 @@ their commands, and every response may carry an error.
 ================================  ==========================================================
 Assertion                         Meaning
 ================================  ==========================================================
-``capture_grant_with_request``    A grant comes only while the request is up.
+``capture_grant_with_request``    A grant answers a request of the cycle before that had no
+                                  grant, so no request gets two.
 ``capture_beat_caused``           No data beat leaves on W unless a beat passed in is still
                                   owed.
 ``capture_beat_in_order``         Every data beat on W carries the number of the next beat
@@ -716,7 +717,10 @@ Helper             Meaning
 ``capture_link``   The claimed count is the FIFO fill plus the beat in the packer's register
                    plus the beats granted and not yet passed in, the grant, first-grant and
                    pending-end registers belong to the harness's capture, and the numbers of
-                   the FIFO's writes and reads run on from the beats passed in.
+                   the FIFO's writes and reads run on from the beats passed in. A grant on
+                   its way has room in the claim, answers an open request and either opens
+                   the line or finds it active, and the reader and the line table count it
+                   in the same cycle.
 ``reader_link``    Every held line but the open capture has ended with three beats per
                    block, and the held lines sit back to back in the beat numbering, in
                    start order.
@@ -938,7 +942,7 @@ concurrent SVA forms run in Verilator.
        the header counts what was passed
      - ``ubf_formal_capture_writer`` (``capture_writer.sby``, smtbmc bitwuzla)
      - proved, k-induction 2, limit 3,600 s
-     - 389 s, 368 s beside a busy job
+     - 321 s
      - ``capture_grant_with_request_sva``, ``capture_beat_caused_sva``,
        ``capture_beat_in_order_sva``, ``capture_beats_delivered_sva``,
        ``capture_data_command_in_line_sva``, ``capture_header_command_last_sva``,
@@ -948,7 +952,7 @@ concurrent SVA forms run in Verilator.
        the final status
      - ``ubf_formal_capture_writer`` (``capture_marker.sby``, smtbmc bitwuzla)
      - proved, k-induction 2, limit 3,600 s
-     - 273 s, 277 s beside a busy job
+     - 258 s
      - ``capture_header_after_responses_sva``, ``capture_header_status_sva``
        (``make formal-sim``)
 
@@ -956,14 +960,15 @@ The whole ``make formal`` run took 8 minutes 32 s of wall-clock time on the
 two cores. Run alone one after another, the proofs take 7 minutes 32 s, of which
 the output path takes 186 s.
 
-The two capture writer proofs were added later still and come from sby runs
-pinned to cores 0 and 1 (``taskset -c 0,1``) while layouts and other builds
-kept the rest of the machine busy (load average 20 to 24 on 8 cores). The
-first figure is each proof alone on the two cores, the second the same proof
-beside one busy job of the same priority on them (``yes``). Neither proof
-has been run within ``make formal`` yet. The CPU time of the runs alone was
-366 s and 272 s. An earlier run of ``capture_writer.sby`` beside a yices run
-of the same proof on the same two cores took 357 s.
+The two capture writer proofs were added later still, and their times are
+those of the writer with the registered grant. They come from sby runs pinned
+to cores 0 and 1 (``taskset -c 0,1``), one after the other, while layouts and
+a CI run kept the machine busy (load average 8 to 10 on 8 cores, with the CI
+run on the same two cores). The ``capture_marker.sby`` run had a
+``make formal-sim`` build beside it for its first 36 s. The CPU time of the
+runs was 318 s and 239 s. Neither proof has been run within ``make formal``
+yet. On the earlier writer, whose grant left in the cycle of the request,
+the same proofs took 389 s and 273 s alone on the two cores.
 
 The four proofs of the output path's pieces were added later, so their rows
 come from other runs. The times alone are sby runs at ``nice`` 19 without
@@ -983,25 +988,28 @@ without pinning (load average 9 to 17).
 every 5,000, and fails if fewer than its minimum number of tag windows, valid
 taps, shadow changes, watched delay-state reads, idle passes and loads were
 checked, and likewise for compounding reads and reads after a hold, capture
-reads and ends, and capture beats, headers and bursts. The capture writer's
-stimulus draws from a generator of its own, so the other harnesses see the
+reads and ends, and capture beats, headers, bursts and grants after a stop.
+The capture writer's stimulus draws from a generator of its own, so the other harnesses see the
 same stimulus as before it was added. A run of ``make formal-sim`` on the
-present RTL checked 1,614 tag windows with a step, 5,529 valid taps (27 of
-the watched sample), 133 shadow changes, 235 compounding reads (182 of them
-after a hold on their slot), 29 lines continued from the slot record and 2
-refused after a frame gap, 2,480 reads of the watched delay pair, 639 idle
-passes and 818 loads, 525 capture reads and 40 capture ends (24 with
-OVERFLOW). Through the writer it checked 7,884 capture beats on W and 619
-capture headers (118 with WRITE_ERROR and 71 without a block), with 1,154
-cycles of a request held for FIFO room and 166 capture bursts cut at a 4 KB
-boundary.
+present RTL checked 1,619 tag windows with a step, 5,546 valid taps (27 of
+the watched sample), 133 shadow changes, 224 compounding reads (175 of them
+after a hold on their slot), 26 lines continued from the slot record and 2
+refused after a frame gap, 2,480 reads of the watched delay pair, 638 idle
+passes and 823 loads, 475 capture reads and 36 capture ends (21 with
+OVERFLOW). Through the writer it checked 6,887 capture beats on W and 708
+capture headers (107 with WRITE_ERROR and 81 without a block), with 600
+cycles of a request held for FIFO room, 150 capture bursts cut at a 4 KB
+boundary and 194 grants that arrived after the request had fallen at a
+stop.
 
 As a check that the capture writer's twins can fail, two broken copies of
 the writer, kept outside the repository, were run in ``make formal-sim``'s
 testbench. With a capture beat dropped when it arrives in the cycle after a
 grant, ``capture_beat_in_order_sva`` and ``capture_header_command_last_sva``
 fire. With the WRITE_ERROR of data responses never recorded,
-``capture_header_status_sva`` fires.
+``capture_header_status_sva`` fires. This check was made on the writer whose
+grant left in the cycle of the request and has not been repeated with the
+registered grant.
 
 Not covered
 -----------
