@@ -164,6 +164,12 @@ on:
 =========  =====================================================================
 RTL        Runs
 =========  =====================================================================
+present    The RTL of main as it stands: raw channel capture with the
+           registered capture grant, the narrower sequencer boundary with the
+           window stream in the register block, and the trimmed delay engine,
+           apodization and interpolator. Two router threads and the hold
+           margin, up to five runs at a time beside test runs and a
+           whole-design synthesis, at a load average of 7 to 24 on eight cores
 capture    The RTL with the raw channel capture reader and the capture changes
            in the lane, the output writer, the compounding engine and the AXI
            master. Two router threads (``PNR_JOBS=2``) and the hold margin,
@@ -186,28 +192,36 @@ sequencer (the capture firing) and the lane fan-out group (the capture read
 broadcast and the return of the blocks), and those units were not run again
 on it.
 
+Each present run was made on a copy of main at a commit of this RTL, and
+the unit's own files are unchanged since that commit. The package
+``ubf_pkg`` gained types after the capture reader's run (the narrower
+contexts), and the reader uses none of them. The present RTL also changes
+three units that have not been laid out on it: the register block, which
+now holds the window stream (20,455 cells in ``make synth-unit``, against
+18,468), and the delay initialization and the beam geometry, whose context
+ports are narrower with the same cells and slack (Synthesis, section
+Units). Their rows are those of the earlier RTL.
+
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 ``ubf_axi_master``          capture  11,124  0       449.9     80.0     893.9     37.3     0    0         pass
 ``ubf_beam_geometry``       earlier  14,190  0       77.4      53.5     804.2     20.9     0    0         pass
-``ubf_capture``             capture  2,397   0       462.1     67.4     944.6     30.7     0    0         pass
+``ubf_capture``             present  2,402   0       468.9     63.6     949.6     27.9     0    0         pass
 ``ubf_channel_sum``         earlier  7,025   0       478.1     57.0     1,126.0   24.4     0    0         pass
 ``ubf_compound``            capture  12,821  8       138.9     69.8     860.8     26.6     0    0         pass
 ``ubf_delay_init``          earlier  20,935  0       61.4      61.7     888.3     25.7     0    0         pass
 ``ubf_ingress``             earlier  24,855  10      136.1     62.6     753.2     27.9     0    0         pass
 ``ubf_iq_demod``            earlier  30,156  6       66.8      61.0     876.8     27.2     0    0         pass
-``ubf_lane``                capture  10,947  6       152.9     63.0     784.5     27.2     0    0         pass
-``ubf_lane_fanout_group``   earlier  1,298   0       836.8     63.6     1,101.4   50.9     0    0         pass
+``ubf_lane``                present  9,759   6       92.8      56.9     774.6     24.6     0    0         pass
+``ubf_lane_fanout_group``   present  1,996   0       943.1     67.1     1,129.2   45.5     0    0         pass
 ``ubf_output_writer``       capture  13,604  12      --        --       --        --       --   --        no result (below)
 ``ubf_register_block``      earlier  18,468  0       436.8     66.1     900.4     24.7     0    0         pass
+``ubf_sequencer``           present  13,608  4       333.1     51.5     701.1     28.5     0    0         pass
 ``ubf_timebase``            earlier  164     0       1,004.6   73.1     1,184.6   38.2     0    0         pass
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 
-Slack is in picoseconds. Twelve of the fourteen units of ``PNR_UNITS`` meet
-every pass criterion at both corners. The sequencer fails, and the output
-writer ran out of memory in detailed routing on the capture RTL (both below). No unit has
-a timing exception of its own.
+Slack is in picoseconds. WRITER_SUMMARY No unit has a timing exception of its own.
 The worst setup paths at WC of the tightest units are internal: the beam
 geometry's 84-bit term add from ``result_cycle`` to ``term_q`` (+77.4 ps),
 the IQ demodulator's filter product from ``coef_q`` to ``u_filter/part_q``
@@ -216,11 +230,10 @@ the IQ demodulator's filter product from ``coef_q`` to ``u_filter/part_q``
 port ``accept_i`` to the lane settings of the shadow set (+436.8 ps), and its
 ``pclk`` side is timed at 1,667 ps like ``clk`` (section Constraints).
 
-The capture reader is a 32 x 32 um block at 51 % utilization after
-placement, with no RAM macro. Its worst setup path at WC runs from the port
-``capture_grant_i`` to ``end_q`` (+462.1 ps), and its worst hold path at BC
-is a register-to-register step of the tag pipeline, ``tag_q`` to ``tag``
-(+30.7 ps). The AXI master's worst setup path at WC stays inside its read
+The capture reader is a 32 x 32 um block with no RAM macro. On the present
+RTL its grant input comes from the writer's ``grant_q``, and its worst setup
+path at WC still runs from the port ``capture_grant_i`` to ``end_q``
+(+468.9 ps, +462.1 ps on the capture RTL). The AXI master's worst setup path at WC stays inside its read
 queue, from ``read_pointer_q`` to ``count_q`` (+449.9 ps). The compounding
 engine's worst runs from its read order queue
 (``u_reader/u_read_order.read_pointer_q``) to the address of one of the RAM
@@ -272,14 +285,17 @@ at +30.3 ps with 137 buffers, and then global routing ended with 86
 overflows in 4.36 million routing resources after its 30 extra iterations
 (GRT-0116). The third run, with the unit's own floorplan, passed global
 routing without overflow and ran out of memory in detailed routing (section
-Sequencer floorplan).
+Sequencer floorplan). The fourth run, on the present RTL with the narrower
+boundary and the same floorplan on the shared 193 um die, passes at both
+corners (section Sequencer boundary).
 
 The lane is the unit that repeats 64 times. It is an 80 x 80 um block with two
 ``fakeregfile_128x64`` (sample rings) and four ``fakeregfile_32x46`` (pair
-state and window table) at 43 % utilization after placement. On the capture
-RTL its worst setup path at WC runs from the port ``lane_index_i`` to
-``u_delay_engine/landing_z_q`` (+152.9 ps), and its worst hold path at BC is
-a step of its valid pipeline, ``valid_q[2]`` to ``valid_q[3]`` (+27.2 ps).
+state and window table). On the present RTL, with the trimmed delay engine,
+its worst setup path at WC runs from the read data of the pair state RAM to
+``u_delay_engine/pair_next_q`` (+92.8 ps), the path that is also the worst
+of both builds in ``make timing``. On the capture RTL it ran from the port
+``lane_index_i`` to ``u_delay_engine/landing_z_q`` (+152.9 ps).
 On the earlier RTL, without the hold margin, the worst hold path at BC ran
 to the write data of the pair state RAM at +4.4 ps. That RAM's library asks
 for 50 ps of hold.
@@ -289,16 +305,17 @@ Unit                        RTL      Synth+fp  Place  CTS  Grt  Drt  Finish  Tot
 ==========================  =======  ========  =====  ===  ===  ===  ======  =====  =======
 ``ubf_axi_master``          capture  1         2      1    8    21   1       35     4.0
 ``ubf_beam_geometry``       earlier  2         7      2    18   67   3       99     4.9
-``ubf_capture``             capture  1         4      1    3    11   1       21     1.8
+``ubf_capture``             present  1         1      1    1    7    1       11     2.0
 ``ubf_channel_sum``         earlier  3         9      3    12   42   2       70     3.3
 ``ubf_compound``            capture  1         4      2    9    37   2       55     5.8
 ``ubf_delay_init``          earlier  2         7      2    14   46   3       74     7.4
 ``ubf_ingress``             earlier  10        17     3    17   91   6       143    10.5
 ``ubf_iq_demod``            earlier  6         13     3    31   58   4       115    9.8
-``ubf_lane``                capture  4         8      2    5    26   2       47     4.4
-``ubf_lane_fanout_group``   earlier  1         1      0    2    16   1       21     3.0
+``ubf_lane``                present  3         3      1    5    19   1       32     4.2
+``ubf_lane_fanout_group``   present  1         1      1    2    20   2       26     3.2
 ``ubf_output_writer``       capture  4         5      1    5    --   --      --     0.8
 ``ubf_register_block``      earlier  3         8      2    15   117  3       148    7.1
+``ubf_sequencer``           present  1         13     1    6    45   4       71     13.0
 ``ubf_timebase``            earlier  1         1      0    1    1    1       5      0.9
 ==========================  =======  ========  =====  ===  ===  ===  ======  =====  =======
 
@@ -445,8 +462,8 @@ tile held about 20 MB. The 193 um die of the shared floorplan has about 600
 tiles to a set. The sequencer was therefore not laid out, and a next
 floorplan had to keep the die near the shared size while it keeps the
 block's pins from crossing the macros. The narrower boundary below does
-that with the same floorplan on the shared 193 um die. It has not been laid
-out yet.
+that with the same floorplan on the shared 193 um die, and the unit then
+passes (section Sequencer boundary).
 
 Sequencer boundary
 ~~~~~~~~~~~~~~~~~~
@@ -481,6 +498,34 @@ in the line contexts, which are always zero. The counts include ``clk`` and
 the lane context that had no load, but the group's die (section Lane fan-out
 group) is still the one sized for 4,000 pins.
 
+The fourth run, ``make pnr-unit UNIT=ubf_sequencer`` on the present RTL,
+kept the unit's floorplan on the 193 um die and passes at both corners. It
+ran beside two to four other layouts and test runs, and its detailed
+routing used two threads:
+
+===========================================  ==================================================
+Stage                                        Result
+===========================================  ==================================================
+Synthesis                                    13,608 standard cells and 4 macros, 2,455 pins
+                                             on 4,375 slots
+Clock-tree synthesis                         Setup skew 137.1 ps, hold closed at +30.0 ps with
+                                             208 buffers, worst setup slack +308.6 ps
+Global routing                               No overflow, 300,500 um of wire in 20,230 nets
+                                             (707,263 um in the third run), +296.4 ps setup
+Detailed routing                             0 violations at the end (3,914 after the first
+                                             pass, 4 after the fourth), 45 minutes, 13.0 GB
+                                             at its peak
+Corners after routing                        WC +333.1 ps setup and +51.5 ps hold, BC +701.1
+                                             and +28.5 ps, 0 DRC, 0 unrouted nets
+===========================================  ==================================================
+
+The worst setup path at WC runs from the APB input ``desc_req_i`` to an
+address pin of a descriptor RAM macro, and the worst hold path at WC is the
+reset's removal check at ``init_ctx_o``. The router's peak of 13.0 GB on
+the 193 um die, against 18.8 GB when the third run was stopped on the
+260 um die, follows the tile count of section Sequencer floorplan, so the
+unit needs about 13 GB of the machine's 24 GB on its own.
+
 Lane fan-out group
 ------------------
 
@@ -514,11 +559,14 @@ be raised, otherwise I/O placement stops with PPL-0024 once the slots run
 out. The flow puts a buffer on every port in the core, so more ports may
 also need a larger ``UBF_CORE_SIDE``.
 
-The group passes at both corners (section Results) after a 21-minute run of
-``make pnr-unit UNIT=ubf_lane_fanout_group``. Its worst setup path at WC runs
-from ``frame_valid_i`` to the enable of the held frame samples (+836.8 ps),
-and its worst hold path at WC from ``delay_load_i`` to ``load_pair_term_q``
-(+63.6 ps).
+The group passes at both corners (section Results) on the present RTL,
+with the capture read broadcast and the return of the blocks, after a
+26-minute run of ``make pnr-unit UNIT=ubf_lane_fanout_group``. It has 1,996
+cells and 2,565 port bits. Its worst setup path at WC runs from
+``frame_valid_i`` to the held frame samples (+943.1 ps). On the RTL before
+the capture, with 1,298 cells, the same path had +836.8 ps. A run on the
+capture RTL, before the narrower lane context, also passed (+800.7 ps and
++68.1 ps at WC).
 
 Units not laid out
 ------------------

@@ -838,6 +838,12 @@ engine and passed, ``delay_state.sby`` in 26 s and ``delay_idle.sby`` in
 load select failed ``load_replaces_pair``, and a copy without the sign
 constant of the move term failed ``idle_pass_without_move``.
 
+The proofs no longer check the pair term that an idle pass with a move
+pending writes back (P plus its move term), and ``idle_pass_keeps_pair``,
+which read the engine's ``delta_q`` that the trimmed engine no longer has,
+was dropped. That add is checked only by the delay testbenches, through the
+tap positions.
+
 Results
 -------
 

@@ -150,34 +150,36 @@ model (Layout).
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Capture rate, all 128 channels of the large build, 2 us write latency | every channel at the full rate (7.2 GB/s), no lost sample | 7,227.7 MB/s over the capture's data bursts, every sample equal to the model's | `make top TEST=capture_rate CONFIG=large CASE=capture_rate PLUSARGS="+test=capture +wr_latency=1200"` |
 | Capture with a 2,048-cycle stall every 480 periods | no lost sample | no lost sample, lag of at most 220 samples behind the newest frame | `make top TEST=capture_stalls CONFIG=large CASE=capture_stalls PLUSARGS=+test=capture` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 893,811, with 424 RAM macros, with raw channel capture | `make synth SYNTH_BUILD=large` |
-| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +109.4 ps, TNS 0, on the ingress's test-pattern divider; small build +70.6 ps, TNS 0, in the lane's delay search | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 812,442, with 424 RAM macros, with raw channel capture (893,811 before the trimmed lane and the narrower sequencer boundary) | `make synth SYNTH_BUILD=large` |
+| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +125.7 ps, small build +122.0 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (3,243 of 3,268), 99.8 % of branches (1,521 of 1,524), 57 of 57 cover points | `make coverage` |
-| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 44 rows (14 of them from the lines of raw channel capture): 41 killed, 3 proved equivalent with eqy, none waived; m44 to m47 were run by hand against `make unit UNIT=capture`, the other 40 in one `make mutants` run | `make mutants` |
-| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 12 of the 14 units pass, each on the RTL the table below gives; `ubf_sequencer` and, on the capture RTL, `ubf_output_writer` run out of memory in detailed routing (Known issues) | `make pnr` |
+| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | LAYOUT_FIGURE | `make pnr` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 Layouts of `make pnr` (`make pnr-unit UNIT=<module>` for each unit, slack in
 ps, every unit with 0 DRC violations and 0 unrouted nets). The RTL column
-says whether a unit was laid out on the RTL with raw channel capture
-(capture) or on that of release 1.0 or before it (earlier), as the Layout
-document, section Results, gives in full:
+says whether a unit was laid out on the RTL of main as it stands (present),
+on the RTL with raw channel capture before the registered capture grant,
+the narrower sequencer boundary and the lane trims (capture), or on that of
+release 1.0 or before it (earlier), as the Layout document, section
+Results, gives in full:
 
 | Unit | RTL | Cells | Macros | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|
 | `ubf_axi_master` | capture | 11,124 | 0 | +449.9 / +893.9 | +80.0 / +37.3 | pass |
 | `ubf_beam_geometry` | earlier | 14,190 | 0 | +77.4 / +804.2 | +53.5 / +20.9 | pass |
-| `ubf_capture` | capture | 2,397 | 0 | +462.1 / +944.6 | +67.4 / +30.7 | pass |
+| `ubf_capture` | present | 2,402 | 0 | +468.9 / +949.6 | +63.6 / +27.9 | pass |
 | `ubf_channel_sum` | earlier | 7,025 | 0 | +478.1 / +1,126.0 | +57.0 / +24.4 | pass |
 | `ubf_compound` | capture | 12,821 | 8 | +138.9 / +860.8 | +69.8 / +26.6 | pass |
 | `ubf_delay_init` | earlier | 20,935 | 0 | +61.4 / +888.3 | +61.7 / +25.7 | pass |
 | `ubf_ingress` | earlier | 24,855 | 10 | +136.1 / +753.2 | +62.6 / +27.9 | pass |
 | `ubf_iq_demod` | earlier | 30,156 | 6 | +66.8 / +876.8 | +61.0 / +27.2 | pass |
-| `ubf_lane` | capture | 10,947 | 6 | +152.9 / +784.5 | +63.0 / +27.2 | pass |
-| `ubf_lane_fanout_group` | earlier | 1,298 | 0 | +836.8 / +1,101.4 | +63.6 / +50.9 | pass |
+| `ubf_lane` | present | 9,759 | 6 | +92.8 / +774.6 | +56.9 / +24.6 | pass |
+| `ubf_lane_fanout_group` | present | 1,996 | 0 | +943.1 / +1,129.2 | +67.1 / +45.5 | pass |
 | `ubf_output_writer` | capture | 13,604 | 12 | no routed figures | no routed figures | first run stopped in clock-tree synthesis (DPL-0036), second run at 30 % utilization out of memory in detailed routing |
 | `ubf_register_block` | earlier | 18,468 | 0 | +436.8 / +900.4 | +66.1 / +24.7 | pass |
-| `ubf_sequencer` | earlier | 24,253 | 4 | no routed figures | no routed figures | fails detailed routing (out of memory at 18.8 GB), global routing without overflow |
+| `ubf_sequencer` | present | 13,608 | 4 | +333.1 / +701.1 | +51.5 / +28.5 | pass |
 | `ubf_timebase` | earlier | 164 | 0 | +1,004.6 / +1,184.6 | +73.1 / +38.2 | pass |
 
 The proofs of `make formal` run on the proof build (4 channels, 2 beams,
@@ -197,10 +199,11 @@ path is also proved end to end for 24 cycles (bitwuzla, with a limit of
 finds a whole block of samples written into its lane's ring and not
 overwritten, and the reader begins and stops blocks by the overflow rule
 (`capture_ring`, k-induction), and the packer and AXI write proofs take
-capture beats and long bursts. The output path's no-loss proofs do not yet
-cover capture beats through the writer (Known issues). In the two-core run
-of `bash .ci/run` above, all 14 proofs of that time passed, and in the
-eight-core run with raw channel capture all 15.
+capture beats and long bursts. Capture beats pass the output writer once
+and in order inside their line, and its header counts them and carries the
+final OVERFLOW and WRITE_ERROR, issued only after every data response of the
+line (`capture_writer` and `capture_marker`, k-induction, for lines of
+capture only). PROOF_RUNS
 The document Formal proofs lists every proof with its mode, depth and run
 time.
 
@@ -208,7 +211,7 @@ time.
 
 Main is not a release. It has every feature of the sections above and no
 known data corruption or hang, but a release also needs every unit of
-`make pnr` to pass, and `ubf_sequencer` does not (Known issues). The faults
+`make pnr` to pass on the RTL that ships. RELEASE_LAYOUTS The faults
 found in the design before raw channel capture, the AXI master holding
 WVALID until AWREADY, STATE.IDLE set while a short line was still in the
 datapath, and a compounded line whose last beat kept an older angle's sum in
@@ -219,53 +222,27 @@ target and partial check is listed under Known issues.
 
 ## Known issues
 
-- Area shares of single units, with the best figure of the last round of
-  trims by `make synth-unit`: the apodization takes 1,858 cells against its
-  1,800 and the interpolator 1,821 against 1,800. The delay engine now takes
-  5,333 against its 6,000. The whole large build is within the 900,000-cell
-  target (Measured results).
-- Layout: `ubf_sequencer` fails `make pnr` after three runs. The first stopped
-  in the hold repair after clock-tree synthesis with ODB-1200 at the SN pin of
-  a HAxp5 half adder, after the clock tree had given its four descriptor RAM
-  macros about 350 ps (BC) to 500 ps (WC) more insertion delay than the
-  flip-flops. The second, without half-adder cells, failed global routing
-  with 86 overflows (GRT-0116), where the nets of the block pins behind the
-  row of macros crossed it and where two macros faced each other across
-  4 um. The third, with the unit's own floorplan (`syn/pnr/ubf_sequencer.mk`:
-  the macros in two columns at the side edges with their pins facing the
-  core, no block pins behind them, a 260 um die for the 5,760 pins), passed
-  clock-tree synthesis with +190.2 ps of setup slack and hold closed at
-  +30.0 ps, and global routing without overflow (+152.3 ps setup, +30.5 ps
-  hold). Its detailed routing was stopped by the out-of-memory killer at
-  18.8 GB in the first pass, because the router's memory grows with the die
-  area. It has no routed figures (Layout, section Sequencer floorplan).
-- Layout: `ubf_output_writer` fails `make pnr` on the capture RTL after two
-  runs (it passed on the RTL of release 1.0). Its first run stopped in clock-tree synthesis with DPL-0036, because the
-  macro placer had packed seven of the FIFO's twelve RAM macros along the
-  bottom edge with only their halos between them, and one clock buffer at
-  their clock pins found no free site. The second run, at 30 % utilization
-  (`syn/pnr/ubf_output_writer.mk`), passed clock-tree synthesis and both
-  hold repairs, and its detailed routing was stopped by the out-of-memory
-  killer in the second pass, at 2,420 violations, while other jobs filled the
-  machine's 24 GB. It has no routed figures (Layout, section Results).
+WRITER_ISSUE
 - `ubf_lane_fanout` (21,393 cells, the registers that carry the frame and the
   lane settings to the 64 lanes) is not laid out. As a block of its own its
   21,146 ports need a die perimeter of 2,030 um against the 386 um of its
   core at 40 % utilization (PPL-0024). In the chip its registers sit along the
   lanes they feed. One of its eight identical groups, `ubf_lane_fanout_group`,
-  is laid out in a 100 um die around a 30 um core and passes, on the RTL
-  before raw channel capture, which has since added the capture read
-  broadcast and the registered return of the blocks to it (1,996 cells in
-  `make synth-unit`). It was not laid out again.
+  is laid out in a 100 um die around a 30 um core and passes on the present
+  RTL, with the capture read broadcast and the registered return of the
+  blocks (1,996 cells).
 - The channel sum, the beam geometry and the register block were laid out
   before the 30 ps hold margin of the layout configuration was set, and the
   channel sum also before the router skipped its second pin access (Layout,
   section Results). They pass, and none of the fixes of this release touches
   them, so they were not run again.
-- The units marked earlier in the layout table were not laid out again on
-  the capture RTL. Of their files it changes the shared package `ubf_pkg`,
-  the sequencer's RTL (131 cells for the capture firing) and the lane
-  fan-out group's RTL.
+- The units marked earlier or capture in the layout table were not laid out
+  again on the present RTL. Three of them changed: the register block now
+  holds the window stream that the sequencer had (20,455 cells in `make
+  synth-unit`, against 18,468), and the delay initialization and the beam
+  geometry take narrower context ports with the same cells and slack
+  (Synthesis, section Units). The others' files are unchanged, but for
+  the shared package.
 - The gate-level test of `make gls` runs the proof build only (a shipped
   build takes too long in Icarus). Its `afe` test runs AFE samples with DC
   offsets through the DC removal, with a dead element, AXI backpressure and a
@@ -294,15 +271,21 @@ target and partial check is listed under Known issues.
 - The Interface specification gives the block address modulo 2^32 but not
   what the beats of a block that runs past 2^32 do. The testbench rejects
   such writes, and no test places a block there.
-- Raw channel capture: the output path's no-loss proofs do not cover capture
-  beats through the output writer (the capture ring proof, the packer and the
-  AXI master's write side do), and the capture path costs 11,063 cells in the
-  large build (`make synth`, against a run of its base in the same sitting),
-  over its budget of about 10,000, with no trim elsewhere yet. The large
-  build is within its 900,000 cells. The end of a capture firing without
-  backpressure sits exactly on the bound of the Interface specification.
-  `bash .ci/run` has not been timed on two cores since the capture tests and
-  proofs were added.
+- Raw channel capture: the capture writer proofs cover lines of capture
+  only, with a zero stride. The order against a beamformed line ahead, the
+  `last` flags on W and the position of a header among later lines' beats are
+  left to the unit and top-level tests (Formal proofs). The end of a capture
+  firing without backpressure sits exactly on the bound of the Interface
+  specification. With the registered grant, a block can begin at a lag of
+  R - 8 samples, and in the large build its last read then comes with no
+  frame to spare before the ring overwrites its first sample (Capture reader
+  specification, section Frames and the lag). That margin is shown by reasoning in the
+  specification and is not proved at the large build's sizes.
+- The delay engine's state proof (`delay_state`) no longer checks the add of
+  the pair term and its move term in an idle pass with a move pending,
+  and its check that an idle pass keeps the pair term was dropped with the
+  register it read. The delay testbenches cover that add through the tap
+  positions (Formal proofs).
 - Each unit is laid out alone with port delays of 20 % of the period, so a
   path that leaves one unit through logic and enters another is timed in
   whole only before placement (`make timing`). The three paths between the
