@@ -1711,26 +1711,29 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 ``make coverage`` was run after a full ``make test`` in a clean clone of main
-with raw channel capture, within ``bash .ci/run`` on eight cores, over the
-data of every unit test and every row of ``dv/top/tests.txt``:
+with the registered capture grant, the narrower sequencer boundary and the
+trimmed lane, within ``bash .ci/run`` on six cores (``taskset -c 2-7``),
+over the data of every unit test and every row of ``dv/top/tests.txt``
+(127 tests). That run's coverage step failed, because two exclusions named
+constant functions that the trimmed delay engine no longer has. With those
+two lines replaced by one for the engine's new constant function,
+``make coverage`` was run again on the same data and passed:
 
 ==========================  ==============  ===============================
 Figure                      Target          Measured
 ==========================  ==============  ===============================
-Lines of ``rtl/``           90 %            99.2 % (3,243 of 3,268)
-Branches of ``rtl/``        90 %            99.8 % (1,521 of 1,524)
+Lines of ``rtl/``           90 %            99.2 % (3,300 of 3,325)
+Branches of ``rtl/``        90 %            99.8 % (1,529 of 1,532)
 Cover points hit            all             57 of 57
 ==========================  ==============  ===============================
-
-The list of unhit lines and branches below is that of the earlier run on the
-release RTL, and the capture's lines were not gone through one by one.
 
 The lines and branches that stay unhit are listed by the report in
 ``build/coverage/uncovered.txt``. They are the peak entry of the sine table
 (address 256), the bodies of package functions that run only at elaboration,
-one arm of the single-port RAM wrapper, an OUTPUT_MODE write without byte 0
-in ``ubf_regs`` and the rounding of a window weight to the largest lane weight
-in ``ubf_sequencer``.
+one arm of the single-port RAM wrapper and an OUTPUT_MODE write without byte
+0 in ``ubf_regs``. The rounding of a window weight to the largest lane
+weight, listed in the earlier runs in ``ubf_sequencer``, has moved to
+``ubf_window_stream``, where the report lists no unhit line or branch.
 
 Model self-check
 ----------------
