@@ -215,13 +215,17 @@ Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup
 ``ubf_iq_demod``            earlier  30,156  6       66.8      61.0     876.8     27.2     0    0         pass
 ``ubf_lane``                present  9,759   6       92.8      56.9     774.6     24.6     0    0         pass
 ``ubf_lane_fanout_group``   present  1,996   0       943.1     67.1     1,129.2   45.5     0    0         pass
-``ubf_output_writer``       capture  13,604  12      --        --       --        --       --   --        no result (below)
+``ubf_output_writer``       present  13,635  12      232.0     73.6      904.8     22.5     0    0         pass
 ``ubf_register_block``      earlier  18,468  0       436.8     66.1     900.4     24.7     0    0         pass
 ``ubf_sequencer``           present  13,608  4       333.1     51.5     701.1     28.5     0    0         pass
 ``ubf_timebase``            earlier  164     0       1,004.6   73.1     1,184.6   38.2     0    0         pass
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 
-Slack is in picoseconds. WRITER_SUMMARY No unit has a timing exception of its own.
+Slack is in picoseconds. Every unit of ``PNR_UNITS`` meets every pass
+criterion at both corners, eleven of the fourteen on the present RTL or on
+an earlier RTL of their unchanged files. The register block, the delay
+initialization and the beam geometry pass on the earlier RTL and were
+changed since (above). No unit has a timing exception of its own.
 The worst setup paths at WC of the tightest units are internal: the beam
 geometry's 84-bit term add from ``result_cycle`` to ``term_q`` (+77.4 ps),
 the IQ demodulator's filter product from ``coef_q`` to ``u_filter/part_q``
@@ -256,11 +260,17 @@ right, and clock-tree synthesis and its hold repair passed with no violation
 left. Its detailed routing was stopped by the out-of-memory killer in its
 second pass (4,345 violations after the first, 2,420 at 60 % of the second),
 while other jobs held most of the machine's 24 GB, so it has no routed
-figures. This was the unit's second run on the capture RTL, and it is listed
-as failing. Its row of the time table gives the finished
-stages, and its synthesis is that of the first run, which the second run
-reused. The first run took 7 minutes to the end of the floorplan, 11 for
+figures. The first run took 7 minutes to the end of the floorplan, 11 for
 placement and 0.4 in clock-tree synthesis up to its stop.
+
+On the present RTL, with the registered capture grant, a first run with
+the same settings was stopped by the out-of-memory killer in the first
+optimization pass of detailed routing at 8.0 GB, while the sequencer's
+router held 12.6 GB beside it. The next run, with the sequencer's layout
+finished and two test runs and no other layout beside it, passes at both
+corners. Detailed routing took 44 minutes at 8.1 GB. The worst setup path
+at WC runs inside the unit, from the line queue's ``read_pointer_q`` to
+``sums_cover_q`` (+232.0 ps).
 
 On the earlier RTL the output writer failed hold at BC by 15.7 ps in its
 first run, from ``u_fifo.read_address_q`` to ``ren_in`` of one of the FIFO's
@@ -313,7 +323,7 @@ Unit                        RTL      Synth+fp  Place  CTS  Grt  Drt  Finish  Tot
 ``ubf_iq_demod``            earlier  6         13     3    31   58   4       115    9.8
 ``ubf_lane``                present  3         3      1    5    19   1       32     4.2
 ``ubf_lane_fanout_group``   present  1         1      1    2    20   2       26     3.2
-``ubf_output_writer``       capture  4         5      1    5    --   --      --     0.8
+``ubf_output_writer``       present  2         7      1    5    44   2       61     8.1
 ``ubf_register_block``      earlier  3         8      2    15   117  3       148    7.1
 ``ubf_sequencer``           present  1         13     1    6    45   4       71     13.0
 ``ubf_timebase``            earlier  1         1      0    1    1    1       5      0.9

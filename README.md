@@ -87,12 +87,13 @@ with an empty HOME:
 
 | Cores | Wall time | Tree and conditions |
 |---|---|---|
+| six (`taskset -c 2-7`) | 29.8 min | main as it stands (128 tests, 17 proofs, 53 mutant rows); a two-core test run and a unit layout shared the machine |
+| two (`taskset -c 0,1`) | 75.1 min | the same tree but for the coverage exclusions, beside a six-core run of `bash .ci/run` and two to three unit layouts on the other cores, at a load average of about 20; every target passed but coverage, which failed on two exclusions that named removed functions of the delay engine (fixed since, and `make coverage` on a six-core run's data of that tree then passed) |
 | eight | 32.5 min | with raw channel capture (123 tests, 15 proofs, 44 mutant rows); two layouts, a proof run and, for its first 20 minutes, a second test run shared the machine |
 | two (`taskset -c 0,1`) | 59.1 min | release 1.0, before raw channel capture (106 tests, 14 proofs, 30 mutant rows); two to three layouts and a whole-design synthesis ran on the other six cores |
 | eight | 21.9 min | release 1.0, beside `make gls` (two threads) and a whole-design synthesis (one thread) |
 
-Every run passed every target. The tree with raw channel capture has not
-been timed on two cores (Known issues).
+Every other run passed every target.
 
 Outside CI, `make synth SYNTH_BUILD=large` synthesizes a build with the stock
 OpenROAD flow in `$FLOW_HOME` and prints its standard-cell count without the
@@ -152,9 +153,9 @@ model (Layout).
 | Capture with a 2,048-cycle stall every 480 periods | no lost sample | no lost sample, lag of at most 220 samples behind the newest frame | `make top TEST=capture_stalls CONFIG=large CASE=capture_stalls PLUSARGS=+test=capture` |
 | Standard cells of the large build, without RAM macros | at most 900,000 | 812,442, with 424 RAM macros, with raw channel capture (893,811 before the trimmed lane and the narrower sequencer boundary) | `make synth SYNTH_BUILD=large` |
 | Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +125.7 ps, small build +122.0 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
-| Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (3,243 of 3,268), 99.8 % of branches (1,521 of 1,524), 57 of 57 cover points | `make coverage` |
-| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
-| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | LAYOUT_FIGURE | `make pnr` |
+| Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (3,300 of 3,325), 99.8 % of branches (1,529 of 1,532), 57 of 57 cover points | `make coverage` |
+| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 53 rows (10 of them, m48 to m58 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary and the lane trims changed): 50 killed, 3 proved equivalent with eqy, none waived, in one `make mutants` run | `make mutants` |
+| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of the 14 units pass, 11 of them on the present RTL or on an earlier RTL of their unchanged files; the register block, the delay initialization and the beam geometry have changed since their layouts (Known issues) | `make pnr` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 Layouts of `make pnr` (`make pnr-unit UNIT=<module>` for each unit, slack in
@@ -177,7 +178,7 @@ Results, gives in full:
 | `ubf_iq_demod` | earlier | 30,156 | 6 | +66.8 / +876.8 | +61.0 / +27.2 | pass |
 | `ubf_lane` | present | 9,759 | 6 | +92.8 / +774.6 | +56.9 / +24.6 | pass |
 | `ubf_lane_fanout_group` | present | 1,996 | 0 | +943.1 / +1,129.2 | +67.1 / +45.5 | pass |
-| `ubf_output_writer` | capture | 13,604 | 12 | no routed figures | no routed figures | first run stopped in clock-tree synthesis (DPL-0036), second run at 30 % utilization out of memory in detailed routing |
+| `ubf_output_writer` | present | 13,635 | 12 | +232.0 / +904.8 | +73.6 / +22.5 | pass |
 | `ubf_register_block` | earlier | 18,468 | 0 | +436.8 / +900.4 | +66.1 / +24.7 | pass |
 | `ubf_sequencer` | present | 13,608 | 4 | +333.1 / +701.1 | +51.5 / +28.5 | pass |
 | `ubf_timebase` | earlier | 164 | 0 | +1,004.6 / +1,184.6 | +73.1 / +38.2 | pass |
@@ -203,7 +204,8 @@ capture beats and long bursts. Capture beats pass the output writer once
 and in order inside their line, and its header counts them and carries the
 final OVERFLOW and WRITE_ERROR, issued only after every data response of the
 line (`capture_writer` and `capture_marker`, k-induction, for lines of
-capture only). PROOF_RUNS
+capture only). In both runs of `bash .ci/run` on the present tree all 17
+proofs passed.
 The document Formal proofs lists every proof with its mode, depth and run
 time.
 
@@ -211,8 +213,12 @@ time.
 
 Main is not a release. It has every feature of the sections above and no
 known data corruption or hang, but a release also needs every unit of
-`make pnr` to pass on the RTL that ships. RELEASE_LAYOUTS The faults
-found in the design before raw channel capture, the AXI master holding
+`make pnr` to pass on the RTL that ships. Every unit passes, the sequencer
+and the output writer now on the present RTL, but the register block, which
+now holds the window stream, and the delay initialization and the beam
+geometry, whose context ports are narrower, have changed since their
+layouts and have not been laid out again (Known issues). The faults found
+in the design before raw channel capture, the AXI master holding
 WVALID until AWREADY, STATE.IDLE set while a short line was still in the
 datapath, and a compounded line whose last beat kept an older angle's sum in
 its padding, are fixed, and each has the test that found it (`axi_master`,
@@ -222,7 +228,6 @@ target and partial check is listed under Known issues.
 
 ## Known issues
 
-WRITER_ISSUE
 - `ubf_lane_fanout` (21,393 cells, the registers that carry the frame and the
   lane settings to the 64 lanes) is not laid out. As a block of its own its
   21,146 ports need a die perimeter of 2,030 um against the 386 um of its
@@ -234,8 +239,8 @@ WRITER_ISSUE
 - The channel sum, the beam geometry and the register block were laid out
   before the 30 ps hold margin of the layout configuration was set, and the
   channel sum also before the router skipped its second pin access (Layout,
-  section Results). They pass, and none of the fixes of this release touches
-  them, so they were not run again.
+  section Results). They pass. The channel sum's RTL is unchanged since, and
+  the other two have changed (next item).
 - The units marked earlier or capture in the layout table were not laid out
   again on the present RTL. Three of them changed: the register block now
   holds the window stream that the sequencer had (20,455 cells in `make
@@ -249,7 +254,9 @@ WRITER_ISSUE
   compounded RF line whose read of one beat is answered with SLVERR. Write
   error responses, DECERR, an error on a header read, ANGLE_SEQUENCE,
   SATURATED, OVERFLOW, alignment errors, IQ compounding, trigger overruns and
-  resets in mid-traffic are not run on the netlist.
+  resets in mid-traffic are not run on the netlist. `make gls` was last run
+  on the RTL of release 1.0, not on the RTL with raw channel capture or on
+  the present RTL.
 - The output path is proved without a bound in four pieces for the harness's
   data shape only (one marked halfword, lines of one to three depths at
   decimation 1 on one slot). Inside the writer, the order of beats between
