@@ -267,8 +267,8 @@ in the rows.
        settled.
      - ``make synth-unit UNIT=ubf_delay_engine``. The engine of this row
        measured about 12,800 cells against its share of 5,500. It was
-       replaced by the centred engine of row R15, which measures 6,148
-       cells.
+       replaced by the centred engine of row R15, which measures 5,333
+       cells after its trims.
    * - R14
      - The pair term P is added to h at every step and is itself a running
        sum of c times the search offset, with c = 32 T1 - 2 m_c. If c is
@@ -294,9 +294,11 @@ in the rows.
        and output shares are set to their measured figures, and the engine
        is synthesized alone before the rest is trimmed. The whole-design run
        is the figure that counts.
-     - ``make synth-unit UNIT=ubf_delay_engine`` gives 6,148 cells and misses
-       the share by 148. ``make synth SYNTH_BUILD=large`` gives the whole
-       large build (Synthesis, section Whole design).
+     - ``make synth-unit UNIT=ubf_delay_engine`` gave 6,148 cells, 148 over
+       the share, and gives 5,333 cells after the trims of the Synthesis
+       document, section Inside the lane. ``make synth SYNTH_BUILD=large``
+       gives the whole large build, 812,442 cells (Synthesis, section Whole
+       design).
    * - R16
      - A check of the header in memory alone cannot see a line block left
        from before a reset of the block, because the frame number restarts
