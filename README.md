@@ -87,7 +87,7 @@ with an empty HOME:
 
 | Cores | Wall time | Tree and conditions |
 |---|---|---|
-| six (`taskset -c 2-7`) | 29.8 min | main as it stands (128 tests, 17 proofs, 53 mutant rows); a two-core test run and a unit layout shared the machine |
+| six (`taskset -c 2-7`) | 29.8 min | main as it stands (128 tests, 17 proofs, 53 mutant rows); a two-core run of `bash .ci/run` and a unit layout shared the machine |
 | two (`taskset -c 0,1`) | 75.1 min | the same tree but for the coverage exclusions, beside a six-core run of `bash .ci/run` and two to three unit layouts on the other cores, at a load average of about 20; every target passed but coverage, which failed on two exclusions that named removed functions of the delay engine (fixed since, and `make coverage` on a six-core run's data of that tree then passed) |
 | eight | 32.5 min | with raw channel capture (123 tests, 15 proofs, 44 mutant rows); two layouts, a proof run and, for its first 20 minutes, a second test run shared the machine |
 | two (`taskset -c 0,1`) | 59.1 min | release 1.0, before raw channel capture (106 tests, 14 proofs, 30 mutant rows); two to three layouts and a whole-design synthesis ran on the other six cores |
