@@ -34,7 +34,14 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 # recompiles only the files that its one-line change touches
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-export OBJCACHE CCACHE_DIR
+# The cache holds about 1 GB after a full make check, so the cap never evicts in CI
+CCACHE_MAXSIZE ?= 2G
+export OBJCACHE CCACHE_DIR CCACHE_MAXSIZE
+
+# A built model keeps only its binary and logs. Its precompiled headers alone are about
+# 180 MB a build, and a full make check builds some 85 models, mutants included.
+prune_objs = find $(1) -maxdepth 1 -type f \( -name '*.gch' -o -name '*.o' -o -name '*.a' -o -name '*.cpp' \
+	-o -name '*.h' -o -name '*.d' \) -delete
 
 # Line, branch and cover-point coverage of rtl/. Testbench code is left out of the
 # instrumentation, but its cover properties are kept.
@@ -108,6 +115,7 @@ $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(wildcard $(RTL_FILES)) $(wildcard dv/un
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@$(call prune_objs,$(@D))
 
 # One unit test: make unit UNIT=name
 unit: $(BUILD)/unit/$(UNIT)/Vtb
@@ -130,6 +138,7 @@ $(TOP_BINARY): $(wildcard $(RTL_FILES)) $(wildcard dv/top/*.sv) $(wildcard dv/to
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TOP_DEFINES_$(CONFIG)) -f dv/top/files.f --top-module tb_top \
 		-Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@$(call prune_objs,$(@D))
 
 # One top-level test: make top TEST=name CONFIG=large CASE=case-or-dash.
 # make top-run runs it on the binary as it stands and never rebuilds, so parallel
@@ -189,6 +198,7 @@ formal-sim:
 	$(VERILATOR) $(VERILATOR_BASE_FLAGS) -f dv/formal/twins.f --top-module tb_formal_twins \
 		-Mdir $(BUILD)/formal_sim -o Vtb > $(BUILD)/formal_sim/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/formal_sim/build.log; exit 1)
+	@$(call prune_objs,$(BUILD)/formal_sim)
 	$(BUILD)/formal_sim/Vtb $(SIM_RUN_FLAGS) > $(BUILD)/formal_sim/run.log 2>&1; status=$$?; \
 		tail -5 $(BUILD)/formal_sim/run.log; \
 		$(call run_verdict,$(BUILD)/formal_sim/run.log)

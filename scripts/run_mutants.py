@@ -73,6 +73,16 @@ def run_test(tree, test, cores):
     return built, False, result.returncode == 0
 
 
+def tidy(tree):
+    """Keeps only the log of a judged tree: a full make check copies the tree for every row."""
+    for item in tree.iterdir():
+        if item.name != "run_mutant.log":
+            if item.is_dir():
+                shutil.rmtree(item)
+            else:
+                item.unlink()
+
+
 def locate(row):
     """Finds the line of the row: at its number, or else the one line with the same text."""
     lines = Path(row["file"]).read_text().splitlines()
@@ -87,6 +97,7 @@ def baseline(test, cores):
     tree = WORK / f"clean_{test}"
     copy_tree(tree)
     built, timed_out, passed = run_test(tree, test, cores)
+    tidy(tree)
     return test, built and not timed_out and passed
 
 
@@ -122,8 +133,11 @@ def mutant(row, cores, proof_jobs=1):
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
     if proof:
-        return row, prove(tree, proof, proof_jobs)
+        verdict = prove(tree, proof, proof_jobs)
+        tidy(tree)
+        return row, verdict
     built, timed_out, passed = run_test(tree, row["test"], cores)
+    tidy(tree)
     if not built:
         return row, "does not build"
     if timed_out:

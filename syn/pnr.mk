@@ -74,6 +74,7 @@ $(GLS_RTL_WORK)/Vtb_gls: $(wildcard $(RTL_FILES)) rtl/top/ubf_top_proof.sv dv/gl
 	$(VERILATOR) $(VERILATOR_BASE_FLAGS) -f rtl/ubf.f rtl/top/ubf_top_proof.sv dv/gls/tb_gls.sv \
 		--top-module tb_gls -Mdir $(@D) -o Vtb_gls > $(@D)/build.log 2>&1 \
 		|| { tail -30 $(@D)/build.log; exit 1; }
+	@$(call prune_objs,$(@D))
 
 gls-rtl: $(addprefix gls-rtl-,$(GLS_TESTS))
 
