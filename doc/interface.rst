@@ -271,10 +271,12 @@ Word  Bits      Field                Format       Meaning
 3     31        ``frame_end``        1 bit        Last firing of a frame
 4     19:0      ``beam_spacing``     Q11.8        Lateral spacing dx between beams
 4     28:20     ``range_step``       UQ1.8        Range step dr
+4     29        ``doppler``          1 bit        Doppler member (section Doppler ensemble)
+4     30        ``hold_commit``      1 bit        Keep a pending SHADOW_COMMIT pending through this acceptance
 4     31        ``capture``          1 bit        Raw channel capture (section Raw channel capture)
 5     13:0      ``start_depth``      14 bits      Start depth index n0
 5     27:14     ``sin_theta``        Q1.12        Receive steering sin(theta), -4088 to 4088
-5     31:28     ``angle``            4 bits       Angle index written to the header
+5     31:28     ``angle``            4 bits       Angle index, or ensemble index e, written to the header
 6     15:0      ``capture_delay``    16 bits      W, sample periods
 6     31:16     ``output_lag``       16 bits      L, sample periods
 7     14:0      ``sample_count``     15 bits      Number of output steps N
@@ -282,7 +284,7 @@ Word  Bits      Field                Format       Meaning
 ====  ========  ===================  ===========  ===================================================
 
 Signed fields are two's complement. T0 and T1 are split over two words, and
-software writes both parts. Word 4 bits 30:29 and word 7 bit 15 are reserved.
+software writes both parts. Word 7 bit 15 is reserved.
 The software header carries the same layout as masks and shifts.
 
 Registers
@@ -292,8 +294,9 @@ The register map, the reset values and the access types are given in the
 Register specification. Datapath settings are written to live registers.
 Software sets SHADOW_COMMIT when a consistent set is in place, and the live
 set is copied to the shadow set at the next trigger acceptance, which also
-clears the bit. A trigger accepted without a pending commit keeps the previous
-shadow set. Reads return the live value. Every setting a firing uses travels
+clears the bit, unless the firing's descriptor has ``hold_commit`` set, which
+leaves the commit pending for a later acceptance. A trigger accepted without a
+pending commit keeps the previous shadow set. Reads return the live value. Every setting a firing uses travels
 with it from acceptance, so the tail of one firing always finishes with its
 own settings while the next one starts.
 
@@ -325,12 +328,16 @@ Word  Bits      Field
 1     14        Accumulate flag of the descriptor
 1     15        Frame-end flag of the descriptor
 1     25:16     Line slot
+1     28:26     Taps T of a filtered block, 0 otherwise
+1     29        FILTERED: the filtered block of a Doppler member
+1     30        DOPPLER: a Doppler member, raw or filtered block
 2     0         OVERFLOW: the output FIFO was full and the rest of the line was dropped
 2     1         WRITE_ERROR: a data burst of the line had an error response
 2     2         READ_ERROR: a compounding read of the line had an error response
 2     3         WINDOW_ERROR: a pair with nonzero weight read outside the ring window
 2     4         ANGLE_SEQUENCE: the partial line was not the previous angle of the frame
-2     5         SATURATED: a compounded sum saturated
+2     5         SATURATED: a compounded sum or a filtered halfword saturated
+2     6         ENSEMBLE_SEQUENCE: a history term of a filtered block did not count
 2     8         RF mode
 2     10:9      Decimation, log2
 2     15:12     Beams
@@ -428,9 +435,11 @@ response. The record is written when a line reaches the engine, plain or
 accumulating, and is not visible to software. Lines reach the engine in
 firing order, and a run is a stretch of consecutive lines of one frame. A
 line starts a new run when its frame number differs from that of the line
-before it, or when the frame number has advanced 65,536 times or more since
-the line before it was accepted. Every angle of a frame is therefore in one
-run.
+before it, when the frame number has advanced 65,536 times or more since
+the line before it was accepted, or when its acceptance applied a
+SHADOW_COMMIT. Every angle of a frame formed under one set of settings is
+therefore in one run. The record also holds whether the line was a Doppler
+member.
 
 .. list-table::
    :header-rows: 1
@@ -731,6 +740,189 @@ A reset
 STATE.IDLE is clear while a capture firing is in progress and while its
 beats or header are in the output path.
 
+Doppler ensemble
+----------------
+
+Colour and power Doppler fire the same beam positions E times in a row (the
+ensemble, up to 16 firings) and look at how each depth sample changes from one
+firing to the next. The block keeps the ensemble in memory as ordinary line
+blocks, and it filters each new line against the earlier lines of its ensemble
+on its way out. The filter is a high-pass FIR across the ensemble (the wall
+filter), which removes the echo of stationary tissue and keeps that of moving
+blood.
+
+Doppler firing
+~~~~~~~~~~~~~~
+
+A firing with the ``doppler`` bit of its descriptor set is a Doppler member.
+Its ``angle`` field is its ensemble index e (0 to 15). It is a beamforming
+firing in every other respect: the same trigger, W + L, step and descriptor
+rules, the same settings and the same line block at ``OUTPUT_BASE + line_slot
+* OUTPUT_STRIDE`` (the raw block), whose header carries DOPPLER and e. The
+members of one ensemble take consecutive line slots, so member e - j of the
+ensemble of the line at slot s is the line at slot ``(s - j) mod 1024``.
+Interleaved ensembles (positions A, B, A, B, ...) work because each position
+has its own run of slots.
+
+The wall filter has T taps (T = 2, 3 or 4) with the coefficients h_0 to
+h_(T-1) of DOPPLER_COEF0 to DOPPLER_COEF3 (Register specification). A member
+with e >= T - 1 also writes a filtered block, and a member with e < T - 1
+writes its raw block only, because its filter would reach before the start of
+the ensemble. The filtered block has the layout, length and valid count of
+the raw block and lies at
+
+.. code-block:: text
+
+   D + line_slot * OUTPUT_STRIDE,   D = DOPPLER_BASE[31:12] * 4096 + OUTPUT_BASE[11:0]
+
+so each of its bursts sits in the same place of its 4 KB page as the raw
+burst it is copied from. Filtered blocks must not overlap raw blocks, and
+the stride must hold each block.
+
+A Doppler descriptor is rejected with DESCRIPTOR_ERROR when ``accumulate`` or
+``capture`` is set too, or when the settings that the firing would take at its
+acceptance have RF_MODE set, a DECIMATION of 0 or 1 (decimation 1 or 2) or a
+DOPPLER_TAPS value outside 2 to 4. Those settings are the live set when a
+SHADOW_COMMIT is pending and the descriptor does not hold it, and the shadow
+set otherwise. A rejected firing leaves SHADOW_COMMIT pending.
+
+Filter arithmetic
+~~~~~~~~~~~~~~~~~
+
+The filter works on each 16-bit halfword of the data beats on its own (I and
+Q of every beam, at the same position of the blocks). With x_0 the halfword of
+the member's own raw line as it is written, and x_j for j = 1 to T - 1 the
+halfword at the same position of the raw block at slot s - j as it is read
+from memory, the filtered halfword is
+
+.. code-block:: text
+
+   S = h_0 x_0 + c_1 h_1 x_1 + ... + c_(T-1) h_(T-1) x_(T-1)
+   y = min(max(floor((S + 4096) / 8192), -32768), 32767)
+
+with h_j signed Q3.13 (-4 to 4 - 2^-13), x_j signed 16 bits, S exact and c_j
+1 when history term j counts for that beat and 0 when it does not. The sum
+is therefore rounded once, half up, to the halfword's own scale. A y that
+was clipped sets SATURATED in the filtered header. Q3.13 holds the binomial
+cancellers of every T exactly (for example [1, -2, 1] at T = 3 and
+[1, -3, 3, -1] at T = 4). The padding halfwords of a final partial beat are 0
+in both blocks.
+
+History terms
+~~~~~~~~~~~~~
+
+History term j counts for the whole line only if both of these give member
+e - j of the line's own ensemble:
+
+* the engine's slot record (section Compounding) holds a line of the line's
+  own run on slot s - j, with the Doppler flag and index e - j, and
+* the raw header read from slot s - j has DOPPLER set, CAPTURE clear, the
+  line's frame number and angle index e - j.
+
+An applied SHADOW_COMMIT starts a new run, as a frame gap does (section
+Compounding), so a member never takes history formed under other settings.
+A term that does not count is zero in every beat and sets ENSEMBLE_SEQUENCE.
+A counted history line whose valid data beats are fewer than the line's own
+also sets ENSEMBLE_SEQUENCE, and its term is zero in the beats past its valid
+count. A counted history line's OVERFLOW and WRITE_ERROR flags are carried
+into the filtered header, because its damage reaches the filtered line. A
+read with an error response makes the term zero in the beats it brought
+(every beat when it is the header read) and sets READ_ERROR, with the address
+capture of section Errors.
+
+ENSEMBLE_SEQUENCE is set in STATUS once for each filtered line that has it in
+its header.
+
+Filtered header
+~~~~~~~~~~~~~~~
+
+The filtered header is beat 0 of the filtered block. It is written with the
+raw header, after every data burst of both blocks has its B response, and has
+the raw header's fields except these:
+
+=========================================  ==========================================================
+Field                                      Value
+=========================================  ==========================================================
+FILTERED (word 1 bit 29)                   1
+Taps (word 1 bits 28:26)                   T
+OVERFLOW, WRITE_ERROR                      Own flag, ORed with those of the counted history lines
+READ_ERROR                                 A history read of this line had an error response
+SATURATED                                  A filtered halfword was clipped
+ENSEMBLE_SEQUENCE (word 2 bit 6)           A history term did not count or was shorter than the line
+=========================================  ==========================================================
+
+The raw header of a Doppler member has DOPPLER (word 1 bit 30) set, FILTERED,
+the taps and ENSEMBLE_SEQUENCE clear, and its flags as for a plain line. An
+error response on a data burst of either block sets WRITE_ERROR in both
+headers.
+
+Settings across an ensemble
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every member of an ensemble, and every angle of a compounded frame, must be
+formed under the same settings, or the clutter no longer cancels. The
+``hold_commit`` bit of a descriptor keeps a pending SHADOW_COMMIT pending
+through the acceptance of its firing, for every kind of firing. Software sets
+it on every firing of a frame but the first, so that a commit lands only at a
+frame start. A commit that lands inside an ensemble anyway starts a new run,
+and the next T - 1 filtered lines are flagged ENSEMBLE_SEQUENCE with the
+terms of the old run taken as zero. A commit inside a compounded frame flags
+the next angle ANGLE_SEQUENCE in the same way.
+
+For example, with interleaved ensembles A and B, E = 8, T = 3 and the
+canceller [1, -2, 1], a gain change committed after A2 without HOLD_COMMIT
+lands at B2, so B2 to B7 and A3 to A7 are in the new run. B2 is not filtered
+against B1 and B0, its two history terms are zero and the line is flagged, so
+is B3 (term 2), and B4 is clean. The same holds for A3 and A4. With
+HOLD_COMMIT set on every firing but A0, the commit stays pending until the
+next frame's first firing, and every filtered line is clean.
+
+Where Doppler requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A history read against an earlier line's write
+   A history line is read only after every write of an earlier line to its
+   slot, header included, has had its B response. The engine holds a
+   member's history reads until then, for each of its T - 1 slots.
+
+A raw write against an earlier line's history read
+   W data of a line leaves only after every history beat that earlier lines
+   needed has returned, so the raw write of a later member never passes the
+   read of its block by an earlier one.
+
+The history lines of one member
+   The T - 1 history lines are read in lockstep by beat range, a burst of
+   each at the same beats, issued only when all are readable and the read
+   buffer has room for all.
+
+The two B responses of a copied command
+   Each data burst of a member with a filtered block goes out twice, first
+   to the raw block and then to the filtered block with the filtered beats,
+   and so does its header. The output writer takes one response for the pair
+   when both B responses are in, with the error flags ORed, and its FIFO,
+   line table and header rule are those of any line.
+
+Smallest firing period
+~~~~~~~~~~~~~~~~~~~~~~
+
+A member whose history includes the line just before it waits for that
+line's data responses, its header response and its own history read before
+its first filtered beat can go out, so its context is held for about three
+write or read latencies more than that of a plain line. An ensemble without
+interleaving at 2 us of write and read latency, T = 2, N = 64 at decimation 4
+(32 data beats a line) and the smallest W + L runs without CONTEXT_FULL and
+without a lost sample at a firing period of 7 us (263 sample periods).
+Interleaved ensembles and the usual Doppler pulse intervals of tens of
+microseconds are far above it.
+
+Rate
+~~~~
+
+The filter takes 4T cycles for a data beat, 16 at T = 4. Eight beams of IQ
+at decimation 4, with a filtered block for every line, write 600 MB/s and
+read 900 MB/s, and keep up with 2 us of write and read latency and a stall
+of 2,048 cycles with no lost sample.
+
 Errors
 ------
 
@@ -750,5 +942,7 @@ AXI write error response                                Data undefined, line car
 AXI read error response                                 Partial sums of the beat taken as zero    READ_ERROR, address capture, header
 Accumulating line that does not continue its frame      Partial sums taken as zero                ANGLE_SEQUENCE, header
 Compounded sum out of the 16-bit range                  Saturated                                 SATURATED in the header
+Doppler history term that is not the ensemble's member  Term taken as zero                        ENSEMBLE_SEQUENCE, header
+Filtered halfword out of the 16-bit range               Saturated                                 SATURATED in the filtered header
 Unmapped APB address, or access while ``clk`` is reset  No effect                                 PSLVERR
 ======================================================  ========================================  ==============================================

@@ -154,6 +154,14 @@ package ubf_pkg;
   localparam int unsigned CAPTURE_BLOCKS_W = 13;
   localparam int unsigned CAPTURE_BEATS_W = 20;
 
+  // Doppler ensemble: up to 16 members, a wall filter of 2 to 4 taps in signed Q3.13,
+  // and a filtered block base that holds address bits 31:12
+  localparam int unsigned WALL_TAPS_MAX = 4;
+  localparam int unsigned WALL_TAPS_W = 3;
+  localparam int unsigned WALL_COEF_W = 16;
+  localparam int unsigned WALL_COEF_FRAC = 13;
+  localparam int unsigned DOPPLER_BASE_LOW = 12;
+
   // Buses
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -336,7 +344,8 @@ package ubf_pkg;
     logic [DEPTH_W-1:0]                   start_depth;
     // word 4
     logic                                 capture;
-    logic [30-RANGE_STEP_W-POS_W:0]       reserved_4;
+    logic                                 hold_commit;
+    logic                                 doppler;
     logic [RANGE_STEP_W-1:0]              range_step;
     logic [POS_W-1:0]                     beam_spacing;
     // word 3
@@ -394,6 +403,9 @@ package ubf_pkg;
     logic [GAIN_SHIFT_W-1:0]  gain_shift;
     logic [NCO_W-1:0]         nco_step;
     logic [FILTER_COEFS-1:0][FILTER_COEF_W-1:0] filter_coef;
+    logic [AXI_ADDR_W-1:DOPPLER_BASE_LOW]       doppler_base;
+    logic [WALL_TAPS_W-1:0]                     wall_taps;
+    logic [WALL_TAPS_MAX-1:0][WALL_COEF_W-1:0]  wall_coef;
   } ubf_line_settings_t;
 
   // One word of a firing's window table and dead mask on its way to the lanes.
@@ -468,6 +480,9 @@ package ubf_pkg;
     // The frame number has advanced 2^FRAME_W times or more since the previous
     // accepted firing, so it cannot tell this line's frame from that firing's
     logic                      frame_gap;
+    // The acceptance applied a SHADOW_COMMIT, so the line starts a run of its own
+    logic                      commit;
+    // Angle index, or the ensemble index e of a Doppler line
     logic [ANGLE_W-1:0]        angle;
     logic                      accumulate;
     logic                      frame_end;
@@ -477,6 +492,7 @@ package ubf_pkg;
     // Raw channel capture, and the position of m = 0 in its first block
     logic                      capture;
     logic [CAPTURE_POSITION_W-1:0] capture_position;
+    logic                      doppler;
     ubf_line_settings_t        settings;
   } ubf_line_ctx_t;
 
@@ -694,6 +710,7 @@ package ubf_pkg;
     logic write_error;
     logic read_error;
     logic angle_sequence;
+    logic ensemble_sequence;
     logic line_done;
   } ubf_events_t;
 
