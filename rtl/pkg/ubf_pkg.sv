@@ -408,6 +408,14 @@ package ubf_pkg;
     logic [WALL_TAPS_MAX-1:0][WALL_COEF_W-1:0]  wall_coef;
   } ubf_line_settings_t;
 
+  // The register file's side of a Doppler acceptance check: a SHADOW_COMMIT is
+  // pending, and the live and the shadow set each suit a Doppler member
+  typedef struct packed {
+    logic pending;
+    logic live_doppler_ok;
+    logic shadow_doppler_ok;
+  } ubf_commit_state_t;
+
   // One word of a firing's window table and dead mask on its way to the lanes.
   // Weight k of word w is window entry 4 w + k, and dead bit k is channel 8 w + k.
   typedef struct packed {
