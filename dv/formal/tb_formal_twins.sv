@@ -109,6 +109,8 @@ module tb_formal_twins;
   logic desc_ready;
   logic [APB_DATA_W-1:0] desc_rdata;
   logic accept;
+  logic accept_hold;
+  logic doppler_check;
   ubf_events_t events;
   ubf_error_capture_t write_error_capture;
   ubf_error_capture_t read_error_capture;
@@ -124,6 +126,8 @@ module tb_formal_twins;
       .desc_ready_i         (desc_ready),
       .desc_rdata_i         (desc_rdata),
       .accept_i             (accept),
+      .accept_hold_i        (accept_hold),
+      .doppler_check_i      (doppler_check),
       .events_i             (events),
       .write_error_capture_i(write_error_capture),
       .read_error_capture_i (read_error_capture),
@@ -404,6 +408,9 @@ module tb_formal_twins;
         ) == 0) begin
       accept = 1'b1;
     end
+    // Half the acceptances hold the commit, and a hold without an acceptance does nothing
+    accept_hold = ($urandom_range(1, 0) == 0);
+    doppler_check = ($urandom_range(7, 0) == 0);
     events = ubf_events_t'($bits(ubf_events_t)'($urandom));
     write_error_capture = ubf_error_capture_t'($bits(ubf_error_capture_t)'({$urandom, $urandom}));
     read_error_capture = ubf_error_capture_t'($bits(ubf_error_capture_t)'({$urandom, $urandom}));
@@ -495,6 +502,8 @@ module tb_formal_twins;
   int unsigned watched_taps = 0;
   int unsigned shadow_moves = 0;
   int unsigned commit_meets_accept = 0;
+  int unsigned held_commits = 0;
+  int unsigned checked_writes = 0;
   int unsigned compound_reads = 0;
   int unsigned compound_held_reads = 0;
   int unsigned state_reads = 0;
@@ -549,6 +558,11 @@ module tb_formal_twins;
           32'(u_capture_writer.command_room) < UBF_PROOF.capture_burst_beats) begin
         writer_edge_bursts++;
       end
+      if (accept && accept_hold && u_regs.u_dut.commit_pending_q) held_commits++;
+      if (doppler_check && u_regs.reg_req_q.valid && u_regs.reg_req_q.write &&
+          u_regs.u_dut.access_state_q == '0 && !u_regs.reg_rsp.ready) begin
+        checked_writes++;
+      end
       if (accept && u_regs.u_dut.commit_pending_q && u_regs.u_dut.local_write &&
           u_regs.u_dut.hit_ctrl && u_regs.reg_req_q.strb[0] && u_regs.reg_req_q.wdata[1]) begin
         commit_meets_accept++;
@@ -570,6 +584,8 @@ module tb_formal_twins;
              windows_checked, taps_checked, watched_taps, shadow_moves);
     $display("SHADOW_COMMIT writes taken in an acceptance with a commit pending: %0d",
              commit_meets_accept);
+    $display("acceptances holding a pending commit: %0d, writes held by a Doppler check: %0d",
+             held_commits, checked_writes);
     $display("compounding reads: %0d, of them after a hold on their slot: %0d", compound_reads,
              compound_held_reads);
     $display(
@@ -585,6 +601,7 @@ module tb_formal_twins;
     $display("capture headers with WRITE_ERROR: %0d, without a block: %0d, grants after a stop: %0d",
              writer_error_headers, writer_empty_headers, writer_stopped_grants);
     if (windows_checked < 100 || taps_checked < 1000 || watched_taps < 20 || shadow_moves < 10 ||
+        held_commits < 20 || checked_writes < 100 ||
         compound_reads < 100 || compound_held_reads < 20 || u_compound.record_continued < 10 ||
         u_compound.gap_refused < 2 ||
         state_reads < 1000 ||

@@ -1,4 +1,4 @@
-// Proof harness: the shadow settings move only on an accepted trigger with a commit pending.
+// Proof harness: the shadow settings move only on an accepted trigger that applies a pending commit.
 module ubf_formal_regs
   import ubf_pkg::*;
 #(
@@ -13,6 +13,8 @@ module ubf_formal_regs
     input logic               [        APB_DATA_W-1:0]                  desc_rdata_i,
     // Free status sources
     input logic                                                         accept_i,
+    input logic                                                         accept_hold_i,
+    input logic                                                         doppler_check_i,
     input ubf_events_t                                                  events_i,
     input ubf_error_capture_t                                           write_error_capture_i,
     input ubf_error_capture_t                                           read_error_capture_i,
@@ -70,6 +72,7 @@ module ubf_formal_regs
   logic sat_req;
   logic [clog2_min1(Cfg.channels)-1:0] sat_req_channel;
   logic irq;
+  ubf_commit_state_t commit_state;
 
   ubf_regs #(
       .Cfg(Cfg)
@@ -86,6 +89,9 @@ module ubf_formal_regs
       .lane_settings_o      (lane_settings),
       .line_settings_o      (line_settings),
       .accept_i             (accept_i),
+      .accept_hold_i        (accept_hold_i),
+      .doppler_check_i      (doppler_check_i),
+      .commit_state_o       (commit_state),
       .events_i             (events_i),
       .write_error_capture_i(write_error_capture_i),
       .read_error_capture_i (read_error_capture_i),
@@ -110,6 +116,7 @@ module ubf_formal_regs
 
   // A SHADOW_COMMIT write counts from its ready pulse. The write was taken one
   // cycle earlier, so an acceptance in the ready cycle already sees it pending.
+  // An acceptance that holds the commit leaves it requested.
   logic commit_written;
   logic commit_requested_q;
   logic commit_requested;
@@ -120,7 +127,7 @@ module ubf_formal_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) commit_requested_q <= 1'b0;
-    else if (accept_i) commit_requested_q <= 1'b0;
+    else if (accept_i && !accept_hold_i) commit_requested_q <= 1'b0;
     else commit_requested_q <= commit_requested;
   end
 
@@ -128,28 +135,53 @@ module ubf_formal_regs
   logic out_of_reset_q;
   logic was_accept_q;
   logic was_commit_q;
+  logic was_hold_q;
+  logic was_held_commit_q;
+  logic was_check_q;
+  logic was_pending_q;
   ubf_lane_settings_t lane_settings_q;
   ubf_line_settings_t line_settings_q;
+  ubf_lane_settings_t lane_live_q;
+  ubf_line_settings_t line_live_q;
   logic shadow_stable;
+  logic live_stable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_of_reset_q <= 1'b0;
       was_accept_q   <= 1'b0;
       was_commit_q   <= 1'b0;
+      was_hold_q <= 1'b0;
+      was_held_commit_q <= 1'b0;
+      was_check_q <= 1'b0;
+      was_pending_q <= 1'b0;
     end else begin
       out_of_reset_q <= 1'b1;
       was_accept_q   <= accept_i;
-      was_commit_q   <= accept_i && commit_requested;
+      was_commit_q   <= accept_i && !accept_hold_i && commit_requested;
+      was_hold_q <= accept_i && accept_hold_i;
+      was_held_commit_q <= accept_i && accept_hold_i && u_dut.commit_pending_q;
+      was_check_q <= doppler_check_i;
+      was_pending_q <= u_dut.commit_pending_q;
     end
   end
 
   always_ff @(posedge clk) begin
     lane_settings_q <= lane_settings;
     line_settings_q <= line_settings;
+    lane_live_q <= u_dut.lane_live_q;
+    line_live_q <= u_dut.line_live_q;
   end
 
   assign shadow_stable = lane_settings == lane_settings_q && line_settings == line_settings_q;
+  // Dead-mask bits at or above the build's channels are never written and are
+  // left out, because the proof build keeps no flip-flop for them
+  assign live_stable = u_dut.line_live_q == line_live_q &&
+      u_dut.lane_live_q.element_pitch == lane_live_q.element_pitch &&
+      u_dut.lane_live_q.aperture_slope == lane_live_q.aperture_slope &&
+      u_dut.lane_live_q.aperture_min == lane_live_q.aperture_min &&
+      u_dut.lane_live_q.window == lane_live_q.window &&
+      u_dut.lane_live_q.dead_mask[Cfg.channels-1:0] == lane_live_q.dead_mask[Cfg.channels-1:0];
 
   // A descriptor access, a count wait or a ready pulse belongs to the held
   // request, which lets induction close on the pending flag. State 0 is the
@@ -170,6 +202,11 @@ module ubf_formal_regs
       shadow_only_after_accept : assert (was_accept_q || shadow_stable);
       shadow_only_on_commit : assert (was_commit_q || shadow_stable);
       commit_pending_requested : assert (!u_dut.commit_pending_q || commit_requested);
+      hold_keeps_shadow : assert (!was_hold_q || shadow_stable);
+      hold_keeps_commit : assert (!was_held_commit_q || u_dut.commit_pending_q);
+      check_keeps_live : assert (!was_check_q || live_stable);
+      check_adds_no_commit : assert (!was_check_q || was_pending_q || !u_dut.commit_pending_q);
+      commit_state_pending : assert (commit_state.pending == u_dut.commit_pending_q);
       if (CheckPending) begin
         commit_pending_matches : assert (u_dut.commit_pending_q == commit_requested);
         access_linked : assert (access_consistent);
@@ -186,11 +223,37 @@ module ubf_formal_regs
   ));
 
   shadow_only_on_commit_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) !(accept_i && commit_requested) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(accept_i && !accept_hold_i && commit_requested) |=> $stable(
       lane_settings
   ) && $stable(
       line_settings
   ));
+
+  hold_keeps_shadow_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_i && accept_hold_i |=> $stable(
+      lane_settings
+  ) && $stable(
+      line_settings
+  ));
+
+  hold_keeps_commit_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_i && accept_hold_i && u_dut.commit_pending_q |=> u_dut.commit_pending_q);
+
+  check_keeps_live_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) doppler_check_i |=> $stable(
+      u_dut.lane_live_q
+  ) && $stable(
+      u_dut.line_live_q
+  ));
+
+  check_adds_no_commit_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      doppler_check_i && !u_dut.commit_pending_q |=> !u_dut.commit_pending_q);
+
+  commit_state_pending_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_state.pending == u_dut.commit_pending_q);
 
   commit_pending_requested_sva :
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.commit_pending_q |-> commit_requested);

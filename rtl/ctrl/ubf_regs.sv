@@ -4,7 +4,7 @@
 // one-cycle ready, which local registers give in the next cycle. Descriptor words go
 // on to the sequencer, and a write with partial strobes becomes a read and a merged
 // write. The live set is copied into the shadow set when the sequencer accepts a
-// trigger while SHADOW_COMMIT is pending.
+// trigger while SHADOW_COMMIT is pending, unless that firing holds the commit over.
 module ubf_regs
   import ubf_pkg::*;
 #(
@@ -26,6 +26,9 @@ module ubf_regs
     output ubf_lane_settings_t                                       lane_settings_o,
     output ubf_line_settings_t                                       line_settings_o,
     input  logic                                                     accept_i,
+    input  logic                                                     accept_hold_i,
+    input  logic                                                     doppler_check_i,
+    output ubf_commit_state_t                                        commit_state_o,
     input  ubf_events_t                                              events_i,
     input  ubf_error_capture_t                                       write_error_capture_i,
     input  ubf_error_capture_t                                       read_error_capture_i,
@@ -45,7 +48,7 @@ module ubf_regs
 
   localparam int unsigned Channels = Cfg.channels;
   localparam int unsigned ChannelWords = (Channels + 31) / 32;
-  localparam int unsigned StatusW = 11;
+  localparam int unsigned StatusW = 12;
   localparam int unsigned CounterW = 32;
   localparam int unsigned Counters = 5;
   localparam int unsigned DescWordW = 13;
@@ -75,6 +78,9 @@ module ubf_regs
   localparam word_addr_t AddrDcControl = word_addr_t'('h05C >> 2);
   localparam word_addr_t AddrTestPattern = word_addr_t'('h0E0 >> 2);
   localparam word_addr_t AddrTestInterval = word_addr_t'('h0E4 >> 2);
+  localparam word_addr_t AddrDopplerBase = word_addr_t'('h0E8 >> 2);
+  localparam word_addr_t AddrDopplerTaps = word_addr_t'('h0EC >> 2);
+  localparam word_addr_t AddrDopplerCoefBase = word_addr_t'('h0F0 >> 2);
   localparam word_addr_t AddrDeadMaskBase = word_addr_t'('h060 >> 2);
   localparam word_addr_t AddrFilterBase = word_addr_t'('h080 >> 2);
   localparam word_addr_t AddrAlignBase = word_addr_t'('h0C0 >> 2);
@@ -83,6 +89,7 @@ module ubf_regs
   localparam word_addr_t AddrFilterLast = word_addr_t'(('h080 >> 2) + FILTER_COEFS - 1);
   localparam word_addr_t AddrWindowLast = word_addr_t'(('h100 >> 2) + WINDOW_ENTRIES - 1);
   localparam word_addr_t AddrSaturationLast = word_addr_t'(('h200 >> 2) + MAX_CHANNELS - 1);
+  localparam word_addr_t AddrDopplerCoefLast = word_addr_t'(('h0F0 >> 2) + WALL_TAPS_MAX - 1);
 
   // STATUS bits
   localparam int unsigned StTriggerOverrun = 0;
@@ -96,6 +103,7 @@ module ubf_regs
   localparam int unsigned StReadError = 8;
   localparam int unsigned StAngleSequence = 9;
   localparam int unsigned StLineDone = 10;
+  localparam int unsigned StEnsembleSequence = 11;
 
   typedef enum logic [1:0] {
     AccessIdle,
@@ -134,6 +142,9 @@ module ubf_regs
   logic hit_dc_control;
   logic hit_test_pattern;
   logic hit_test_interval;
+  logic hit_doppler_base;
+  logic hit_doppler_taps;
+  logic hit_doppler_coef;
   logic hit_dead_mask;
   logic hit_filter;
   logic hit_align;
@@ -144,6 +155,7 @@ module ubf_regs
   logic [2:0] counter_index;
   logic [1:0] channel_word;
   logic [2:0] filter_index;
+  logic [1:0] doppler_coef_index;
   logic [WINDOW_INDEX_W-1:0] window_index;
   logic [6:0] saturation_index;
 
@@ -156,11 +168,15 @@ module ubf_regs
     {8{reg_req_i.strb[3]}}, {8{reg_req_i.strb[2]}}, {8{reg_req_i.strb[1]}}, {8{reg_req_i.strb[0]}}
   };
   assign write_strobed = reg_req_i.write && (reg_req_i.strb != 4'b0000);
-  assign take = reg_req_i.valid && !rsp_q.ready && (access_state_q == AccessIdle);
+  // No access is taken while the sequencer checks a Doppler firing against the
+  // live set, so the set it checks is the one that the acceptance copies
+  assign take = reg_req_i.valid && !rsp_q.ready && (access_state_q == AccessIdle) &&
+      !doppler_check_i;
 
   assign counter_index = 3'(word_addr - AddrCounterBase);
   assign channel_word = word_addr[1:0];
   assign filter_index = word_addr[2:0];
+  assign doppler_coef_index = word_addr[1:0];
   assign window_index = word_addr[WINDOW_INDEX_W-1:0];
   assign saturation_index = word_addr[6:0];
 
@@ -186,6 +202,9 @@ module ubf_regs
   assign hit_dc_control = (word_addr == AddrDcControl);
   assign hit_test_pattern = (word_addr == AddrTestPattern);
   assign hit_test_interval = (word_addr == AddrTestInterval);
+  assign hit_doppler_base = (word_addr == AddrDopplerBase);
+  assign hit_doppler_taps = (word_addr == AddrDopplerTaps);
+  assign hit_doppler_coef = (word_addr >= AddrDopplerCoefBase) && (word_addr <= AddrDopplerCoefLast);
   assign hit_dead_mask = (word_addr >= AddrDeadMaskBase) && (word_addr < AddrDeadMaskBase + 4) &&
       (32'(channel_word) < ChannelWords);
   assign hit_filter = (word_addr >= AddrFilterBase) && (word_addr <= AddrFilterLast);
@@ -200,6 +219,7 @@ module ubf_regs
       hit_output_base || hit_output_stride || hit_output_mode || hit_nco_step ||
       hit_element_pitch || hit_aperture_slope || hit_aperture_min || hit_dc_control ||
       hit_test_pattern || hit_test_interval ||
+      hit_doppler_base || hit_doppler_taps || hit_doppler_coef ||
       hit_dead_mask || hit_filter || hit_align || hit_window || hit_saturation);
 
   // ---------------------------------------------------------------------------
@@ -223,17 +243,31 @@ module ubf_regs
   ubf_line_settings_t line_shadow_q;
 
   logic local_write;
+  logic commit_now;
+  logic [AXI_ADDR_W-1:DOPPLER_BASE_LOW] doppler_base_written;
   logic [StatusW-1:0] status_events;
   logic [StatusW-1:0] status_clear;
   logic [Counters-1:0] counter_increment;
   logic [Channels-1:0] align_clear;
 
   assign local_write = take && hit_local && write_strobed;
+  assign commit_now = accept_i && !accept_hold_i && commit_pending_q;
+
+  // IQ mode, decimation 4 or 8, and two to four wall filter taps
+  function automatic logic doppler_ok(input logic rf_mode, input logic [DECIM_W-1:0] decimation,
+                                      input logic [WALL_TAPS_W-1:0] taps);
+    return !rf_mode && decimation >= DECIM_W'(2) && taps >= WALL_TAPS_W'(2) &&
+        taps <= WALL_TAPS_W'(WALL_TAPS_MAX);
+  endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] new_value,
                                         input logic [31:0] mask);
     return (old_value & ~mask) | (new_value & mask);
   endfunction
+
+  assign doppler_base_written =
+      (line_live_q.doppler_base & ~byte_mask[AXI_ADDR_W-1:DOPPLER_BASE_LOW]) |
+      (reg_req_i.wdata[AXI_ADDR_W-1:DOPPLER_BASE_LOW] & byte_mask[AXI_ADDR_W-1:DOPPLER_BASE_LOW]);
 
   // Event sources
   always_comb begin
@@ -249,6 +283,7 @@ module ubf_regs
     status_events[StReadError] = events_i.read_error;
     status_events[StAngleSequence] = events_i.angle_sequence;
     status_events[StLineDone] = events_i.line_done;
+    status_events[StEnsembleSequence] = events_i.ensemble_sequence;
 
     counter_increment[0] = events_i.trigger_overrun;
     counter_increment[1] = events_i.trigger_disabled;
@@ -287,7 +322,7 @@ module ubf_regs
       // A commit written in the acceptance cycle stays pending for the next acceptance
       if (local_write && hit_ctrl && reg_req_i.strb[0] && reg_req_i.wdata[1]) begin
         commit_pending_q <= 1'b1;
-      end else if (accept_i && commit_pending_q) begin
+      end else if (commit_now) begin
         commit_pending_q <= 1'b0;
       end
 
@@ -376,6 +411,16 @@ module ubf_regs
         line_live_q.filter_coef[filter_index] <= FILTER_COEF_W
             '(merge(32'(line_live_q.filter_coef[filter_index]), reg_req_i.wdata, byte_mask));
       end
+      if (hit_doppler_base) begin
+        line_live_q.doppler_base <= doppler_base_written;
+      end
+      if (hit_doppler_taps && reg_req_i.strb[0]) begin
+        line_live_q.wall_taps <= reg_req_i.wdata[WALL_TAPS_W-1:0];
+      end
+      if (hit_doppler_coef) begin
+        line_live_q.wall_coef[doppler_coef_index] <= WALL_COEF_W'(merge(
+            32'(line_live_q.wall_coef[doppler_coef_index]), reg_req_i.wdata, byte_mask));
+      end
       if (hit_element_pitch) begin
         lane_live_q.element_pitch <=
             PITCH_W'(merge(32'(lane_live_q.element_pitch), reg_req_i.wdata, byte_mask));
@@ -407,7 +452,7 @@ module ubf_regs
     if (!rst_n) begin
       lane_shadow_q <= '0;
       line_shadow_q <= '0;
-    end else if (accept_i && commit_pending_q) begin
+    end else if (commit_now) begin
       lane_shadow_q <= lane_live_q;
       line_shadow_q <= line_live_q;
     end
@@ -472,6 +517,9 @@ module ubf_regs
       local_rdata[27:16] = test_pattern_q.value;
     end
     if (hit_test_interval) local_rdata[TEST_INTERVAL_W-1:0] = test_pattern_q.interval;
+    if (hit_doppler_base) local_rdata[AXI_ADDR_W-1:DOPPLER_BASE_LOW] = line_live_q.doppler_base;
+    if (hit_doppler_taps) local_rdata[WALL_TAPS_W-1:0] = line_live_q.wall_taps;
+    if (hit_doppler_coef) local_rdata[WALL_COEF_W-1:0] = line_live_q.wall_coef[doppler_coef_index];
     if (hit_dead_mask) local_rdata = dead_mask_words[channel_word];
     if (hit_filter) local_rdata[FILTER_COEF_W-1:0] = line_live_q.filter_coef[filter_index];
     if (hit_align) local_rdata = align_words[channel_word];
@@ -550,6 +598,11 @@ module ubf_regs
   assign test_pattern_o = test_pattern_q;
   assign lane_settings_o = lane_shadow_q;
   assign line_settings_o = line_shadow_q;
+  assign commit_state_o.pending = commit_pending_q;
+  assign commit_state_o.live_doppler_ok =
+      doppler_ok(line_live_q.rf_mode, line_live_q.decimation, line_live_q.wall_taps);
+  assign commit_state_o.shadow_doppler_ok =
+      doppler_ok(line_shadow_q.rf_mode, line_shadow_q.decimation, line_shadow_q.wall_taps);
   // Any strobed write clears the count, and a read leaves it.
   assign sat_req_o = (access_state_q == AccessCount);
   assign sat_req_channel_o = ChannelW'(saturation_index);
@@ -587,6 +640,19 @@ module ubf_regs
   ) && $stable(
       line_shadow_q
   ));
+
+  // A firing that holds the commit leaves the shadow set and the commit alone
+  hold_keeps_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_i && accept_hold_i |=> $stable(lane_shadow_q) && $stable(line_shadow_q));
+
+  hold_keeps_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_i && accept_hold_i && commit_pending_q |=> commit_pending_q);
+
+  // Nothing moves the live set or SHADOW_COMMIT under a Doppler check
+  no_access_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n) doppler_check_i |-> !take);
 `endif
 
 endmodule

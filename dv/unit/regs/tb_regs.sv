@@ -1,5 +1,5 @@
 // Register file unit test: map and PSLVERR, strobes, W1C status, interrupt, counters,
-// error capture, shadow commit and the descriptor path.
+// error capture, shadow commit and its hold, the Doppler checks' inputs and the descriptor path.
 module tb_regs;
   import ubf_pkg::*;
 
@@ -40,6 +40,9 @@ module tb_regs;
   ubf_lane_settings_t lane_settings[2];
   ubf_line_settings_t line_settings[2];
   logic accept = 1'b0;
+  logic accept_hold = 1'b0;
+  logic doppler_check = 1'b0;
+  ubf_commit_state_t commit_state[2];
   ubf_events_t events = '0;
   ubf_error_capture_t write_capture = '0;
   ubf_error_capture_t read_capture = '0;
@@ -78,6 +81,9 @@ module tb_regs;
       .lane_settings_o      (lane_settings[0]),
       .line_settings_o      (line_settings[0]),
       .accept_i             (accept),
+      .accept_hold_i        (accept_hold),
+      .doppler_check_i      (doppler_check),
+      .commit_state_o       (commit_state[0]),
       .events_i             (events),
       .write_error_capture_i(write_capture),
       .read_error_capture_i (read_capture),
@@ -110,6 +116,9 @@ module tb_regs;
       .lane_settings_o      (lane_settings[1]),
       .line_settings_o      (line_settings[1]),
       .accept_i             (1'b0),
+      .accept_hold_i        (1'b0),
+      .doppler_check_i      (1'b0),
+      .commit_state_o       (commit_state[1]),
       .events_i             ('0),
       .write_error_capture_i('0),
       .read_error_capture_i ('0),
@@ -304,7 +313,7 @@ module tb_regs;
     if (addr >= 'h060 && addr <= 'h06C) return (addr - 'h060) / 4 * 32 < channels;
     if (addr >= 'h080 && addr <= 'h09C) return 1;
     if (addr >= 'h0C0 && addr <= 'h0CC) return (addr - 'h0C0) / 4 * 32 < channels;
-    if (addr == 'h0E0 || addr == 'h0E4) return 1;
+    if (addr >= 'h0E0 && addr <= 'h0FC) return 1;
     if (addr >= 'h100 && addr <= 'h1FC) return 1;
     if (addr >= 'h200 && addr <= 'h3FC) return (addr - 'h200) / 4 < channels;
     return 0;
@@ -325,6 +334,7 @@ module tb_regs;
     bit error;
     rw_reg_t rw[$];
     logic [31:0] shadow_probe;
+    ubf_line_settings_t line_before;
 
     #1;
     rst_n = 1'b0;
@@ -353,7 +363,10 @@ module tb_regs;
     rw.push_back('{16'h05C, 32'h0000_000F});
     rw.push_back('{16'h0E0, 32'h0FFF_0007});
     rw.push_back('{16'h0E4, 32'h0000_FFFF});
-    rw.push_back('{16'h010, 32'h0000_07FF});
+    rw.push_back('{16'h010, 32'h0000_0FFF});
+    rw.push_back('{16'h0E8, 32'hFFFF_F000});
+    rw.push_back('{16'h0EC, 32'h0000_0007});
+    for (int j = 0; j < WALL_TAPS_MAX; j++) rw.push_back('{16'(16'h0F0 + 4 * j), 32'h0000_FFFF});
     for (int w = 0; w < 4; w++) rw.push_back('{16'(16'h060 + 4 * w), 32'hFFFF_FFFF});
     for (int k = 0; k < FILTER_COEFS; k++) rw.push_back('{16'(16'h080 + 4 * k), 32'h0000_FFFF});
     for (int k = 0; k < WINDOW_ENTRIES; k++) begin
@@ -472,6 +485,153 @@ module tb_regs;
     if (line_settings[0].output_base != 32'hAAAA_0000) fail("second commit");
     expect_reg(16'h008, 32'h1, "CTRL after second commit");
 
+    // Doppler settings: written live, copied at a commit
+    line_before = line_settings[0];
+    write_reg(16'h0E8, 32'h1234_5FFF);
+    expect_reg(16'h0E8, 32'h1234_5000, "DOPPLER_BASE");
+    write_reg(16'h0E8, 32'h00AB_0000, 4'b0100);
+    expect_reg(16'h0E8, 32'h12AB_5000, "DOPPLER_BASE byte 2");
+    write_reg(16'h0EC, 32'hFFFF_FFFB);
+    expect_reg(16'h0EC, 32'h0000_0003, "DOPPLER_TAPS");
+    for (int j = 0; j < WALL_TAPS_MAX; j++) write_reg(16'(16'h0F0 + 4 * j), 32'hFFFF_2000 - j);
+    if (line_settings[0] != line_before) fail("Doppler settings in the shadow set before a commit");
+    write_reg(16'h008, 32'h3);
+    @(negedge clk);
+    accept = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    if (line_settings[0].doppler_base != 20'h12AB5 || line_settings[0].wall_taps != 3'd3) begin
+      fail("Doppler base and taps after a commit");
+    end
+    for (int j = 0; j < WALL_TAPS_MAX; j++) begin
+      if (line_settings[0].wall_coef[j] != 16'(16'h2000 - j)) fail("wall coefficient after a commit");
+    end
+
+    // HOLD_COMMIT: an acceptance that holds leaves the commit pending and the shadow set as it is
+    write_reg(16'h040, 32'h5555_0000);
+    write_reg(16'h0EC, 32'h0000_0004);
+    write_reg(16'h0F4, 32'h0000_8001);
+    write_reg(16'h008, 32'h3);
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk);
+      accept = 1'b1;
+      accept_hold = 1'b1;
+      @(negedge clk);
+      accept = 1'b0;
+      accept_hold = 1'b0;
+      if (line_settings[0].output_base != 32'hAAAA_0000 || line_settings[0].wall_taps != 3'd3 ||
+          line_settings[0].wall_coef[1] != 16'h1FFF) begin
+        fail("shadow moved at an acceptance that holds the commit");
+      end
+      if (!commit_state[0].pending) fail("commit not pending after an acceptance that holds it");
+      expect_reg(16'h008, 32'h3, "CTRL after an acceptance that holds the commit");
+      expect_reg(16'h014, 32'h0003_000C, "STATE after an acceptance that holds the commit");
+    end
+    // The hold qualifies an acceptance only
+    @(negedge clk);
+    accept_hold = 1'b1;
+    @(negedge clk);
+    accept_hold = 1'b0;
+    if (!commit_state[0].pending) fail("hold without an acceptance took the commit");
+    @(negedge clk);
+    accept = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    if (line_settings[0].output_base != 32'h5555_0000 || line_settings[0].wall_taps != 3'd4 ||
+        line_settings[0].wall_coef[1] != 16'h8001) begin
+      fail("shadow after the acceptance that applies the held commit");
+    end
+    if (commit_state[0].pending) fail("commit pending after it was applied");
+    expect_reg(16'h008, 32'h1, "CTRL after the held commit was applied");
+    // A commit written in the cycle of an acceptance that holds stays pending too
+    write_reg(16'h040, 32'h6666_0000);
+    fork
+      begin
+        @(negedge clk);
+        req[0].valid = 1'b1;
+        req[0].write = 1'b1;
+        req[0].addr = 16'h008;
+        req[0].wdata = 32'h3;
+        req[0].strb = 4'hF;
+        accept = 1'b1;
+        accept_hold = 1'b1;
+        @(negedge clk);
+        accept = 1'b0;
+        accept_hold = 1'b0;
+        while (!rsp[0].ready) @(negedge clk);
+        @(posedge clk);
+        #1;
+        req[0] = '0;
+      end
+    join
+    if (line_settings[0].output_base != 32'h5555_0000) fail("commit taken at a holding acceptance");
+    expect_reg(16'h008, 32'h3, "commit written at a holding acceptance");
+    @(negedge clk);
+    accept = 1'b1;
+    @(negedge clk);
+    accept = 1'b0;
+    if (line_settings[0].output_base != 32'h6666_0000) fail("commit after a holding acceptance");
+
+    // Legality of each set for a Doppler member: IQ mode, decimation 4 or 8, 2 to 4 taps
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int decimation = 0; decimation < 4; decimation++) begin
+        for (int taps = 0; taps < 8; taps++) begin
+          bit legal;
+          legal = mode == 0 && decimation >= 2 && taps >= 2 && taps <= 4;
+          write_reg(16'h048, 32'(mode | decimation << 4 | 5 << 8));
+          write_reg(16'h0EC, 32'(taps | 32'hF0));
+          @(negedge clk);
+          if (commit_state[0].live_doppler_ok != legal || commit_state[0].pending) begin
+            fail($sformatf("live set mode %0d decimation %0d taps %0d: ok %0d", mode, decimation,
+                           taps, commit_state[0].live_doppler_ok));
+          end
+          write_reg(16'h008, 32'h3);
+          if (!commit_state[0].pending) fail("commit state without the pending commit");
+          @(negedge clk);
+          accept = 1'b1;
+          @(negedge clk);
+          accept = 1'b0;
+          if (commit_state[0].shadow_doppler_ok != legal) begin
+            fail($sformatf("shadow set mode %0d decimation %0d taps %0d: ok %0d", mode,
+                           decimation, taps, commit_state[0].shadow_doppler_ok));
+          end
+        end
+      end
+    end
+    write_reg(16'h048, 32'h0000_0020);
+    write_reg(16'h0EC, 32'h0000_0002);
+    @(negedge clk);
+    if (!commit_state[0].live_doppler_ok || commit_state[0].shadow_doppler_ok) begin
+      fail("live and shadow legality apart");
+    end
+
+    // No access is taken while the sequencer checks a Doppler firing
+    begin
+      int unsigned free_cycles;
+      access (0, 1'b1, 16'h0EC, 32'h0000_0007, 4'hF, rdata, error);
+      free_cycles = access_cycles;
+      for (int held = 1; held <= 3; held++) begin
+        fork
+          access (0, 1'b1, 16'h0EC, 32'(2 + held % 2), 4'hF, rdata, error);
+          begin
+            @(negedge clk);
+            doppler_check = 1'b1;
+            repeat (held) begin
+              @(negedge clk);
+              if (commit_state[0].live_doppler_ok) fail("live set written during a Doppler check");
+            end
+            doppler_check = 1'b0;
+          end
+        join
+        if (access_cycles != free_cycles + held) begin
+          fail($sformatf("access of %0d cycles with a check of %0d, %0d without", access_cycles,
+                         held, free_cycles));
+        end
+        if (!commit_state[0].live_doppler_ok) fail("write held by a Doppler check was lost");
+        write_reg(16'h0EC, 32'h0000_0007);
+      end
+    end
+
     // STATUS set by events, cleared by writing ones, and the interrupt
     pulse_events('{trigger_overrun: 1'b1, descriptor_error: 1'b1, line_done: 1'b1, default: 1'b0
                  });
@@ -503,6 +663,22 @@ module tb_regs;
                  default: 1'b0});
     expect_reg(16'h00C, 32'h0000_03DA, "STATUS all event bits");
     write_reg(16'h00C, 32'hFFFF_FFFF);
+
+    // ENSEMBLE_SEQUENCE, bit 11
+    pulse_events('{ensemble_sequence: 1'b1, default: 1'b0});
+    expect_reg(16'h00C, 32'h0000_0800, "STATUS ENSEMBLE_SEQUENCE");
+    @(negedge clk);
+    if (irq[0]) fail("irq from ENSEMBLE_SEQUENCE without enable");
+    write_reg(16'h010, 32'h0000_0800);
+    @(negedge clk);
+    if (!irq[0]) fail("irq from ENSEMBLE_SEQUENCE");
+    write_reg(16'h00C, 32'h0000_0800, 4'b0001);
+    expect_reg(16'h00C, 32'h0000_0800, "ENSEMBLE_SEQUENCE kept by a clear of byte 0");
+    write_reg(16'h00C, 32'h0000_0800);
+    expect_reg(16'h00C, 32'h0, "ENSEMBLE_SEQUENCE cleared");
+    @(negedge clk);
+    if (irq[0]) fail("irq after ENSEMBLE_SEQUENCE cleared");
+    write_reg(16'h010, 32'h0);
 
     // Per-channel alignment errors
     @(negedge clk);
