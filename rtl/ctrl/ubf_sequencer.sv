@@ -7,7 +7,8 @@
 // accumulator adds the step rate once per period and a step is issued on each carry.
 // A capture firing takes a context the same way but has no delay initialization and
 // no steps. It hands the capture reader a start pulse and holds busy_o until the
-// reader's busy has risen and fallen again.
+// reader's busy has risen and fallen again. A Doppler firing is checked once more in
+// the decision cycle, against the settings set that its acceptance will hand it.
 module ubf_sequencer
   import ubf_pkg::*;
 #(
@@ -28,6 +29,9 @@ module ubf_sequencer
     input  ubf_desc_req_t                            desc_req_i,
     output ubf_desc_rsp_t                            desc_rsp_o,
     output logic                                     accept_o,
+    output logic                                     accept_hold_o,
+    output logic                                     doppler_check_o,
+    input  ubf_commit_state_t                        commit_state_i,
     input  ubf_lane_shadow_t                         lane_settings_i,
     input  ubf_line_settings_t                       line_settings_i,
     output ubf_step_t                                step_o,
@@ -170,10 +174,11 @@ module ubf_sequencer
       // A capture has no geometry, lag or pacing to check
       if (fetched_desc.capture) begin
         invalid3_q <= zero_count || fetched_desc.accumulate ||
-            fetched_desc.capture_delay > CaptureDelayMax;
+            fetched_desc.capture_delay > CaptureDelayMax || fetched_desc.doppler;
       end else begin
         invalid3_q <= zero_count || depth_over || wait_total < InitPeriods || rate_bad ||
-            range_bad || search_bad || angle_bad;
+            range_bad || search_bad || angle_bad ||
+            (fetched_desc.doppler && fetched_desc.accumulate);
       end
       wait_total3_q <= wait_total;
       capture_index3_q <= trigger2_q.period + SAMPLE_INDEX_W'(fetched_desc.capture_delay);
@@ -197,7 +202,10 @@ module ubf_sequencer
   logic outcome_overrun;
   logic outcome_invalid;
   logic outcome_full;
+  logic doppler_settings_ok;
+  logic invalid_now;
   logic accept_q;
+  logic accept_hold_q;
   logic settings_q;
   ubf_events_t events_q;
   logic [FRAME_W-1:0] frame_q;
@@ -216,19 +224,28 @@ module ubf_sequencer
   assign crossed_total = trigger3_q.crossed || slot15;
   assign frame_advance = trigger3_q.valid && desc3_q.frame_end;
 
+  // A Doppler member takes the live set if its acceptance applies a pending
+  // commit, else the shadow set. The register file takes no access while we
+  // look, so neither set nor the commit moves before the copy.
+  assign doppler_settings_ok = (commit_state_i.pending && !desc3_q.hold_commit) ?
+      commit_state_i.live_doppler_ok : commit_state_i.shadow_doppler_ok;
+  assign invalid_now = invalid3_q || (desc3_q.doppler && !doppler_settings_ok);
+
   always_comb begin
     outcome_disabled = trigger3_q.valid && trigger3_q.disabled;
     outcome_overrun = trigger3_q.valid && !trigger3_q.disabled && trigger3_q.overrun;
-    outcome_invalid = trigger3_q.valid && !trigger3_q.disabled && !trigger3_q.overrun && invalid3_q;
+    outcome_invalid = trigger3_q.valid && !trigger3_q.disabled && !trigger3_q.overrun &&
+        invalid_now;
     outcome_full = trigger3_q.valid && !trigger3_q.disabled && !trigger3_q.overrun &&
-        !invalid3_q && !ctx_available;
+        !invalid_now && !ctx_available;
     accept_now = trigger3_q.valid && !trigger3_q.disabled && !trigger3_q.overrun &&
-        !invalid3_q && ctx_available;
+        !invalid_now && ctx_available;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_q <= 1'b0;
+      accept_hold_q <= 1'b0;
       settings_q <= 1'b0;
       events_q <= '0;
       frame_q <= '0;
@@ -237,6 +254,7 @@ module ubf_sequencer
       ctx_free_q <= '1;
     end else begin
       accept_q <= accept_now;
+      accept_hold_q <= accept_now && desc3_q.hold_commit;
       settings_q <= accept_q;
 
       events_q <= '0;
@@ -312,6 +330,12 @@ module ubf_sequencer
         line_ctx_q[free_index].capture <= desc3_q.capture;
         line_ctx_q[free_index].capture_position <=
             desc3_q.capture ? capture_index3_q[CAPTURE_POSITION_W-1:0] : '0;
+        line_ctx_q[free_index].doppler <= desc3_q.doppler;
+      end
+
+      // Whether the register file copies the live set, in the cycle of accept_o
+      if (accept_q) begin
+        line_ctx_q[firing_ctx_q].commit <= commit_state_i.pending && !accept_hold_q;
       end
 
       // Shadow settings, one cycle after accept_o
@@ -483,6 +507,8 @@ module ubf_sequencer
   // ---------------------------------------------------------------------------
 
   assign accept_o = accept_q;
+  assign accept_hold_o = accept_hold_q;
+  assign doppler_check_o = trigger3_q.valid && desc3_q.doppler;
   assign step_o = step_q;
   assign geometry_ctx_o = lane_ctx_q.geometry;
 
@@ -554,6 +580,13 @@ module ubf_sequencer
 
   capture_sends_no_window :
   assert property (@(posedge clk) disable iff (!rst_n) capture_firing_q |-> !stream_q);
+
+  accept_hold_with_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_hold_q |-> accept_q);
+
+  doppler_accepted_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_now && desc3_q.doppler |-> !desc3_q.accumulate && !desc3_q.capture);
 
   // The register block streams from its shadow set, so no acceptance may
   // change it before the last word

@@ -56,6 +56,9 @@ module ubf_top
   ubf_lane_shadow_t lane_settings;
   ubf_line_settings_t line_settings;
   logic accept;
+  logic accept_hold;
+  logic doppler_check;
+  ubf_commit_state_t commit_state;
   ubf_events_t sequencer_events;
   ubf_events_t lane_events;
   ubf_events_t writer_events;
@@ -204,6 +207,9 @@ module ubf_top
       .lane_settings_o      (lane_settings),
       .line_settings_o      (line_settings),
       .accept_i             (accept),
+      .accept_hold_i        (accept_hold),
+      .doppler_check_i      (doppler_check),
+      .commit_state_o       (commit_state),
       .window_read_i        (window_read),
       .window_load_o        (window_load),
       .events_i             (events),
@@ -272,6 +278,9 @@ module ubf_top
       .desc_req_i         (desc_req),
       .desc_rsp_o         (desc_rsp),
       .accept_o           (accept),
+      .accept_hold_o      (accept_hold),
+      .doppler_check_o    (doppler_check),
+      .commit_state_i     (commit_state),
       .lane_settings_i    (lane_settings),
       .line_settings_i    (line_settings),
       .step_o             (step),

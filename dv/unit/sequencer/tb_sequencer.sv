@@ -1,4 +1,5 @@
-// Sequencer unit test: acceptance, pacing to the period, contexts, frames, table races and captures.
+// Sequencer unit test: acceptance, pacing to the period, contexts, frames, table races, captures
+// and Doppler members.
 module tb_sequencer;
   import ubf_pkg::*;
 
@@ -16,6 +17,9 @@ module tb_sequencer;
   ubf_desc_req_t desc_req = '0;
   ubf_desc_rsp_t desc_rsp;
   logic accept;
+  logic accept_hold;
+  logic doppler_check;
+  ubf_commit_state_t commit_state = '0;
   ubf_lane_settings_t lane_settings = '0;
   ubf_lane_shadow_t lane_shadow;
   // The register block's shadow window, held from one acceptance to the next
@@ -51,6 +55,9 @@ module tb_sequencer;
       .desc_req_i         (desc_req),
       .desc_rsp_o         (desc_rsp),
       .accept_o           (accept),
+      .accept_hold_o      (accept_hold),
+      .doppler_check_o    (doppler_check),
+      .commit_state_i     (commit_state),
       .lane_settings_i    (lane_shadow),
       .line_settings_i    (line_settings),
       .step_o             (step),
@@ -124,6 +131,9 @@ module tb_sequencer;
   int unsigned event_count[4] = '{0, 0, 0, 0};
   int unsigned last_accept_cycle = 0;
   int unsigned init_high_cycles = 0;
+  int unsigned doppler_check_log[$];
+  int unsigned doppler_check_total = 0;
+  int unsigned fire_cycle;
 
   function automatic void fail(input string message);
     $display("TEST FAILED: %s (cycle %0d, period %0d)", message, cycle, period);
@@ -148,6 +158,33 @@ module tb_sequencer;
       if (events.descriptor_error) event_count[2]++;
       if (events.context_full) event_count[3]++;
       if (events.window_error || events.overflow || events.line_done) fail("foreign event");
+      if (accept_hold && !accept) fail("accept_hold_o without accept_o");
+      if (doppler_check) begin
+        doppler_check_log.push_back(cycle);
+        doppler_check_total++;
+      end
+    end
+  end
+
+  // Commit state of the register file. While commit_drive is set, the state of
+  // check_state is given in cycle t + 4 only and its inverse in every other
+  // cycle, except that the pending flag of cycle t + 5 is commit_pending5. So a
+  // check or a commit bit taken from any other cycle shows.
+  bit commit_drive = 1'b0;
+  ubf_commit_state_t check_state = '0;
+  bit commit_pending5 = 1'b0;
+  // Expected line_ctx.commit of the next firings checked
+  bit commit_expected = 1'b0;
+
+  always @(negedge clk) begin
+    #1;
+    if (commit_drive) begin
+      if (cycle == fire_cycle + 4) begin
+        commit_state = check_state;
+      end else begin
+        commit_state = ~check_state;
+        if (cycle == fire_cycle + 5) commit_state.pending = commit_pending5;
+      end
     end
   end
 
@@ -232,7 +269,6 @@ module tb_sequencer;
   // ---------------------------------------------------------------------------
 
   int unsigned last_ready_cycle;
-  int unsigned fire_cycle;
 
   task automatic desc_access(input bit write, input int unsigned index, input int unsigned word,
                              input logic [31:0] wdata, output logic [31:0] rdata);
@@ -407,6 +443,7 @@ module tb_sequencer;
     if (!accept) fail("trigger not accepted");
     if (cycle != fire_cycle + 5) fail("accept_o not five cycles after the trigger");
     if (!busy) fail("busy_o low with accept_o");
+    if (accept_hold != desc.hold_commit) fail("accept_hold_o differs from hold_commit");
     @(negedge clk);
     lane_settings = lane_probe;
     window_shadow = lane_probe;
@@ -435,8 +472,12 @@ module tb_sequencer;
         line_ctx[expected_ctx].angle != desc.angle ||
         line_ctx[expected_ctx].accumulate != desc.accumulate ||
         line_ctx[expected_ctx].frame_end != desc.frame_end ||
-        line_ctx[expected_ctx].capture || line_ctx[expected_ctx].capture_position != '0) begin
+        line_ctx[expected_ctx].capture || line_ctx[expected_ctx].capture_position != '0 ||
+        line_ctx[expected_ctx].doppler != desc.doppler) begin
       fail($sformatf("line context %0d fields", expected_ctx));
+    end
+    if (line_ctx[expected_ctx].commit != commit_expected) begin
+      fail($sformatf("line context %0d commit %0d", expected_ctx, line_ctx[expected_ctx].commit));
     end
     if (last_firing != FIRING_INDEX_W'(index)) fail("last_firing_o");
 
@@ -551,6 +592,7 @@ module tb_sequencer;
     if (!accept) fail("capture trigger not accepted");
     if (cycle != fire_cycle + 5) fail("capture accept_o not five cycles after the trigger");
     if (!busy) fail("busy_o low with the capture's accept_o");
+    if (accept_hold != desc.hold_commit) fail("capture accept_hold_o differs from hold_commit");
     @(negedge clk);
     lane_settings = lane_probe;
     window_shadow = lane_probe;
@@ -584,7 +626,8 @@ module tb_sequencer;
         line_ctx[expected_ctx].angle != desc.angle ||
         line_ctx[expected_ctx].accumulate ||
         line_ctx[expected_ctx].frame_end != desc.frame_end ||
-        line_ctx[expected_ctx].frame != FRAME_W'(frame_before)) begin
+        line_ctx[expected_ctx].frame != FRAME_W'(frame_before) ||
+        line_ctx[expected_ctx].doppler || line_ctx[expected_ctx].commit != commit_expected) begin
       fail($sformatf("capture line context %0d fields", expected_ctx));
     end
     if (frame != FRAME_W'(frame_before + (desc.frame_end ? 1 : 0))) fail("frame after a capture");
@@ -617,6 +660,24 @@ module tb_sequencer;
     if (capture_busy) fail("capture_busy still high");
     if (!busy) fail("busy_o low in the cycle capture_busy falls");
     fall_cycle = cycle;
+  endtask
+
+  // A Doppler trigger that is rejected, in a period of its own
+  task automatic doppler_rejected(input int unsigned index, input int unsigned at_slot,
+                                  input string what);
+    int unsigned t;
+    int unsigned prior[4];
+    int unsigned prior_accept;
+    wait_period(period + 1);
+    prior = event_count;
+    prior_accept = accept_count;
+    doppler_check_log.delete();
+    fire(index, at_slot, t);
+    expect_outcome(prior_accept, prior, 2, what);
+    if (busy) fail($sformatf("%s: busy", what));
+    if (doppler_check_log.size() != 1 || doppler_check_log[0] != fire_cycle + 4) begin
+      fail($sformatf("%s: doppler_check_o not in exactly cycle t + 4", what));
+    end
   endtask
 
   task automatic pulse_trigger(input int unsigned index);
@@ -1196,6 +1257,130 @@ module tb_sequencer;
       release_ctx(0);
       release_ctx(1);
       release_ctx(2);
+    end
+
+    // Doppler members: their own checks, the set the firing would take, the
+    // commit bit and HOLD_COMMIT. Each row of the register file's commit state is
+    // given in the decision cycle only (commit_drive).
+    begin
+      ubf_desc_t member;
+      ubf_desc_t plain;
+      ubf_desc_t capture_desc;
+      int unsigned doppler_triggers;
+      int unsigned unused_period;
+
+      doppler_triggers = 0;
+      member = make_desc(InitPeriods, 0, 4, RATE_ONE, 30, 2, 1'b0);
+      member.doppler = 1'b1;
+      member.angle = ANGLE_W'(5);
+      commit_drive = 1'b1;
+
+      // Rejected whatever the settings: with accumulate, with capture
+      check_state = '{pending: 1'b1, live_doppler_ok: 1'b1, shadow_doppler_ok: 1'b1};
+      desc = member;
+      desc.accumulate = 1'b1;
+      write_desc(100, desc);
+      doppler_rejected(100, 3, "Doppler member with accumulate");
+      desc.hold_commit = 1'b1;
+      write_desc(100, desc);
+      doppler_rejected(100, 4, "Doppler member with accumulate and hold");
+      desc = member;
+      desc.capture = 1'b1;
+      write_desc(100, desc);
+      doppler_rejected(100, 5, "Doppler member with capture");
+      desc.hold_commit = 1'b1;
+      write_desc(100, desc);
+      doppler_rejected(100, 6, "Doppler member with capture and hold");
+      doppler_triggers += 4;
+
+      // The set the firing would take is the live one when it applies a pending
+      // commit, else the shadow one. The other set is always the opposite.
+      for (int pending = 0; pending < 2; pending++) begin
+        for (int hold = 0; hold < 2; hold++) begin
+          for (int legal = 0; legal < 2; legal++) begin
+            bit uses_live;
+            string what;
+            uses_live = pending == 1 && hold == 0;
+            what = $sformatf("Doppler member, commit pending %0d, hold %0d, %0s set legal %0d",
+                             pending, hold, uses_live ? "live" : "shadow", legal);
+            check_state.pending = pending[0];
+            check_state.live_doppler_ok = uses_live ? legal[0] : !legal[0];
+            check_state.shadow_doppler_ok = uses_live ? !legal[0] : legal[0];
+            commit_pending5 = pending[0];
+            desc = member;
+            desc.hold_commit = hold[0];
+            desc.angle = ANGLE_W'(pending * 4 + hold * 2 + legal);
+            write_desc(101, desc);
+            if (legal == 0) begin
+              // No accept_o, so the register file keeps the commit pending
+              doppler_rejected(101, 7 + hold, what);
+            end else begin
+              $display("%s", what);
+              commit_expected = pending == 1 && hold == 0;
+              wait_period(period + 1);
+              doppler_check_log.delete();
+              accepted_firing(101, 9 + 2 * hold, desc, 0, 1'b1);
+              if (doppler_check_log.size() != 1 || doppler_check_log[0] != fire_cycle + 4) begin
+                fail($sformatf("%s: doppler_check_o not in exactly cycle t + 4", what));
+              end
+            end
+            doppler_triggers++;
+          end
+        end
+      end
+
+      // HOLD_COMMIT and the commit bit on a plain firing. The bit is the pending
+      // flag of the acceptance cycle t + 5, not of the decision cycle.
+      plain = make_desc(InitPeriods, 0, 3, RATE_ONE, 0, 4, 1'b0);
+      plain.hold_commit = 1'b1;
+      write_desc(102, plain);
+      check_state = '{pending: 1'b1, live_doppler_ok: 1'b0, shadow_doppler_ok: 1'b0};
+      commit_pending5 = 1'b1;
+      commit_expected = 1'b0;
+      wait_period(period + 1);
+      doppler_check_log.delete();
+      accepted_firing(102, 2, plain, 0, 1'b1);
+      plain.hold_commit = 1'b0;
+      write_desc(102, plain);
+      check_state.pending = 1'b0;
+      commit_expected = 1'b1;
+      wait_period(period + 1);
+      accepted_firing(102, 12, plain, 0, 1'b1);
+      check_state.pending = 1'b1;
+      commit_pending5 = 1'b0;
+      commit_expected = 1'b0;
+      wait_period(period + 1);
+      accepted_firing(102, 0, plain, 0, 1'b1);
+      if (doppler_check_log.size() != 0) fail("doppler_check_o for a plain firing");
+
+      // The same on a capture
+      capture_desc = make_desc(9, 0, 20, RATE_ONE, 0, 2, 1'b0);
+      capture_desc.capture = 1'b1;
+      capture_desc.hold_commit = 1'b1;
+      write_desc(103, capture_desc);
+      commit_pending5 = 1'b1;
+      commit_expected = 1'b0;
+      wait_period(period + 1);
+      capture_firing(103, 5, capture_desc, 0, '0, 1'b0, unused_period);
+      finish_capture("capture holding the commit");
+      release_ctx(0);
+      capture_desc.hold_commit = 1'b0;
+      write_desc(103, capture_desc);
+      commit_expected = 1'b1;
+      wait_period(period + 1);
+      capture_firing(103, 13, capture_desc, 0, '0, 1'b0, unused_period);
+      finish_capture("capture applying the commit");
+      release_ctx(0);
+      if (doppler_check_log.size() != 0) fail("doppler_check_o for a capture");
+
+      commit_drive = 1'b0;
+      commit_state = '0;
+      commit_expected = 1'b0;
+      if (doppler_check_total != doppler_triggers) begin
+        fail($sformatf("doppler_check_o in %0d cycles for %0d Doppler triggers",
+                       doppler_check_total, doppler_triggers));
+      end
+      wait_period(period + 1);
     end
 
     // Core reset while a firing paces, then a trigger in the first cycle after it.
