@@ -37,7 +37,8 @@
 #define UBF_STATUS_READ_ERROR       (1u << 8)
 #define UBF_STATUS_ANGLE_SEQUENCE   (1u << 9)
 #define UBF_STATUS_LINE_DONE        (1u << 10)
-#define UBF_STATUS_ALL              0x7FFu
+#define UBF_STATUS_ENSEMBLE_SEQUENCE (1u << 11)
+#define UBF_STATUS_ALL              0xFFFu
 
 /* Block state */
 #define UBF_STATE                   0x014u
@@ -83,6 +84,15 @@
 #define UBF_FILTER_COEFS            8u
 #define UBF_WINDOW(index)           (0x100u + 4u * (uint32_t)(index))
 #define UBF_WINDOW_ENTRIES          64u
+#define UBF_DOPPLER_BASE            0x0E8u
+#define UBF_DOPPLER_BASE_MASK       0xFFFFF000u /* address bits 31:12 of the filtered blocks */
+#define UBF_DOPPLER_TAPS            0x0ECu
+#define UBF_DOPPLER_TAPS_MASK       0x7u
+#define UBF_DOPPLER_TAPS_MIN        2u
+#define UBF_DOPPLER_TAPS_MAX        4u
+#define UBF_DOPPLER_COEF(tap)       (0x0F0u + 4u * (uint32_t)(tap)) /* signed Q3.13 */
+#define UBF_DOPPLER_COEF_MASK       0xFFFFu
+#define UBF_DOPPLER_COEFS           4u
 
 /* Live settings and per-channel status */
 #define UBF_DC_CONTROL              0x05Cu
@@ -134,11 +144,15 @@
 #define UBF_DESC_ACCUMULATE_MASK       0x1u
 #define UBF_DESC_FRAME_END_SHIFT       31
 #define UBF_DESC_FRAME_END_MASK        0x1u
-/* Word 4, bits 30:29 reserved */
+/* Word 4 */
 #define UBF_DESC_BEAM_SPACING_SHIFT    0  /* signed Q11.8 samples */
 #define UBF_DESC_BEAM_SPACING_MASK     0xFFFFFu
 #define UBF_DESC_RANGE_STEP_SHIFT      20 /* unsigned Q1.8, 1 to 256 */
 #define UBF_DESC_RANGE_STEP_MASK       0x1FFu
+#define UBF_DESC_DOPPLER_SHIFT         29 /* Doppler member, the angle field is e */
+#define UBF_DESC_DOPPLER_MASK          0x1u
+#define UBF_DESC_HOLD_COMMIT_SHIFT     30 /* a pending SHADOW_COMMIT stays pending */
+#define UBF_DESC_HOLD_COMMIT_MASK      0x1u
 #define UBF_DESC_CAPTURE_SHIFT         31 /* raw channel capture */
 #define UBF_DESC_CAPTURE_MASK          0x1u
 /* Word 5 */
@@ -184,6 +198,12 @@
 #define UBF_HDR_FRAME_END_MASK         0x1u
 #define UBF_HDR_LINE_SLOT_SHIFT        16
 #define UBF_HDR_LINE_SLOT_MASK         0x3FFu
+#define UBF_HDR_TAPS_SHIFT             26 /* T of a filtered block, 0 otherwise */
+#define UBF_HDR_TAPS_MASK              0x7u
+#define UBF_HDR_FILTERED_SHIFT         29 /* filtered block of a Doppler member */
+#define UBF_HDR_FILTERED_MASK          0x1u
+#define UBF_HDR_DOPPLER_SHIFT          30 /* Doppler member, raw or filtered block */
+#define UBF_HDR_DOPPLER_MASK           0x1u
 #define UBF_HDR_CAPTURE_SHIFT          31 /* 1 in a capture line header */
 #define UBF_HDR_CAPTURE_MASK           0x1u
 /* Word 2 */
@@ -193,6 +213,7 @@
 #define UBF_HDR_FLAG_WINDOW_ERROR      (1u << 3)
 #define UBF_HDR_FLAG_ANGLE_SEQUENCE    (1u << 4)
 #define UBF_HDR_FLAG_SATURATED         (1u << 5)
+#define UBF_HDR_FLAG_ENSEMBLE_SEQUENCE (1u << 6)
 #define UBF_HDR_RF_MODE_SHIFT          8
 #define UBF_HDR_RF_MODE_MASK           0x1u
 #define UBF_HDR_DECIMATION_SHIFT       9
