@@ -474,6 +474,55 @@ time limits, so every before and after pair was taken in one sitting.
      - see above
      - 141
      - ``lane_ctx_i`` narrowed the same way, port bits 2,187 to 834
+   * - ``ubf_sequencer``
+     - 15,288
+     - 15,383
+     - 7,000 for the Doppler ensemble
+     - 674
+     - Doppler members: ``accumulate`` and ``capture`` rejected, the set the
+       firing would take checked in the decision, ``hold_commit``, the
+       ``doppler`` and ``commit`` bits of the line contexts. Port bits 2,899
+       to 2,904 (679 ps of slack before)
+   * - ``ubf_register_block``
+     - 20,600
+     - 21,426
+     - see above
+     - 480
+     - DOPPLER_BASE, DOPPLER_TAPS and DOPPLER_COEF0..3 live and shadowed,
+       STATUS bit 11, the hold of a commit, the commit state towards the
+       sequencer and no access during a Doppler check. Port bits 1,064 to
+       1,069 (560 ps of slack before)
+   * - ``ubf_output_writer``
+     - 13,606
+     - 13,671
+     - see above
+     - 413
+     - DOPPLER in the raw header (412 ps of slack before)
+
+The control side of the Doppler ensemble was measured with ``make synth-unit``
+on the integration branch before it and on the changed RTL in one sitting.
+The branch before it already carries the Doppler settings in
+``ubf_line_settings_t`` and the ``doppler`` and ``commit`` bits in the line
+contexts, which the sequencer then left constant. The 87 new settings bits
+of each of the four line contexts are therefore in the before figure, which
+is why the sequencer starts at 15,288 cells and 2,899 port bits against the
+13,824 and 2,455 of its narrower boundary. The control logic adds 95 cells
+to the sequencer, ten of them flip-flops (the ``doppler`` and ``commit`` bits
+of the contexts and the registered hold among them), and five port bits
+(``accept_hold_o``, ``doppler_check_o`` and the three bits of
+``commit_state_i``). The register block gains 826 cells, 176 of them
+flip-flops: the 87 live and 87 shadow bits of the Doppler settings and bit 11
+of STATUS and IRQ_ENABLE. The rest is their write, read and copy logic and
+the two legality decodes. The output writer keeps its flip-flops, and its 65
+cells for one header bit are mostly the mapping's spread. The control side
+therefore takes 986 cells of the feature's 7,000. Its new ports have ample
+slack (``make ports-unit``): ``commit_state_o`` leaves the register block
+after 216 ps and ``commit_state_i`` needs 373 ps inside the sequencer, and
+``doppler_check_o`` leaves the sequencer after 160 ps and
+``doppler_check_i`` needs 488 ps into the live registers. The register
+block's worst path is still ``window_read_i`` into the stream's output
+register, which the change does not touch, so its 80 ps are the mapping's
+spread as well.
 
 The sequencer's boundary change was measured with ``make synth-unit`` on
 main's RTL and on the changed RTL in one sitting. The port bits are the

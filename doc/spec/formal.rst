@@ -181,21 +181,30 @@ cycles after reset.
 Shadow set
 ----------
 
-``regs.sby`` runs ``ubf_regs`` with free accesses, events, status inputs and
-``accept_i``. The harness holds each access until its ready pulse and leaves
-one idle cycle after it, as ``ubf_apb_bridge`` does, and the descriptor table
-answers only while a descriptor request is up. The harness keeps its own
-record of SHADOW_COMMIT from the CTRL writes it sees (any write to CTRL with
-strobe 0 and bit 1 set, counted from its ready pulse) and clears it on an
-acceptance.
+``regs.sby`` runs ``ubf_regs`` with free accesses, events, status inputs,
+``accept_i``, ``accept_hold_i`` and ``doppler_check_i``. The harness holds
+each access until its ready pulse and leaves one idle cycle after it, as
+``ubf_apb_bridge`` does, and the descriptor table answers only while a
+descriptor request is up. The harness keeps its own record of SHADOW_COMMIT
+from the CTRL writes it sees (any write to CTRL with strobe 0 and bit 1 set,
+counted from its ready pulse) and clears it on an acceptance without
+``accept_hold_i``.
 
 =============================  ==============================================================
 Assertion                      Meaning
 =============================  ==============================================================
 ``shadow_only_after_accept``   ``lane_settings_o`` and ``line_settings_o`` differ from the
                                previous cycle only in the cycle after ``accept_i``.
-``shadow_only_on_commit``      They change only after an acceptance in which a SHADOW_COMMIT
-                               write was outstanding.
+``shadow_only_on_commit``      They change only after an acceptance without hold in which a
+                               SHADOW_COMMIT write was outstanding.
+``hold_keeps_shadow``          They do not change after an acceptance with ``accept_hold_i``.
+``hold_keeps_commit``          SHADOW_COMMIT is still pending after an acceptance with
+                               ``accept_hold_i`` that found it pending.
+``check_keeps_live``           The live set does not change after a cycle with
+                               ``doppler_check_i`` (dead-mask bits at or above the build's
+                               channels left out, because they have no flip-flop).
+``check_adds_no_commit``       SHADOW_COMMIT does not become pending after such a cycle.
+``commit_state_pending``       ``commit_state_o.pending`` is the unit's pending flag.
 ``commit_pending_requested``   The unit holds SHADOW_COMMIT pending only when such a write is
                                outstanding.
 ``commit_pending_matches``     SHADOW_COMMIT is pending when, and only when, such a write is
@@ -212,7 +221,12 @@ check took about 15 minutes on the loaded machine.
 
 With the unit changed to copy the live set on every acceptance,
 ``shadow_only_on_commit`` fails at cycle 3, which shows that the proof can
-fail.
+fail. Two copies of the Doppler RTL were run the same way with
+``shadow_commit.sby``. With the copy made at every acceptance with a commit
+pending, hold or not, ``shadow_only_on_commit``, ``hold_keeps_shadow``,
+``hold_keeps_commit`` and ``commit_pending_matches`` fail at step 5, and with
+accesses taken during ``doppler_check_i``, ``check_adds_no_commit`` fails at
+step 4.
 
 ``commit_pending_matches`` found one fault in the register file. A
 SHADOW_COMMIT write taken in the same cycle as an acceptance that consumed an
@@ -916,13 +930,15 @@ concurrent SVA forms run in Verilator.
    * - Shadow registers change only at firing boundaries
      - ``ubf_formal_regs`` (``regs.sby``, smtbmc yices)
      - proved, k-induction 4
-     - 11 s, 21 s
+     - 11 s, 21 s (10 s alone, not pinned, with the Doppler hold and check)
      - ``shadow_only_after_accept_sva``, ``shadow_only_on_commit_sva``,
-       ``commit_pending_requested_sva`` (``make formal-sim``)
+       ``commit_pending_requested_sva``, ``hold_keeps_shadow_sva``,
+       ``hold_keeps_commit_sva``, ``check_keeps_live_sva``,
+       ``check_adds_no_commit_sva``, ``commit_state_pending_sva`` (``make formal-sim``)
    * - SHADOW_COMMIT pending as specified
      - ``ubf_formal_regs`` (``shadow_commit.sby``, smtbmc yices)
      - proved, k-induction 6
-     - 9 s, 19 s
+     - 9 s, 19 s (12 s alone, not pinned, with the Doppler hold and check)
      - ``commit_pending_matches_sva``, ``access_linked_sva`` (``make formal-sim``)
    * - The delay state read for a slot is its write-back of one period earlier or its load
      - ``ubf_formal_delay_state`` (``delay_state.sby``, smtbmc yices)

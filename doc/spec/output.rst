@@ -281,12 +281,16 @@ Field                   Source
 Valid data beats        Beats of the line written into the FIFO, so every one reaches memory
 Frame, firing, angle    ``line_ctx_i[ctx]`` (frame, firing_index, angle)
 Accumulate, frame end   ``line_ctx_i[ctx]`` (accumulate, frame_end)
+DOPPLER                 ``line_ctx_i[ctx].doppler`` (word 1 bit 30, header beat bit 62)
+FILTERED, taps          Zero from the writer, as in every raw header. The compounding engine
+                        sets them in the filtered header of a Doppler member
 Line slot, n0, N        ``line_ctx_i[ctx]`` (line_slot, start_depth, sample_count)
 OVERFLOW                Set when a beat of the line was dropped
 WRITE_ERROR             Set when any data burst of the line had SLVERR or DECERR
 WINDOW_ERROR            OR of ``window_error`` over the line's samples (set on its last depth)
-Compounding flags       Zero from the writer. ``ubf_compound`` merges the stored header of an
-                        accumulating line into the header beat on its way to AXI
+Compounding flags       Zero from the writer, ENSEMBLE_SEQUENCE among them. ``ubf_compound``
+                        merges the stored header of an accumulating line into the header beat
+                        on its way to AXI
 RF mode, decimation     ``line_ctx_i[ctx].settings``
 Beams                   ``Cfg.beams``
 Expected data beats     The table in Line framing

@@ -150,8 +150,8 @@ Address          Name                          Type    Reset           Fields
 0x000            ID                            RO      0x5542_4601
 0x004            CONFIG                        RO      build           [7:0] channels, [11:8] beams, [23:16] lanes
 0x008            CTRL                          RW      0               [0] ENABLE, [1] SHADOW_COMMIT
-0x00C            STATUS                        W1C     0               [10:0], see Status bits
-0x010            IRQ_ENABLE                    RW      0               [10:0], same bits as STATUS
+0x00C            STATUS                        W1C     0               [11:0], see Status bits
+0x010            IRQ_ENABLE                    RW      0               [11:0], same bits as STATUS
 0x014            STATE                         RO      0               [0] IDLE, [1] FIRING, [2] TIMEBASE_RUNNING,
                                                                        [3] COMMIT_PENDING, [31:16] FRAME
 0x018            TRIGGER_OVERRUN_COUNT         WC      0               [31:0], saturating
@@ -178,6 +178,9 @@ Address          Name                          Type    Reset           Fields
 0x0C0 + 4w       ALIGN_ERROR0..3               W1C     0               bit i is channel 32w + i, 32w < C
 0x0E0            TEST_PATTERN                  RW      0               [2:0] MODE, [27:16] VALUE (signed)
 0x0E4            TEST_PATTERN_INTERVAL         RW      0               [15:0] impulse interval N, 0 is 65,536
+0x0E8            DOPPLER_BASE                  RW, S   0               [31:12] filtered block base, [11:0] read as 0
+0x0EC            DOPPLER_TAPS                  RW, S   0               [2:0] T, the wall filter taps
+0x0F0 + 4j       DOPPLER_COEF0..3              RW, S   0               [15:0] h_j, signed Q3.13
 0x100 + 4k       WINDOW0..63                   RW, S   0               [15:0] window weight, unsigned Q1.15
 0x200 + 4c       SATURATION_COUNT0..127        WC      0               [15:0] saturation count of channel c, c < C
 0x8000 + 32i     descriptor i, words 0 to 7    RW      not reset       word w at 0x8000 + 32i + 4w, i < D
@@ -222,6 +225,7 @@ Bit    Name                 Set by
 8      READ_ERROR           AXI read error response
 9      ANGLE_SEQUENCE       An accumulating line that did not continue its frame
 10     LINE_DONE            A line header received its B response
+11     ENSEMBLE_SEQUENCE    A filtered Doppler line with a history term that did not count
 =====  ===================  =========================================================================
 
 A status bit is set in the cycle after its event pulse. ``irq_o`` is a
@@ -263,10 +267,13 @@ Shadow set
 ~~~~~~~~~~
 
 Writes go to the live set, and reads return it. The sequencer pulses
-``accept_i`` for one cycle when it accepts a trigger. If SHADOW_COMMIT is
-pending in that cycle, the whole live set is copied into the shadow set at the
-end of the cycle and SHADOW_COMMIT clears. Otherwise the shadow set keeps its
-contents. The sequencer reads the shadow set in the next cycle.
+``accept_i`` for one cycle when it accepts a trigger, with ``accept_hold_i``
+set when the firing's descriptor has ``hold_commit``. If SHADOW_COMMIT is
+pending in that cycle and ``accept_hold_i`` is clear, the whole live set is
+copied into the shadow set at the end of the cycle and SHADOW_COMMIT clears.
+Otherwise the shadow set keeps its contents, and a pending SHADOW_COMMIT stays
+pending for a later acceptance. This holds for every kind of firing. The
+sequencer reads the shadow set in the next cycle.
 
 A live register written in the acceptance cycle reaches the shadow set at the
 next commit, not this one. A SHADOW_COMMIT written in the acceptance cycle
@@ -277,6 +284,26 @@ For example, to change the window between frames, software writes WINDOW0 to
 WINDOW63, then writes CTRL = 0x3. Firings keep the old window until the first
 acceptance after the CTRL write, and every firing from that one on uses the
 new window. CTRL[1] and STATE[3] read 1 until then.
+
+To keep one set over the members of a Doppler ensemble or the angles of a
+compounded frame, software sets ``hold_commit`` in the descriptor of every
+firing of the frame but the first. A commit written at any time then lands
+at the first firing of a frame. For example, with CTRL = 0x3 written while
+member 3 of an eight-member ensemble fires, members 4 to 7 hold the commit
+and keep the old set, member 0 of the next ensemble applies it, and CTRL[1]
+reads 1 until that acceptance.
+
+The sequencer checks a Doppler member against the set that its acceptance
+will hand it (Sequencer specification, Doppler members). For that check
+``commit_state_o`` gives the pending flag and, for each of the live and the
+shadow set, whether it suits a Doppler member (RF_MODE clear, DECIMATION 2 or
+3, DOPPLER_TAPS 2 to 4). The flags are decoded from the registers in the same
+cycle. The sequencer raises ``doppler_check_i`` in the cycle of the check, one
+cycle before ``accept_i``, and the register file takes no access in that
+cycle. So no live write and no SHADOW_COMMIT lands between the check and the
+copy, and the set that was checked is the set that is copied. An access that
+arrives in that cycle is taken one cycle later, and its APB wait grows by one
+``clk`` cycle.
 
 Descriptor words
 ~~~~~~~~~~~~~~~~
@@ -303,6 +330,9 @@ Port                       Dir  Type                     Description
 ``lane_settings_o``        out  ``ubf_lane_settings_t``  Shadow lane settings
 ``line_settings_o``        out  ``ubf_line_settings_t``  Shadow line settings
 ``accept_i``               in   1                        Trigger accepted, one-cycle pulse
+``accept_hold_i``          in   1                        The accepted firing holds the commit, with ``accept_i``
+``doppler_check_i``        in   1                        The sequencer checks a Doppler member, no access taken
+``commit_state_o``         out  ``ubf_commit_state_t``   SHADOW_COMMIT pending, live and shadow set suit Doppler
 ``events_i``               in   ``ubf_events_t``         Event pulses of every unit
 ``write_error_capture_i``  in   ``ubf_error_capture_t``  Address and firing of a write error
 ``read_error_capture_i``   in   ``ubf_error_capture_t``  Address and firing of a read error
@@ -373,8 +403,17 @@ About 3,700 accesses are checked.
 ``tb_regs`` runs the large and the proof build side by side. It checks ID and
 CONFIG, every RW register with random data and strobes, the read-only
 registers, STATE, ENABLE, SHADOW_COMMIT (no copy without a commit, the copy at
-the acceptance, a commit written in the acceptance cycle), STATUS set and
-clear including an event in the cycle of its clear, the interrupt, the
+the acceptance, a commit written in the acceptance cycle), the Doppler
+settings (DOPPLER_BASE with its low bits dropped, DOPPLER_TAPS and the four
+coefficients, read back and copied at a commit), HOLD_COMMIT (three holding
+acceptances that keep the shadow set and the commit, a hold without an
+acceptance, the acceptance that then applies the commit, a commit written in
+a holding acceptance), the two legality flags of ``commit_state_o`` for every
+RF_MODE, DECIMATION and DOPPLER_TAPS value in the live set and after a copy
+in the shadow set, the access held for exactly as many cycles as
+``doppler_check_i`` is high with the live set unchanged meanwhile, STATUS set
+and clear including an event in the cycle of its clear, ENSEMBLE_SEQUENCE
+with its interrupt and byte-strobed clear, the interrupt, the
 per-channel alignment bits, the counters and their clear, the error capture,
 SATURATION_COUNT reads and clears against a count model of the ingress, the
 TEST_PATTERN and TEST_PATTERN_INTERVAL fields on ``test_pattern_o`` after whole

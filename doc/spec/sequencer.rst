@@ -9,7 +9,9 @@ output steps period by period. Every other unit takes its timing from
 place where a firing's timeline is made. A capture firing (descriptor bit
 ``capture``) goes through the same acceptance but has no steps. The sequencer
 starts the capture reader instead and holds the trigger path until the reader
-is done (section Capture firing).
+is done (section Capture firing). A Doppler member (descriptor bit ``doppler``)
+is a beamforming firing with checks of its own, one of them against the
+settings that its acceptance will hand it (section Doppler members).
 
 Sample periods and slots come from the timebase (Interface specification,
 Sample timing). Below, t is the cycle in which ``trigger_i`` is high, T is the
@@ -29,8 +31,10 @@ t          ``trigger_i`` and ``trigger_index_i`` sampled, T noted
 t + 1      Descriptor read from the table (the port is the fetch's)
 t + 2      Descriptor on the RAM output
 t + 3      Descriptor registered and checked, T + W computed
-t + 4      Outcome decided, line context reserved, frame number advanced
-t + 5      ``accept_o`` or one event pulse in ``events_o``
+t + 4      Outcome decided, line context reserved, frame number advanced,
+           ``doppler_check_o`` for a Doppler member
+t + 5      ``accept_o`` with ``accept_hold_o``, or one event pulse in
+           ``events_o``, the commit bit of the line context taken
 t + 6      Shadow settings presented by the register file and captured
 t + 7      ``init_ctx_o`` and ``line_ctx_o[ctx]`` complete, ``capture_start_o``
            of a capture firing, first word of the window stream named in
@@ -109,7 +113,62 @@ A capture descriptor (``capture`` set) is rejected only when N = 0,
 ``accumulate`` is set or W is above 65,519 (the capture reader's bound). It
 has no geometry, lag or pacing, so none of the other checks apply, and any W
 from 0 to 65,519 and any N from 1 to 32,767 is accepted. The choice between the two sets of checks is made at t + 3 from the
-fetched ``capture`` bit.
+fetched ``capture`` bit. A Doppler member takes the beamforming checks and
+those of section Doppler members.
+
+Doppler members
+~~~~~~~~~~~~~~~
+
+A Doppler member is rejected with DESCRIPTOR_ERROR, counted like any other
+descriptor error, when its descriptor has ``accumulate`` or ``capture`` set
+too, or when the settings that it would take at its acceptance do not suit a
+member. The descriptor bits are checked at t + 3 with the other fields (a
+capture descriptor with ``doppler`` set fails the capture checks). The
+settings are checked at t + 4, in the decision. The set that the firing
+would take is the one that the register file will hand it:
+
+=================================  ===============  ================
+SHADOW_COMMIT pending in t + 4     ``hold_commit``  Set checked
+=================================  ===============  ================
+No                                 either           shadow
+Yes                                clear            live
+Yes                                set              shadow
+=================================  ===============  ================
+
+The sequencer reads no setting for this. ``commit_state_i`` carries three
+bits from the register file: the pending flag and, for the live and the
+shadow set each, whether it has RF_MODE clear, DECIMATION 2 or 3 (decimation
+4 or 8) and DOPPLER_TAPS 2 to 4 (Register specification, Shadow set).
+
+The check reads ``commit_state_i`` in cycle t + 4, and the register file
+copies the live set at the end of t + 5. So that the set that was checked is
+the set that is copied, ``doppler_check_o`` is high in t + 4 for every
+trigger whose descriptor has ``doppler`` set, whatever its outcome, and the
+register file takes no access in that cycle. A live write or SHADOW_COMMIT
+taken in cycle t + 3 or earlier is seen by the check and copied, and one
+taken in t + 5 or later is neither checked nor copied for this firing. No
+acceptance of another firing falls into t + 4 either, because an earlier
+trigger accepted in cycles t to t + 3 makes this one an overrun (rule 2). A
+rejected member gets no ``accept_o``, so a pending SHADOW_COMMIT stays
+pending.
+
+For example, with a SHADOW_COMMIT pending, a live set with DOPPLER_TAPS = 5
+and a shadow set with DOPPLER_TAPS = 3, a member with ``hold_commit`` set is
+accepted with the shadow set and leaves the commit pending, while the same
+member without ``hold_commit`` is rejected.
+
+Commit bit
+~~~~~~~~~~
+
+``accept_hold_o`` is high with ``accept_o`` when the accepted firing has
+``hold_commit`` set, for every kind of firing, and the register file then
+leaves the shadow set and a pending SHADOW_COMMIT as they are. In the cycle
+of ``accept_o`` the sequencer writes the line context's ``commit`` bit as
+``commit_state_i.pending`` of that cycle and not ``hold_commit``. That
+pending flag is the one on which the register file copies at the end of the
+same cycle, so ``commit`` is 1 exactly when the acceptance applied a
+SHADOW_COMMIT, also for a plain firing whose commit was written as late as
+t + 4. The compounding engine starts a new run on it.
 
 Frame number
 ~~~~~~~~~~~~
@@ -269,13 +328,15 @@ the table that the firing captured. An assertion checks that no trigger is
 accepted during a stream. A capture firing names no words.
 
 There are four line contexts. An accepted firing takes the lowest free one.
-``line_ctx_o[ctx]`` holds the firing index, frame number, ``frame_gap``, angle,
-accumulate and frame-end flags, line slot, n0, N, the ``capture`` flag, the
-``capture_position`` (0 for a beamforming firing) and the shadow line settings.
+``line_ctx_o[ctx]`` holds the firing index, frame number, ``frame_gap``, angle
+(the ensemble index of a Doppler member), accumulate and frame-end flags,
+line slot, n0, N, the ``capture`` flag, the ``capture_position`` (0 for a
+beamforming firing), the ``doppler`` flag, the ``commit`` bit (section Commit
+bit) and the shadow line settings, the Doppler settings among them.
 Every field is read by the IQ demodulator, the output writer or the
 compounding engine, but not every field by each of them. The low four bits
 of OUTPUT_BASE and OUTPUT_STRIDE are always zero and not read.
-It is written at the end of t + 4 and t + 6 and holds until the firing is
+It is written at the end of t + 4, t + 5 (``commit``) and t + 6 and holds until the firing is
 accepted into that context again. ``ctx_release_i`` frees ``ctx_release_index_i`` at the end of
 its cycle, so a release in cycle t + 3 is seen by the decision in cycle t + 4
 and a release in cycle t + 4 is not. At the top level ``ctx_release_i`` is
@@ -323,6 +384,9 @@ Port                     Dir  Type                     Description
 ``desc_req_i``           in   ``ubf_desc_req_t``       Descriptor word access
 ``desc_rsp_o``           out  ``ubf_desc_rsp_t``       Its answer
 ``accept_o``             out  1                        Trigger accepted, cycle t + 5
+``accept_hold_o``        out  1                        The accepted firing holds the commit, with ``accept_o``
+``doppler_check_o``      out  1                        A Doppler member is decided, cycle t + 4
+``commit_state_i``       in   ``ubf_commit_state_t``   SHADOW_COMMIT pending, live and shadow set suit Doppler
 ``lane_settings_i``      in   ``ubf_lane_shadow_t``    Shadow lane settings without the window table
 ``line_settings_i``      in   ``ubf_line_settings_t``  Shadow line settings
 ``step_o``               out  ``ubf_step_t``           Step of the current period
@@ -344,8 +408,10 @@ Port                     Dir  Type                     Description
 Assertions in the RTL check that ``step_o`` moves only on slot-15 edges, that
 acceptance happens only when no firing is busy and takes a free context, that
 only reserved contexts are released, that the count of frame advances never
-passes 65,536, that no trigger is accepted during a window stream, and that
-the lane context of the firing that steps is constant once it has stepped.
+passes 65,536, that no trigger is accepted during a window stream, that
+the lane context of the firing that steps is constant once it has stepped,
+that ``accept_hold_o`` comes only with ``accept_o`` and that no Doppler member
+is accepted with ``accumulate`` or ``capture``.
 The top level checks that the delay initialization is done at step 0. For a capture they check that
 ``capture_busy_i`` rises in the cycle after the start pulse and is high only
 during a capture firing, and that a capture firing has no ``init_start``, no
@@ -413,7 +479,30 @@ It covers:
   with the three line contexts, the capture's frame end and the window bank
   of the second firing checked,
 * ``rst_n`` in mid-capture, followed by a beamforming firing in the first
-  cycle after the reset and a capture into the same context.
+  cycle after the reset and a capture into the same context,
+* Doppler members against a model of ``commit_state_i`` that gives the
+  state under test in cycle t + 4 only and its inverse in every other cycle:
+  rejected with ``accumulate`` and with ``capture``, each with and without
+  ``hold_commit`` and with both sets legal, then every combination of
+  pending commit, ``hold_commit`` and which set is legal, the four in which
+  the set the firing would take is illegal rejected and the four in which it
+  is legal accepted, with ``doppler_check_o`` in exactly t + 4 of every
+  member, the line context's ``doppler``, angle (e) and ``commit``, and
+  ``accept_hold_o``,
+* ``hold_commit`` on a plain firing (``commit`` 0, ``accept_hold_o`` 1) and on
+  a capture, the commit bit taken from the pending flag of t + 5 when it
+  differs from that of t + 4 in either direction, and no ``doppler_check_o``
+  for a plain firing or a capture.
+
+A rejected member gets no ``accept_o``, which is all that keeps a commit
+pending, and the register file's side of that is checked by ``tb_regs`` and
+the shadow-commit proof. The decode of RF_MODE, DECIMATION and DOPPLER_TAPS
+into the two flags is the register file's and is checked there. Copies of
+the RTL with the hold ignored in the choice of set, with the capture check
+of ``doppler`` removed, with the hold ignored in the commit bit and with the
+``accumulate`` check of a member removed were run against the test, and each
+one fails it, the second and the fourth through the assertion that no
+member is accepted with ``accumulate`` or ``capture``.
 
 Not covered by this test: a firing at the smallest step rate (one step every
 32,768 periods), which is too long to simulate.
@@ -422,8 +511,12 @@ Area
 ----
 
 ``make synth-unit UNIT=ubf_sequencer`` (large build, before placement) gives
-13,824 cells and four RAM macros, with 640 ps of worst slack from the
-timebase input into the wait countdown, and 2,455 port bits. With the wider
+15,383 cells and four RAM macros, with 674 ps of worst slack from the
+timebase input into the wait countdown, and 2,904 port bits with the Doppler
+members. The same run on the RTL before them, whose line contexts already
+carried the 87 Doppler settings bits, gave 15,288 cells, 679 ps and 2,899
+port bits (Synthesis, section Units). Before the Doppler settings the unit
+gave 13,824 cells, 640 ps and 2,455 port bits. With the wider
 contexts of the capture RTL the unit gave 24,999 cells, 690 ps and 5,939
 port bits in the same sitting (Synthesis, section Units). Before that, with
 24,972 cells, the worst slack was on the descriptor table's APB input. The
