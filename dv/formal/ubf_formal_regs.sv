@@ -1,4 +1,4 @@
-// Proof harness: the shadow settings move only on an accepted trigger that applies a pending commit.
+// Proof harness: the shadow settings move only at an acceptance that applies a pending commit.
 module ubf_formal_regs
   import ubf_pkg::*;
 #(
@@ -253,7 +253,8 @@ module ubf_formal_regs
       doppler_check_i && !u_dut.commit_pending_q |=> !u_dut.commit_pending_q);
 
   commit_state_pending_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_state.pending == u_dut.commit_pending_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_state.pending == u_dut.commit_pending_q);
 
   commit_pending_requested_sva :
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.commit_pending_q |-> commit_requested);

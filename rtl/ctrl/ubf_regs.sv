@@ -204,7 +204,8 @@ module ubf_regs
   assign hit_test_interval = (word_addr == AddrTestInterval);
   assign hit_doppler_base = (word_addr == AddrDopplerBase);
   assign hit_doppler_taps = (word_addr == AddrDopplerTaps);
-  assign hit_doppler_coef = (word_addr >= AddrDopplerCoefBase) && (word_addr <= AddrDopplerCoefLast);
+  assign hit_doppler_coef = (word_addr >= AddrDopplerCoefBase) &&
+      (word_addr <= AddrDopplerCoefLast);
   assign hit_dead_mask = (word_addr >= AddrDeadMaskBase) && (word_addr < AddrDeadMaskBase + 4) &&
       (32'(channel_word) < ChannelWords);
   assign hit_filter = (word_addr >= AddrFilterBase) && (word_addr <= AddrFilterLast);

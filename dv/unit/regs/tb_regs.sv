@@ -504,7 +504,9 @@ module tb_regs;
       fail("Doppler base and taps after a commit");
     end
     for (int j = 0; j < WALL_TAPS_MAX; j++) begin
-      if (line_settings[0].wall_coef[j] != 16'(16'h2000 - j)) fail("wall coefficient after a commit");
+      if (line_settings[0].wall_coef[j] != 16'(16'h2000 - j)) begin
+        fail("wall coefficient after a commit");
+      end
     end
 
     // HOLD_COMMIT: an acceptance that holds leaves the commit pending and the shadow set as it is
