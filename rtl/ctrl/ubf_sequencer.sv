@@ -8,7 +8,7 @@
 // A capture firing takes a context the same way but has no delay initialization and
 // no steps. It hands the capture reader a start pulse and holds busy_o until the
 // reader's busy has risen and fallen again. A Doppler firing is checked once more in
-// the decision cycle, against the settings set that its acceptance will hand it.
+// the decision cycle, against the settings that its acceptance will hand it.
 module ubf_sequencer
   import ubf_pkg::*;
 #(
