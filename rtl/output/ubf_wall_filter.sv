@@ -299,7 +299,7 @@ module ubf_wall_filter
 
     for (int column = 0; column < SumW; column++) begin
       for (int unsigned row = 0; row < 2; row++) begin
-        if (row < height[column]) rows[row][column] = bits[column][row] ^ inverted[column][row];
+        rows[row][column] = bits[column][row] ^ inverted[column][row];
       end
     end
     return rows;
@@ -335,10 +335,8 @@ module ubf_wall_filter
           columns[2*digit+position][heights[2*digit+position]] = multiple[position];
           heights[2*digit+position]++;
         end
-        if (2 * digit + BoothRowW < SumW) begin
-          columns[2*digit+BoothRowW][heights[2*digit+BoothRowW]] = 1'b1;
-          heights[2*digit+BoothRowW]++;
-        end
+        columns[2*digit+BoothRowW][heights[2*digit+BoothRowW]] = 1'b1;
+        heights[2*digit+BoothRowW]++;
         if (digit > 0) begin
           columns[2*digit-2][heights[2*digit-2]] = booth_negative_q[digit-1];
           heights[2*digit-2]++;
