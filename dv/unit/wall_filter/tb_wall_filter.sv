@@ -91,6 +91,7 @@ module tb_wall_filter;
   int stream_checks[WALL_TAPS_MAX+1];
   int output_stream_checks[WALL_TAPS_MAX+1];
   int reset_starts = 0;
+  int held_beats = 0;
   int latency_checks = 0;
   int resets = 0;
   int dropped = 0;
@@ -116,7 +117,9 @@ module tb_wall_filter;
       $display("TEST FAILED: beats.txt not found");
       $fatal(1);
     end
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       beat_t beat;
       int mode;
       int taps_value;
@@ -146,14 +149,14 @@ module tb_wall_filter;
         $display("TEST FAILED: beats.txt line %0d unreadable", beats.size() + 1);
         $fatal(1);
       end
-      beat.mode = mode_e'(mode);
-      beat.taps = taps_value;
+      beat.mode   = mode_e'(mode);
+      beat.taps   = taps_value;
       beat.counts = (WALL_TAPS_MAX - 1)'(counts);
       for (int term = 0; term < WALL_TAPS_MAX; term++) begin
         beat.coef[term] = coef_value[term];
         beat.data[term] = data_value[term];
       end
-      beat.filtered = filtered_value;
+      beat.filtered  = filtered_value;
       beat.saturated = saturated_value[0];
       beats.push_back(beat);
     end
@@ -270,10 +273,10 @@ module tb_wall_filter;
         dropped += expected.size() + 1;
         expected.delete();
         output_since = -1;
-        presenting = 1'b0;
+        presenting   = 1'b0;
         next++;
         read_pending = 1'b0;
-        stall_left = 0;
+        stall_left   = 0;
         drive_idle_beat();
         filtered_ready = 1'b0;
         continue;
@@ -310,16 +313,20 @@ module tb_wall_filter;
           int index;
           beat_t beat;
           index = expected.pop_front();
-          beat = beats[index];
+          beat  = beats[index];
           if (filtered !== beat.filtered || saturated !== beat.saturated) begin
             fail($sformatf(
                  "beat %0d (T = %0d, counts %b): filtered%s saturated %b, expected%s saturated %b",
                  index,
                  beat.taps,
                  beat.counts,
-                 halfwords(filtered),
+                 halfwords(
+                     filtered
+                 ),
                  saturated,
-                 halfwords(beat.filtered),
+                 halfwords(
+                     beat.filtered
+                 ),
                  beat.saturated
                  ));
           end
@@ -365,8 +372,9 @@ module tb_wall_filter;
         mode_e previous;
         previous = last_mode;
         handshake_cycle[next] = cycle;
-        if (beats[next].mode == ModeStream && next > 0 && handshake_cycle.exists(next - 1) &&
-            (previous == ModeStream || previous == ModeIdle)) begin
+        if (beats[next].mode == ModeStream && next > 0 && handshake_cycle.exists(
+                next - 1
+            ) && (previous == ModeStream || previous == ModeIdle)) begin
           if (cycle - handshake_cycle[next-1] != 4 * beats[next].taps) begin
             fail($sformatf(
                  "beat %0d taken %0d cycles after the beat before, expected %0d",
@@ -380,13 +388,18 @@ module tb_wall_filter;
         // A beat offered in the first cycle after reset is started at once
         if (after_reset) begin
           if (cycle - first_valid_cycle[next] != 4 * beats[next].taps - 1) begin
-            fail($sformatf("beat %0d after reset taken %0d cycles after it was offered", next,
-                           cycle - first_valid_cycle[next]));
+            fail($sformatf(
+                 "beat %0d after reset taken %0d cycles after it was offered",
+                 next,
+                 cycle - first_valid_cycle[next]
+                 ));
           end
           reset_starts++;
         end
+        // A beat taken later than its 4T cycles waited for the output beat
+        if (cycle - first_valid_cycle[next] > 4 * beats[next].taps - 1) held_beats++;
         expected.push_back(next);
-        last_mode = beats[next].mode;
+        last_mode  = beats[next].mode;
         presenting = 1'b0;
         next++;
         if (next < beats.size()) begin
@@ -403,11 +416,16 @@ module tb_wall_filter;
     for (int taps_value = 2; taps_value <= WALL_TAPS_MAX; taps_value++) begin
       if (stream_checks[taps_value] < MinStreamChecks ||
           output_stream_checks[taps_value] < MinStreamChecks) begin
-        fail($sformatf("only %0d and %0d throughput checks at T = %0d", stream_checks[taps_value],
-                       output_stream_checks[taps_value], taps_value));
+        fail($sformatf(
+             "only %0d and %0d throughput checks at T = %0d",
+             stream_checks[taps_value],
+             output_stream_checks[taps_value],
+             taps_value
+             ));
       end
     end
     if (latency_checks < MinLatencyChecks) fail("too few latency checks");
+    if (held_beats == 0) fail("no beat waited for the output beat");
     if (resets < MinResets || reset_starts != resets) fail("too few resets in mid-beat");
 
     $display("beats checked %0d, saturated %0d, dropped by %0d resets %0d", checked,
@@ -417,11 +435,12 @@ module tb_wall_filter;
              output_stream_checks[3], output_stream_checks[4]);
     $display("latency checks %0d, beats started in the first cycle after reset %0d",
              latency_checks, reset_starts);
-    $display("cycles with a filtered beat held by backpressure %0d, simulated cycles %0d",
-             stalled_cycles, cycle);
+    $display("cycles with a filtered beat held by backpressure %0d, beats held by it %0d",
+             stalled_cycles, held_beats);
+    $display("simulated cycles %0d", cycle);
     errors[0] = failures;
     checks[0] = checked;
-    done[0] = 1'b1;
+    done[0]   = 1'b1;
   end
 
 endmodule
