@@ -1219,6 +1219,11 @@ test in full.
      - Output writer, compounding engine and AXI master of the large and small
        builds against a compounding scoreboard, with read errors, lost and
        truncated first angles, the sizing case and a reset in a read-add-write.
+   * - ``wall_filter``
+     - Wall filter alone against a model of the engine's side and the filter
+       arithmetic in ``gen.py``, with every T and term pattern, clipping,
+       rounding ties, backpressure, resets in mid-beat and the 4T cycles of a
+       beat.
    * - ``ram_wrappers``
      - Macro mapping of the RAM wrappers against plain array models.
 

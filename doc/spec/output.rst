@@ -577,6 +577,122 @@ is always of the same frame. Two assertions tie the bit to the run:
 ``same_frame_same_run`` (a lookup with the bit clear and the previous
 lookup's frame number keeps it).
 
+Wall filter
+~~~~~~~~~~~
+
+``ubf_wall_filter`` forms the filtered beats of a Doppler member. It takes
+each data beat of the member's own line together with the beats at the same
+place of the T - 1 history lines, which the engine reads from its read buffer
+one term at a time, and returns the filtered beat and its saturation flag as
+the Interface specification, section Doppler ensemble (Filter arithmetic),
+defines them.
+
+======================  =====  ========  ================================================================
+Port                    Dir    Type      Description
+======================  =====  ========  ================================================================
+``clk``, ``rst_n``      in     1         Core clock and asynchronous active-low reset
+``beat_valid_i``        in     1         A data beat of the line is offered
+``beat_ready_o``        out    1         Register, the offered beat is taken in this cycle
+``beat_i``              in     128       The line's own beat (term 0)
+``taps_i``              in     3         T, 2 to 4
+``coef_i``              in     4 x 16    h_0 to h_3, signed Q3.13
+``term_counts_i``       in     3         Bit j is set when history term j counts for this beat (j = 1 to 3)
+``history_read_o``      out    1         Register, read of one history term of the offered beat
+``history_term_o``      out    2         Register, the term j of the read, 1 to T - 1
+``history_data_i``      in     128       The history beat of the read made in the cycle before
+``filtered_valid_o``    out    1         Register, a filtered beat is offered
+``filtered_ready_i``    in     1         The filtered beat is taken
+``filtered_o``          out    128       Register, the filtered beat
+``saturated_o``         out    1         Register, a halfword of ``filtered_o`` was clipped
+======================  =====  ========  ================================================================
+
+The engine offers a beat with ``beat_valid_i`` and holds ``beat_i``,
+``taps_i``, ``coef_i`` and ``term_counts_i`` until the cycle in which
+``beat_ready_o`` is high, which takes the beat. Terms j >= T are ignored,
+and a term whose bit in ``term_counts_i`` is clear adds zero. Values of
+``taps_i`` outside 2 to 4 never reach the filter, because the sequencer
+rejects the descriptor, and an assertion checks it.
+
+``history_read_o`` is high in every cycle in which the filter issues a term
+from 1 to T - 1, whether the term counts or not, and the engine must drive
+``history_data_i`` in the next cycle with the beat of that term at the place
+of the offered beat. Reads are made only while a beat is offered, the last
+one in the cycle of ``beat_ready_o``. The engine must therefore keep the
+history of the offered beat readable from the first cycle of
+``beat_valid_i`` up to and including the cycle of ``beat_ready_o``, and it
+answers the read of the handshake cycle from the beat just taken, so it may
+move its history addresses on with the handshake. The data returned for a
+term that does not count are ignored and may be anything.
+``filtered_o`` and ``saturated_o`` are held while ``filtered_valid_o`` is
+high and ``filtered_ready_i`` is low. Every output is a register, so no
+combinational path runs through the filter.
+
+The filter works through a beat one halfword pair at a time (pair p is
+halfwords 2p and 2p + 1, bits 32p + 31 to 32p) and through the T terms of a
+pair in order, one term per cycle, with one product for each halfword of the
+pair. A term passes three stages. The issue stage makes the term's history
+read and picks its coefficient, which is zero for a term that does not
+count. The select stage takes the two halfwords from ``beat_i`` or
+``history_data_i`` and registers them with the Booth digits of the
+coefficient. The multiply stage adds both products into the pair's two sums,
+and a first term starts its sum from the rounding half (4,096) instead of
+the sum so far. In the cycle after a pair's last term has been added, its two
+halfwords are saturated and written, pairs 0 and 1 into a hold register and
+pairs 2 and 3 into the output beat, which takes the held pairs together with
+pair 3. For T = 2 and an idle filter, with the beat offered from cycle 0:
+
+=====  ===============  ============  ===============  ===============  =========================================
+Cycle  Issue (p, j)     Read          Select (p, j)    Multiply (p, j)  Write
+=====  ===============  ============  ===============  ===============  =========================================
+0      0, 0
+1      0, 1             term 1        0, 0
+2      1, 0                           0, 1             0, 0
+3      1, 1             term 1        1, 0             0, 1
+4      2, 0                           1, 1             1, 0             Pair 0 into the hold register
+5      2, 1             term 1        2, 0             1, 1
+6      3, 0                           2, 1             2, 0             Pair 1 into the hold register
+7      3, 1 (ready)     term 1        3, 0             2, 1
+8                                     3, 1             3, 0             Pair 2 into the output beat
+9                                                      3, 1
+10                                                                      Pair 3 and the held pairs, valid next
+=====  ===============  ============  ===============  ===============  =========================================
+
+A beat therefore takes 4T cycles of issue. With ``beat_valid_i`` and
+``filtered_ready_i`` held high, the next beat is issued from cycle 4T on,
+and the filter takes a beat and offers a filtered beat every 4T cycles (16 at
+T = 4), the rate that the Interface specification, section Doppler ensemble
+(Rate), gives. From an idle filter, ``filtered_valid_o`` rises 4T + 3 cycles
+after the first cycle of ``beat_valid_i`` (cycle 11 above).
+
+The first term of pair 2 is issued only when the output beat is free or is
+taken in that cycle, because pairs 2 and 3 are written there directly. The
+previous filtered beat is offered from cycle 3 of the next beat on and that
+term comes in cycle 2T at the earliest, so an engine that is ready never holds
+the filter up. While the engine holds a filtered beat, the next beat waits at
+pair 2 with its pairs 0 and 1 in the hold register, and goes on in the cycle
+in which the filtered beat is taken.
+
+The sums are 34 bits wide and hold every sum S of the Interface
+specification exactly, and the products are exact, so the only error of the
+filter is its one rounding. Each halfword that is not clipped is within half
+an LSB of S / 8,192, with a tie rounded up. A clipped halfword is off by
+more, and ``saturated_o`` reports it.
+
+Each multiplier forms eight rows of its halfword times a radix-4 Booth digit
+of the coefficient, with the sign extension of the rows folded into constant
+bits, and a Dadda tree reduces them with the rounding half or the sum so far
+to two rows, which a carry-propagate add turns into the new sum. The library's
+adder cells drive inverted outputs, so the tree keeps track of which of its
+bits are inverted, and most bits pass from one adder to the next without an
+inverter. The Synthesis document, section Units, gives the unit's cells and
+timing.
+
+``rst_n`` drops the beat in progress and a filtered beat that has not been
+taken. The control state is reset, so no read, ready or valid is raised
+during reset, and a beat offered in the first cycle after it is started at
+once. The sums and the data registers are not reset, because a first term
+replaces the sum and no data register is read before it is written.
+
 Sizing case
 -----------
 
@@ -896,6 +1012,43 @@ the RAM in between (``record_follows_runs_sva``, with frame numbers 0 and 1,
 lines continued from the record and 4 lookups refused only because of
 ``frame_gap``, and fails below 10 and 2. The scrub's bound is checked by the
 engine's assertions in simulation only.
+
+The unit test ``wall_filter`` runs ``ubf_wall_filter`` alone against a
+model of the engine's side. The model answers each history read in the next
+cycle with the beat of the read's cycle, or with random data for a term that
+does not count, and drives random data on every input that is not in use,
+the coefficients and history of terms past T included. The expected beats
+come from ``gen.py``, which is written from the filter arithmetic of the
+Interface specification. The beats cover every T with every
+``term_counts_i`` pattern, random and full-scale coefficients and samples,
+halfwords that clip both ways at every T, the largest sums (4 x 2^30 and
+-4 x 32,768 x 32,767), and sums whose S + 4,096 is a multiple of 8,192 or
+one away from it, each at least 20 times for either sign of S. ``gen.py``
+fails when the beats miss one of these cases. The beats come with random
+gaps on ``beat_valid_i`` and random backpressure with stalls of 8 to 40
+cycles. Six times a reset in mid-beat is followed by a beat in the first
+cycle after reset, which must be taken 4T - 1 cycles later. In streams of
+back-to-back beats with ``filtered_ready_i`` high, every beat must be taken
+and filtered exactly 4T cycles after the one before, and a beat offered to
+an idle filter must be filtered 4T + 3 cycles after it was first offered.
+The testbench fails when one of these measurements falls short. It is run
+with ``make unit UNIT=wall_filter``, whose last run gave:
+
+=========================================================  ==============
+Result                                                     Value
+=========================================================  ==============
+Beats checked                                              592
+Beats with a clipped halfword                              124
+Beats dropped by the six resets                            10
+Back-to-back beats timed at T = 2, 3 and 4                 25, 29, 27
+Beats timed from an idle filter                            6
+Cycles with a filtered beat held by backpressure           1,794
+Beats that waited for the output beat                      90
+Simulated cycles                                           9,222
+=========================================================  ==============
+
+A build takes about half a minute and the run well under a second. No other
+test runs the filter yet, because the engine does not instantiate it.
 
 Area, large build, measured with ``make synth-unit UNIT=<module>`` before
 placement (cells without the RAM macros), when the read channel and the
