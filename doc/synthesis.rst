@@ -474,6 +474,12 @@ time limits, so every before and after pair was taken in one sitting.
      - see above
      - 141
      - ``lane_ctx_i`` narrowed the same way, port bits 2,187 to 834
+   * - ``ubf_wall_filter``
+     - not a unit
+     - 2,525
+     - 7,000 for the Doppler feature
+     - 389
+     - New unit, two Booth multiply-accumulate lanes (section Wall filter)
 
 The sequencer's boundary change was measured with ``make synth-unit`` on
 main's RTL and on the changed RTL in one sitting. The port bits are the
@@ -609,6 +615,52 @@ maps the AND-OR as four AO22 cells and an OR4 per bit. A first version of
 the reader that registered the ORed blocks of the groups once more, ahead of
 the packing, had 2,845 cells and 511 ps of slack. The whole design with the
 capture path is in section Whole design.
+
+Wall filter
+~~~~~~~~~~~
+
+The wall filter of the Doppler feature is a new unit (Output path
+specification, section Wall filter). The feature has a budget of about 7,000
+cells, which also covers the changes to the compounding engine. Each step
+below was synthesized with ``make synth-unit UNIT=ubf_wall_filter`` on top of
+the step before it, the steps one after another in one sitting. The unit
+test came with the third step, and ``make unit UNIT=wall_filter`` passed on
+the last three:
+
+=====================================================================  ======  ==========
+Step                                                                   Cells   Slack (ps)
+=====================================================================  ======  ==========
+Products of signed operands (``*``) between registers, the add into    4,772   193
+the sum in a stage of its own, the operand and coefficient taken by
+multiplexer trees
+Radix-4 Booth digits of the coefficient, each product added into its   3,354   297
+sum in the multiply stage, rows reduced three into two on the
+inverted outputs of the adder cells
+Operand and coefficient taken by one-hot AND-OR selects                2,987   265
+Dadda reduction of the bit columns, with the inversion of every bit    2,652   376
+tracked
+Write strobes of the output beat and their complements from            2,525   389
+registers
+=====================================================================  ======  ==========
+
+The first version spent most of its cells on the two array multipliers:
+586 full and 230 half adders, with an inverter on nearly every adder output
+(1,514 inverters in all). Booth digits halve the rows of a product, and
+adding the product into the sum in the same tree saves the carry-propagate
+add of the product and its register. Where every stage of the tree takes
+the inverted outputs of the stage before, the inverters between adders
+drop out, and the Dadda schedule of the columns leaves the constant and
+ragged ends of the rows to a few half adders (274 full and 133 half adders
+and 238 inverters in the last run). The shared ``ubf_mult`` registers its
+partial products ahead of a separate add, so the product could not go
+into the sum in the same stage, and it was not used.
+
+The final unit has 363 flip-flops. The 332 of the datapath have no reset
+(the output beat 128, the hold register 64, the two sums 68, the operands 32,
+the Booth digits 24 and the coefficient 16), and the 31 of the control have
+one. Its worst path (+389 ps) runs from ``booth_negative_q`` through a row, the
+tree and the 34-bit add into ``sum_q``. The unit takes 2,525 of the
+feature's 7,000 cells.
 
 Apodization and interpolator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
