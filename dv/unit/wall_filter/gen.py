@@ -35,7 +35,7 @@ def filtered(beat):
 
 
 class Stats:
-    """Cases the beats must reach, counted on the beats that are checked."""
+    """Cases the beats must reach, counted on every beat but those that are reset on purpose."""
 
     def __init__(self):
         self.counts = {}
