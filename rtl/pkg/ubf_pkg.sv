@@ -496,6 +496,23 @@ package ubf_pkg;
     ubf_line_settings_t        settings;
   } ubf_line_ctx_t;
 
+  // A Doppler member whose ensemble index reaches back over all its taps also
+  // writes a filtered block, formed from the T - 1 members before it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic line_filtered(input ubf_line_ctx_t ctx);
+    return ctx.doppler && !ctx.accumulate && !ctx.capture &&
+        ctx.settings.wall_taps >= WALL_TAPS_W'(2) &&
+        ctx.settings.wall_taps <= WALL_TAPS_W'(WALL_TAPS_MAX) &&
+        {1'b0, ctx.angle} >= (ANGLE_W + 1)'(ctx.settings.wall_taps) - 1'b1;
+  endfunction
+
+  // The compounding engine reads ahead the block of an accumulating line and
+  // the history blocks of a filtered Doppler member
+  function automatic logic line_reads(input ubf_line_ctx_t ctx);
+    return ctx.accumulate || line_filtered(ctx);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // Timebase
   // ---------------------------------------------------------------------------
