@@ -68,6 +68,7 @@ module ubf_compound
   localparam int unsigned FlagReadError = 2;
   localparam int unsigned FlagAngleSequence = 4;
   localparam int unsigned FlagSaturated = 5;
+  localparam int unsigned HistoryTerms = WALL_TAPS_MAX - 1;
 
   typedef struct packed {
     logic [2:0]                 reserved;
@@ -111,7 +112,12 @@ module ubf_compound
   logic clear_push;
   logic [CONTEXTS-1:0] record_pending;
   logic [CONTEXTS-1:0] record_continues;
+  logic [CONTEXTS-1:0][HistoryTerms-1:0] record_history;
   logic record_busy;
+
+  // Filtered Doppler members and the history lines they read
+  logic [CONTEXTS-1:0] filtered_q;
+  logic [CONTEXTS-1:0][1:0] history_terms_q;
 
   // Per-line read state, held in the reader's registers
   logic [CONTEXTS-1:0] continues_q;
@@ -245,6 +251,23 @@ module ubf_compound
     end
   end
 
+  // The settings of a context stay put from its acceptance to its release,
+  // long before and after its line is at the engine, so the per-line Doppler
+  // decisions are taken from registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filtered_q <= '0;
+      history_terms_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        filtered_q[ctx] <= line_filtered(line_ctx_i[ctx]);
+        history_terms_q[ctx] <= line_filtered(
+            line_ctx_i[ctx]
+        ) ? 2'(line_ctx_i[ctx].settings.wall_taps - 1'b1) : '0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Slot record
   // ---------------------------------------------------------------------------
@@ -258,16 +281,18 @@ module ubf_compound
   ubf_compound_record #(
       .RecordSlots(RecordSlots)
   ) u_record (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .line_ctx_i  (line_ctx_i),
-      .line_open_i (line_open_i),
-      .opens_i     (context_opens),
-      .clear_i     (clear_push),
-      .clear_slot_i(line_ctx_i[response_tag.ctx].line_slot),
-      .pending_o   (record_pending),
-      .continues_o (record_continues),
-      .busy_o      (record_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line_ctx_i     (line_ctx_i),
+      .line_open_i    (line_open_i),
+      .opens_i        (context_opens),
+      .history_terms_i(history_terms_q),
+      .clear_i        (clear_push),
+      .clear_slot_i   (line_ctx_i[response_tag.ctx].line_slot),
+      .pending_o      (record_pending),
+      .continues_o    (record_continues),
+      .history_o      (record_history),
+      .busy_o         (record_busy)
   );
 
   // ---------------------------------------------------------------------------
