@@ -188,6 +188,7 @@ module ubf_output_writer
   logic full_burst;
   logic [BurstBeatsW-1:0] burst_beats;
   logic [BeatCountW:0] sums_room;
+  logic [CONTEXTS-1:0] line_reads_q;
   logic sums_cover_q;
   logic header_sums_done;
   logic head_load;
@@ -562,10 +563,19 @@ module ubf_output_writer
   // wait for the line's last read, which sets every count to all ones.
   assign sums_room = {1'b0, sums_ready_i[head_ctx]} - {1'b0, sent_beats_q[head_ctx]};
 
+  // Accumulating lines and filtered Doppler members wait for their reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_reads_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) line_reads_q[ctx] <= line_reads(line_ctx_i[ctx]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sums_cover_q <= 1'b0;
     else
-      sums_cover_q <= !line_ctx_i[head_ctx].accumulate ||
+      sums_cover_q <= !line_reads_q[head_ctx] ||
         (!sums_room[BeatCountW] && sums_room[BeatCountW-1:0] >= BeatCountW'(burst_cap));
   end
 
@@ -621,7 +631,7 @@ module ubf_output_writer
       .full_o (header_queue_full)
   );
 
-  assign header_sums_done = !line_ctx_i[header_ctx].accumulate || sums_done_i[header_ctx];
+  assign header_sums_done = !line_reads_q[header_ctx] || sums_done_i[header_ctx];
   assign header_issue = !header_queue_empty && open_bursts_q[header_ctx] == '0 &&
       header_sums_done && command_space;
   assign header_queue_pop = header_issue;
