@@ -726,6 +726,7 @@ module ubf_output_writer
     header_beat[46] = line_ctx_i[read_ctx_q].accumulate;
     header_beat[47] = line_ctx_i[read_ctx_q].frame_end;
     header_beat[57:48] = line_ctx_i[read_ctx_q].line_slot;
+    header_beat[62] = line_ctx_i[read_ctx_q].doppler;
     header_beat[64] = overflow_q[read_ctx_q];
     header_beat[65] = write_error_q[read_ctx_q];
     header_beat[67] = window_error_q[read_ctx_q];
