@@ -35,6 +35,9 @@ rtl/output/ubf_output_packer.sv
 rtl/output/ubf_output_writer.sv
 rtl/output/ubf_compound_record.sv
 rtl/output/ubf_compound_reader.sv
+rtl/output/ubf_wall_filter.sv
+rtl/output/ubf_compound_lines.sv
+rtl/output/ubf_compound_doppler.sv
 rtl/output/ubf_compound.sv
 rtl/output/ubf_axi_master.sv
 rtl/top/ubf_top.sv

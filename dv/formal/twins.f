@@ -21,6 +21,9 @@ rtl/output/ubf_output_packer.sv
 rtl/output/ubf_output_writer.sv
 rtl/output/ubf_compound_record.sv
 rtl/output/ubf_compound_reader.sv
+rtl/output/ubf_wall_filter.sv
+rtl/output/ubf_compound_lines.sv
+rtl/output/ubf_compound_doppler.sv
 rtl/output/ubf_compound.sv
 dv/formal/ubf_formal_beam_geometry.sv
 dv/formal/ubf_formal_sample_buffer.sv

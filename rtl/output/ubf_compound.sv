@@ -4,8 +4,10 @@
 // beats on their way to AXI and merge the stored header into the new one. The
 // sums count only if both the stored header and the slot record give the
 // line's frame at the previous angle, and a header write with an error
-// response takes its line out of the record. Capture lines pass through like
-// plain lines and empty the record entry of their slot.
+// response takes its line out of the record. A filtered Doppler member has
+// its history lines read ahead the same way, and its bursts and header go out
+// twice, raw and through the wall filter (ubf_compound_doppler). Capture lines
+// pass through like plain lines and empty the record entry of their slot.
 module ubf_compound
   import ubf_pkg::*;
 #(
@@ -51,6 +53,7 @@ module ubf_compound
 
   localparam int unsigned BufferBeats = read_buffer_beats(Cfg);
   localparam int unsigned BufferCountW = $clog2(BufferBeats + 1);
+  localparam int unsigned BufferAddrW = $clog2(BufferBeats);
   localparam int unsigned BeatCountW = LINE_BEATS_W;
   localparam int unsigned BurstBeatsW = 9;
   localparam int unsigned CommandDepth = 2;
@@ -59,10 +62,8 @@ module ubf_compound
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
   localparam int unsigned OutputDepth = 4;
   localparam int unsigned OutputCountW = $clog2(OutputDepth + 1);
+  localparam int unsigned HistoryPendingW = 4;
   localparam int unsigned Halfwords = AXI_DATA_W / OUT_SAMPLE_W;
-  localparam int unsigned HalfwordIndexW = $clog2(Halfwords);
-  localparam int unsigned HalfwordsPerDepthRf = Cfg.beams;
-  localparam int unsigned HalfwordsPerDepthIq = 2 * Cfg.beams;
   localparam int unsigned FlagsW = 6;
   localparam int unsigned FlagsLow = 64;
   localparam int unsigned FlagReadError = 2;
@@ -83,6 +84,13 @@ module ubf_compound
     logic [BurstBeatsW-1:0]     beats;
   } order_t;
 
+  // A beat on its way to AXI, with its line and kind for the Doppler path
+  typedef struct packed {
+    ubf_wr_data_t               beat;
+    logic [CONTEXT_INDEX_W-1:0] ctx;
+    logic                       header;
+  } output_t;
+
   typedef logic signed [OUT_SAMPLE_W-1:0] halfword_t;
 
   // Line table
@@ -94,13 +102,15 @@ module ubf_compound
   logic [CONTEXTS-1:0][BeatCountW-1:0] beats_left_q;
   logic [CONTEXTS-1:0] context_opens;
   logic [CONTEXTS-1:0] context_releases;
-  logic [CONTEXTS-1:0] context_ends;
-  logic [CONTEXTS-1:0] same_slot;
-  logic [CONTEXTS-1:0] header_failures;
-  logic [CONTEXTS-1:0] latest_q;
-  logic [CONTEXTS-1:0][CONTEXTS-1:0] predecessor_q;
   logic [CONTEXTS-1:0] predecessor_failed_q;
+  logic [CONTEXTS-1:0][HistoryTerms-1:0] history_failed_q;
+  logic [CONTEXTS-1:0] filtered_q;
+  logic [CONTEXTS-1:0][1:0] read_terms_q;
+  logic [CONTEXTS-1:0][1:0] history_terms_q;
+  logic [CONTEXTS-1:0][Halfwords-1:0] padding_q;
   logic [CONTEXTS-1:0] saturated_q;
+  logic clear_push;
+  logic [LINE_SLOT_W-1:0] clear_slot;
   // Only the header bit and the context of a tag are looked at here
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t response_tag;
@@ -109,15 +119,10 @@ module ubf_compound
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot record
-  logic clear_push;
   logic [CONTEXTS-1:0] record_pending;
   logic [CONTEXTS-1:0] record_continues;
   logic [CONTEXTS-1:0][HistoryTerms-1:0] record_history;
   logic record_busy;
-
-  // Filtered Doppler members and the history lines they read
-  logic [CONTEXTS-1:0] filtered_q;
-  logic [CONTEXTS-1:0][1:0] history_terms_q;
 
   // Per-line read state, held in the reader's registers
   logic [CONTEXTS-1:0] continues_q;
@@ -126,6 +131,9 @@ module ubf_compound
   logic [CONTEXTS-1:0][BeatCountW-1:0] stored_valid_q;
   logic [CONTEXTS-1:0][FlagsW-1:0] stored_flags_q;
   logic [CONTEXTS-1:0][BufferCountW-1:0] buffered_q;
+  logic [CONTEXTS-1:0][HistoryTerms-1:0] counted_q;
+  logic [CONTEXTS-1:0][BufferAddrW-1:0] line_base_q;
+  logic [CONTEXTS-1:0][1:0] carried_flags;
 
   // Read side
   logic [CONTEXT_INDEX_W-1:0] lines_head;
@@ -135,6 +143,24 @@ module ubf_compound
   logic [AXI_DATA_W-1:0] buffer_rdata;
   logic angle_sequence;
   logic reader_busy;
+
+  // Doppler path
+  logic history_read;
+  logic [BufferAddrW-1:0] history_address;
+  logic history_done;
+  logic history_free;
+  logic [CONTEXT_INDEX_W-1:0] history_free_ctx;
+  logic [HistoryPendingW-1:0] history_pending_q;
+  logic history_idle;
+  logic copy_valid;
+  logic copy_push;
+  ubf_wr_cmd_t copy_command;
+  logic copy_waits_next;
+  logic response_valid;
+  ubf_wr_resp_t response;
+  logic raw_error;
+  logic ensemble_sequence;
+  logic doppler_busy;
 
   // Write path
   logic command_full;
@@ -155,17 +181,23 @@ module ubf_compound
   ubf_wr_cmd_t command_head;
   logic [BurstBeatsW-1:0] beat_index_q;
   logic beat_accumulate;
+  logic beat_reads;
   logic beat_header;
   logic beat_skip;
+  logic skip_needed;
   logic beat_uses_sums;
   logic beat_room_q;
   logic launch;
   logic launch_last;
+  logic launch_filtered;
   logic [OutputCountW-1:0] output_used_q;
   logic [OutputCountW-1:0] output_used_next;
   logic output_space;
   logic output_full;
   logic output_empty;
+  logic output_pop;
+  logic output_ready;
+  output_t output_head;
   logic stage_valid_q;
   logic stage_sums_q;
   logic stage_header_q;
@@ -175,13 +207,11 @@ module ubf_compound
   logic [AXI_DATA_W-1:0] stage_data_q;
   logic [Halfwords-1:0] stage_padding_q;
   logic beat_line_last;
-  logic [HalfwordIndexW-1:0] line_last_fill;
-  logic [Halfwords-1:0] line_padding;
   logic [AXI_DATA_W-1:0] sum_beat;
   logic [Halfwords-1:0] halfword_saturated;
   logic [AXI_DATA_W-1:0] header_beat;
   logic [AXI_DATA_W-1:0] result_beat;
-  ubf_wr_data_t output_in;
+  output_t output_in;
   logic [BeatCountW-1:0] own_valid;
   logic [BeatCountW-1:0] merged_valid;
   logic [FlagsW-1:0] merged_flags;
@@ -190,93 +220,43 @@ module ubf_compound
   // Line table
   // ---------------------------------------------------------------------------
 
-  // Responses pass straight through, and a header's response ends its line
-  assign wr_resp_valid_o = wr_resp_valid_i;
-  assign wr_resp_o = wr_resp_i;
-  assign response_tag = tag_t'(wr_resp_i.tag);
+  // Responses reach the writer one per pair of a filtered member
+  assign wr_resp_valid_o = response_valid;
+  assign wr_resp_o = response;
+  assign response_tag = tag_t'(response.tag);
 
-  always_comb begin
-    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      context_opens[ctx] = line_open_i.valid && line_open_i.ctx == CONTEXT_INDEX_W'(ctx);
-      context_releases[ctx] = wr_resp_valid_i && response_tag.header &&
-          response_tag.ctx == CONTEXT_INDEX_W'(ctx);
-      context_ends[ctx] = line_end_i.valid && line_end_i.ctx == CONTEXT_INDEX_W'(ctx);
-      same_slot[ctx] = open_q[ctx] && !context_releases[ctx] &&
-          line_ctx_i[ctx].line_slot == line_ctx_i[line_open_i.ctx].line_slot;
-      header_failures[ctx] = context_releases[ctx] && wr_resp_i.error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= '0;
-      ended_q <= '0;
-      hazard_q <= '0;
-      latest_q <= '0;
-      predecessor_q <= '0;
-      predecessor_failed_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        // Earlier lines with the same slot, each cleared by its header response
-        for (int other = 0; other < CONTEXTS; other++) begin
-          if (context_releases[other]) hazard_q[ctx][other] <= 1'b0;
-          if (context_releases[other]) predecessor_q[ctx][other] <= 1'b0;
-        end
-
-        // The line just before this one on the slot, while it is in flight.
-        // Our lookup reads or overwrites that line's entry, so a failed
-        // header of that line must reach us here rather than through the record.
-        if ((predecessor_q[ctx] & header_failures) != '0) predecessor_failed_q[ctx] <= 1'b1;
-        if (context_opens[ctx] || context_releases[ctx]) latest_q[ctx] <= 1'b0;
-        if (line_open_i.valid && same_slot[ctx]) latest_q[ctx] <= 1'b0;
-
-        if (context_opens[ctx]) begin
-          hazard_q[ctx] <= same_slot & ~(CONTEXTS'(1) << ctx);
-          predecessor_q[ctx] <= same_slot & latest_q & ~(CONTEXTS'(1) << ctx);
-          predecessor_failed_q[ctx] <= 1'b0;
-          latest_q[ctx] <= 1'b1;
-          open_q[ctx] <= 1'b1;
-          ended_q[ctx] <= 1'b0;
-        end
-        if (context_ends[ctx]) ended_q[ctx] <= 1'b1;
-        if (context_releases[ctx]) open_q[ctx] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (line_open_i.valid) begin
-      address_q[line_open_i.ctx] <= line_open_i.address;
-      beats_q[line_open_i.ctx]   <= line_open_i.beats;
-    end
-  end
-
-  // The settings of a context stay put from its acceptance to its release,
-  // long before and after its line is at the engine, so the per-line Doppler
-  // decisions are taken from registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filtered_q <= '0;
-      history_terms_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        filtered_q[ctx] <= line_filtered(line_ctx_i[ctx]);
-        history_terms_q[ctx] <= line_filtered(
-            line_ctx_i[ctx]
-        ) ? 2'(line_ctx_i[ctx].settings.wall_taps - 1'b1) : '0;
-      end
-    end
-  end
+  ubf_compound_lines #(
+      .Cfg  (Cfg),
+      .tag_t(tag_t)
+  ) u_lines (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .line_ctx_i          (line_ctx_i),
+      .line_open_i         (line_open_i),
+      .line_end_i          (line_end_i),
+      .resp_valid_i        (response_valid),
+      .resp_i              (response),
+      .raw_error_i         (raw_error),
+      .open_o              (open_q),
+      .opens_o             (context_opens),
+      .releases_o          (context_releases),
+      .ended_o             (ended_q),
+      .hazard_o            (hazard_q),
+      .address_o           (address_q),
+      .beats_o             (beats_q),
+      .predecessor_failed_o(predecessor_failed_q),
+      .history_failed_o    (history_failed_q),
+      .clear_o             (clear_push),
+      .clear_slot_o        (clear_slot),
+      .filtered_o          (filtered_q),
+      .read_terms_o        (read_terms_q),
+      .history_terms_o     (history_terms_q),
+      .padding_o           (padding_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Slot record
   // ---------------------------------------------------------------------------
-
-  // A failed header of the slot's newest line empties the slot's entry. Once
-  // a later line of the slot has opened, its lookup writes its own entry,
-  // which must survive, and the failure reaches it through its predecessor
-  // bit instead.
-  assign clear_push = |(header_failures & latest_q);
 
   ubf_compound_record #(
       .RecordSlots(RecordSlots)
@@ -288,7 +268,7 @@ module ubf_compound
       .opens_i        (context_opens),
       .history_terms_i(history_terms_q),
       .clear_i        (clear_push),
-      .clear_slot_i   (line_ctx_i[response_tag.ctx].line_slot),
+      .clear_slot_i   (clear_slot),
       .pending_o      (record_pending),
       .continues_o    (record_continues),
       .history_o      (record_history),
@@ -309,13 +289,17 @@ module ubf_compound
       .line_open_i         (line_open_i),
       .opens_i             (context_opens),
       .releases_i          (context_releases),
+      .filtered_i          (filtered_q),
+      .terms_i             (read_terms_q),
       .ended_i             (ended_q),
       .hazard_i            (hazard_q),
       .address_i           (address_q),
       .beats_i             (beats_q),
       .predecessor_failed_i(predecessor_failed_q),
+      .history_failed_i    (history_failed_q),
       .record_pending_i    (record_pending),
       .record_continues_i  (record_continues),
+      .record_history_i    (record_history),
       .sums_read_i         (launch && beat_uses_sums),
       .sums_ctx_i          (order_head.ctx),
       .lines_pop_i         (lines_pop),
@@ -323,12 +307,18 @@ module ubf_compound
       .lines_empty_o       (lines_empty),
       .lines_push_o        (lines_push),
       .buffer_rdata_o      (buffer_rdata),
+      .history_read_i      (history_read),
+      .history_address_i   (history_address),
+      .history_free_i      (history_free),
+      .history_free_ctx_i  (history_free_ctx),
       .buffered_o          (buffered_q),
       .continues_o         (continues_q),
       .mismatch_o          (mismatch_q),
       .read_error_o        (read_error_q),
       .stored_valid_o      (stored_valid_q),
       .stored_flags_o      (stored_flags_q),
+      .counted_o           (counted_q),
+      .line_base_o         (line_base_q),
       .sums_ready_o        (sums_ready_o),
       .sums_done_o         (sums_done_o),
       .rd_cmd_valid_o      (rd_cmd_valid_o),
@@ -350,10 +340,15 @@ module ubf_compound
   assign order_in.beats = BurstBeatsW'(wr_cmd_i.len) + 1'b1;
   assign command_push = wr_cmd_valid_i && wr_cmd_ready_o;
 
+  // The copy of a filtered member's command follows it into the command
+  // queue, and the writer's next command waits until it is in
+  assign copy_push = copy_valid && !command_full;
+  assign copy_waits_next = (command_push && filtered_q[command_tag.ctx]) || (copy_valid && !copy_push);
+
   // The writer sees a registered ready. We count the entries of both queues
   // and raise it for the next cycle only while both will have a free place.
   assign commands_held_next = commands_held_q + CommandCountW'(command_push) -
-      CommandCountW'(command_pop);
+      CommandCountW'(command_pop) + CommandCountW'(copy_push);
   assign orders_held_next = orders_held_q + OrderCountW'(command_push) - OrderCountW'(order_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -365,7 +360,7 @@ module ubf_compound
       commands_held_q <= commands_held_next;
       orders_held_q <= orders_held_next;
       command_room_q <= 32'(commands_held_next) < CommandDepth &&
-          32'(orders_held_next) < OrderDepth;
+          32'(orders_held_next) < OrderDepth && !copy_waits_next;
     end
   end
 
@@ -377,8 +372,8 @@ module ubf_compound
   ) u_command_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .push_i (command_push),
-      .data_i (wr_cmd_i),
+      .push_i (command_push || copy_push),
+      .data_i (copy_push ? copy_command : wr_cmd_i),
       .pop_i  (command_pop),
       .data_o (command_head),
       .empty_o(command_empty),
@@ -411,13 +406,18 @@ module ubf_compound
   // Write beats
   // ---------------------------------------------------------------------------
 
-  // An accumulating burst first drops the leftover sums of earlier lines, and
-  // a header drops those of its own line, one line per cycle. This needs only
-  // the burst at the head of the order queue, so it goes ahead of the beats.
+  // A burst of a line that reads first drops the leftover entries of earlier
+  // lines, and a header drops those of its own line, one line per cycle. This
+  // needs only the burst at the head of the order queue, so it goes ahead of
+  // the beats. The wall filter reads the buffer behind the beats, so a drop
+  // and the partial sums of an accumulating line wait until no filtered beat
+  // is on its way.
   assign beat_accumulate = line_ctx_i[order_head.ctx].accumulate;
+  assign beat_reads = beat_accumulate || filtered_q[order_head.ctx];
   assign beat_header = order_head.header;
-  assign beat_skip = !order_empty && beat_accumulate && !lines_empty &&
+  assign skip_needed = !order_empty && beat_reads && !lines_empty &&
       (beat_header ? lines_head == order_head.ctx : lines_head != order_head.ctx);
+  assign beat_skip = skip_needed && history_idle;
   assign beat_uses_sums = beat_accumulate && !beat_header && buffered_q[order_head.ctx] != '0;
   assign lines_pop = beat_skip;
 
@@ -427,10 +427,10 @@ module ubf_compound
   // could call for a skip. The bubble after every burst is the price of
   // keeping the writer's beat buffer pop off the engine's logic.
   assign output_space = (32'(output_used_q) < OutputDepth);
-  assign output_used_next = output_used_q + OutputCountW'(launch) -
-      OutputCountW'(wr_data_valid_o && wr_data_ready_i);
+  assign output_used_next = output_used_q + OutputCountW'(launch) - OutputCountW'(output_pop);
   assign launch = beat_room_q && wr_data_valid_i;
   assign launch_last = beat_header || beat_index_q == order_head.beats - 1'b1;
+  assign launch_filtered = launch && filtered_q[order_head.ctx] && !beat_header;
   assign order_pop = launch && launch_last;
   assign wr_data_ready_o = beat_room_q;
 
@@ -438,9 +438,19 @@ module ubf_compound
     if (!rst_n) begin
       beat_room_q <= 1'b0;
     end else begin
-      beat_room_q <= !order_empty && !order_pop && !beat_skip && !(lines_push && lines_empty) &&
-          32'(output_used_next) < OutputDepth;
+      beat_room_q <= !order_empty && !order_pop && !skip_needed && !(lines_push && lines_empty) &&
+          32'(output_used_next) < OutputDepth && !(beat_accumulate && !history_idle);
     end
+  end
+
+  // Filtered beats between their launch and the end of their history reads
+  assign history_idle = history_pending_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) history_pending_q <= '0;
+    else
+      history_pending_q <= history_pending_q + HistoryPendingW'(launch_filtered) -
+          HistoryPendingW'(history_done);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -484,30 +494,10 @@ module ubf_compound
 
   assign beat_line_last = !beat_header && beats_left_q[order_head.ctx] == BeatCountW'(1);
 
-  // Halfwords of the line's last beat that lie past its length. We count the
-  // depths as the writer does, but only modulo the eight halfwords of a beat.
-  always_comb begin
-    logic rf_mode;
-    logic [DECIM_W-1:0] decimation;
-    logic [COUNT_W-1:0] count;
-    logic [COUNT_W:0] rounded_count;
-    logic [HalfwordIndexW-1:0] depths;
-    rf_mode = line_ctx_i[order_head.ctx].settings.rf_mode;
-    decimation = line_ctx_i[order_head.ctx].settings.decimation;
-    count = line_ctx_i[order_head.ctx].sample_count;
-    rounded_count = {1'b0, count} + ((COUNT_W + 1)'(1) << decimation) - 1'b1;
-    depths = rf_mode ? HalfwordIndexW'(count) : HalfwordIndexW'(rounded_count >> decimation);
-    if (rf_mode) line_last_fill = depths * HalfwordIndexW'(HalfwordsPerDepthRf);
-    else line_last_fill = depths * HalfwordIndexW'(HalfwordsPerDepthIq);
-    for (int halfword = 0; halfword < Halfwords; halfword++) begin
-      line_padding[halfword] = line_last_fill != '0 && HalfwordIndexW'(halfword) >= line_last_fill;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (launch) begin
       stage_data_q <= wr_data_i.data;
-      stage_padding_q <= beat_line_last ? line_padding : '0;
+      stage_padding_q <= beat_line_last ? padding_q[order_head.ctx] : '0;
     end
   end
 
@@ -573,24 +563,81 @@ module ubf_compound
     else result_beat = stage_data_q;
   end
 
-  assign output_in.data = result_beat;
-  assign output_in.last = stage_last_q;
+  assign output_in.beat.data = result_beat;
+  assign output_in.beat.last = stage_last_q;
+  assign output_in.ctx = stage_ctx_q;
+  assign output_in.header = stage_header_q;
+
+  assign output_pop = output_ready && !output_empty;
 
   ubf_flop_fifo #(
       .Depth (OutputDepth),
-      .data_t(ubf_wr_data_t)
+      .data_t(output_t)
   ) u_output_queue (
       .clk    (clk),
       .rst_n  (rst_n),
       .push_i (stage_valid_q),
       .data_i (output_in),
-      .pop_i  (wr_data_valid_o && wr_data_ready_i),
-      .data_o (wr_data_o),
+      .pop_i  (output_pop),
+      .data_o (output_head),
       .empty_o(output_empty),
       .full_o (output_full)
   );
 
-  assign wr_data_valid_o = !output_empty;
+  // ---------------------------------------------------------------------------
+  // Doppler path
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      carried_flags[ctx] = stored_flags_q[ctx][1:0];
+    end
+  end
+
+  ubf_compound_doppler #(
+      .Cfg  (Cfg),
+      .tag_t(tag_t)
+  ) u_doppler (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .line_ctx_i         (line_ctx_i),
+      .filtered_i         (filtered_q),
+      .terms_i            (read_terms_q),
+      .beats_i            (beats_q),
+      .padding_i          (padding_q),
+      .counted_i          (counted_q),
+      .unmatched_i        (mismatch_q),
+      .history_valid_i    (stored_valid_q),
+      .carried_i          (carried_flags),
+      .read_error_i       (read_error_q),
+      .line_base_i        (line_base_q),
+      .history_read_o     (history_read),
+      .history_address_o  (history_address),
+      .history_data_i     (buffer_rdata),
+      .history_done_o     (history_done),
+      .history_free_o     (history_free),
+      .history_free_ctx_o (history_free_ctx),
+      .command_push_i     (command_push),
+      .command_i          (wr_cmd_i),
+      .copy_valid_o       (copy_valid),
+      .copy_ready_i       (copy_push),
+      .copy_o             (copy_command),
+      .beat_valid_i       (!output_empty),
+      .beat_ready_o       (output_ready),
+      .beat_i             (output_head.beat),
+      .beat_ctx_i         (output_head.ctx),
+      .beat_header_i      (output_head.header),
+      .resp_valid_o       (response_valid),
+      .resp_o             (response),
+      .raw_error_o        (raw_error),
+      .wr_data_valid_o    (wr_data_valid_o),
+      .wr_data_ready_i    (wr_data_ready_i),
+      .wr_data_o          (wr_data_o),
+      .wr_resp_valid_i    (wr_resp_valid_i),
+      .wr_resp_i          (wr_resp_i),
+      .ensemble_sequence_o(ensemble_sequence),
+      .busy_o             (doppler_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Events and status
@@ -602,11 +649,12 @@ module ubf_compound
     end else begin
       events_o <= '0;
       events_o.angle_sequence <= angle_sequence;
+      events_o.ensemble_sequence <= ensemble_sequence;
     end
   end
 
   assign busy_o = record_busy || |open_q || reader_busy || rd_data_valid_i || !command_empty ||
-      !order_empty || stage_valid_q || !output_empty;
+      !order_empty || stage_valid_q || !output_empty || doppler_busy;
 
 `ifndef SYNTHESIS
   // Handshakes towards the AXI master and from the writer
@@ -614,12 +662,6 @@ module ubf_compound
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_cmd_valid_o && !wr_cmd_ready_i |=> wr_cmd_valid_o && $stable(
       wr_cmd_o
-  ));
-
-  data_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_data_valid_o && !wr_data_ready_i |=> wr_data_valid_o && $stable(
-      wr_data_o
   ));
 
   command_in_held :
@@ -640,13 +682,19 @@ module ubf_compound
       launch && beat_accumulate && !beat_header |->
       buffered_q[order_head.ctx] != '0 || sums_done_o[order_head.ctx]);
 
+  // History is in the buffer before a filtered beat, up to the expected length
+  history_before_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_filtered && beats_left_q[order_head.ctx] != '0 |->
+      buffered_q[order_head.ctx] >= BufferCountW'(read_terms_q[order_head.ctx]));
+
   output_never_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q |-> !output_full);
 
   // The registered readies
   command_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_push |-> !command_full && !order_full);
+      command_push |-> !command_full && !order_full && !copy_valid);
 
   commands_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -654,25 +702,26 @@ module ubf_compound
 
   launch_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      launch |-> !order_empty && output_space && !beat_skip);
+      launch |-> !order_empty && output_space && !skip_needed);
 
-  open_on_free_context :
+  // The read buffer has one reader at a time, and the wall filter's reads
+  // never meet partial sums or a drop
+  sums_apart_from_history :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_open_i.valid |-> !open_q[line_open_i.ctx]);
+      (launch && beat_uses_sums) || lines_pop |-> history_idle && !history_read);
+
+  history_pending_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(history_done && history_idle) && history_pending_q != '1);
 
   // Record
-  one_latest_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) line_open_i.valid |-> $onehot0(
-      same_slot & latest_q
-  ));
-
   header_after_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_cmd_valid_o && command_head_tag.header |-> !record_pending[command_head_tag.ctx]);
 
   release_after_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_resp_valid_i && response_tag.header |-> !record_pending[response_tag.ctx]);
+      response_valid && response_tag.header |-> !record_pending[response_tag.ctx]);
 `endif
 
 endmodule

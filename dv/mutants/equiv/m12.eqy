@@ -4,13 +4,13 @@
 # queues are mapped to flops and the stage flags and the queue input stay unmatched, so
 # that one partition holds them with the queue storage for PDR.
 [gold]
-read_slang -D SYNTHESIS --top ubf_compound rtl/pkg/ubf_pkg.sv rtl/common/ubf_ram_1r1w.sv rtl/output/ubf_flop_fifo.sv rtl/output/ubf_compound_record.sv rtl/output/ubf_compound_reader.sv rtl/output/ubf_compound.sv
+read_slang -D SYNTHESIS --top ubf_compound rtl/pkg/ubf_pkg.sv rtl/common/ubf_ram_1r1w.sv rtl/output/ubf_flop_fifo.sv rtl/output/ubf_compound_record.sv rtl/output/ubf_compound_reader.sv rtl/output/ubf_wall_filter.sv rtl/output/ubf_compound_lines.sv rtl/output/ubf_compound_doppler.sv rtl/output/ubf_compound.sv
 prep -top ubf_compound
 memory_map */*storage_q*
 sim -clock clk -resetn rst_n -rstlen 2 -n 2 -w
 
 [gate]
-read_slang -D SYNTHESIS --top ubf_compound rtl/pkg/ubf_pkg.sv rtl/common/ubf_ram_1r1w.sv rtl/output/ubf_flop_fifo.sv rtl/output/ubf_compound_record.sv rtl/output/ubf_compound_reader.sv mutant/rtl/output/ubf_compound.sv
+read_slang -D SYNTHESIS --top ubf_compound rtl/pkg/ubf_pkg.sv rtl/common/ubf_ram_1r1w.sv rtl/output/ubf_flop_fifo.sv rtl/output/ubf_compound_record.sv rtl/output/ubf_compound_reader.sv rtl/output/ubf_wall_filter.sv rtl/output/ubf_compound_lines.sv rtl/output/ubf_compound_doppler.sv mutant/rtl/output/ubf_compound.sv
 prep -top ubf_compound
 memory_map */*storage_q*
 sim -clock clk -resetn rst_n -rstlen 2 -n 2 -w
