@@ -410,6 +410,7 @@ module ubf_formal_compound
     logic                       header;
     logic [CONTEXT_INDEX_W-1:0] ctx;
     logic [3:0]                 len;
+    logic [1:0]                 offset;
   } read_order_t;
 
   logic [CONTEXTS-1:0] unit_open;

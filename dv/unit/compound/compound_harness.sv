@@ -1,7 +1,7 @@
 // One build of the output writer, compounding engine and AXI master against a
 // memory model with reads. Expected blocks follow the Interface specification,
-// section Compounding, applied to the blocks that earlier lines left in memory.
-// Capture lines pass through and empty the slot record.
+// sections Compounding and Doppler ensemble, applied to the blocks that earlier
+// lines left in memory. Capture lines pass through and empty the slot record.
 module compound_harness
   import ubf_pkg::*;
 #(
@@ -28,6 +28,9 @@ module compound_harness
   localparam int ScrubRuns = 512;
   localparam logic [31:0] Base = 32'h1000_0F40;
   localparam logic [31:0] Stride = 32'h0002_0010;
+  // Filtered blocks lie in pages of their own, 256 MB above the raw blocks
+  localparam logic [31:0] DopplerBase = 32'h5000_0000;
+  localparam int DopplerHeaderBit = 62;
 
   // ---------------------------------------------------------------------------
   // Random numbers
@@ -68,6 +71,10 @@ module compound_harness
     int count;
     int start_depth;
     logic [31:0] base;
+    bit doppler;
+    int taps;
+    int coef[WALL_TAPS_MAX];
+    bit commit;
   } firing_t;
 
   class line_t;
@@ -94,9 +101,29 @@ module compound_harness
     bit held_by_hazard;
     bit capture;
     int blocks;
+    // Doppler member, its filtered block and what the record said of its history
+    bit filtered;
+    bit [31:0] filtered_address;
+    bit [31:0] history_address[WALL_TAPS_MAX];
+    bit history_record[WALL_TAPS_MAX];
+    line_t history_line[WALL_TAPS_MAX];
+    bit filtered_data_error;
+    bit filtered_header_error;
+    bit expect_ensemble;
+    bit expect_clean;
+    // A read error planned once this line is released, for the next member's reads
+    bit arm_error;
+    bit [31:0] arm_address;
+    int ar_count;
+    bit [31:0] ar_offset;
+    int ar_len;
     logic [127:0] written[bit [31:0]];
     int write_times[bit [31:0]];
     bit dropped[bit [31:0]];
+
+    function int taps_count();
+      return int'(context_value.settings.wall_taps);
+    endfunction
 
     // Samples and expected beats of a firing. A class method is compiled
     // once, where a module function would be inlined at each of its calls.
@@ -120,11 +147,25 @@ module compound_harness
       context_value.settings.decimation = DECIM_W'(firing.decimation);
       context_value.settings.output_base = firing.base;
       context_value.settings.output_stride = Stride;
+      context_value.doppler = firing.doppler;
+      context_value.commit = firing.commit;
+      if (firing.doppler) begin
+        context_value.settings.doppler_base = DopplerBase[31:12];
+        context_value.settings.wall_taps = WALL_TAPS_W'(firing.taps);
+        for (int term = 0; term < int'(WALL_TAPS_MAX); term++) begin
+          context_value.settings.wall_coef[term] = WALL_COEF_W'(firing.coef[term]);
+        end
+      end
+      filtered = firing.doppler && firing.angle >= firing.taps - 1;
       depths = firing.rf_mode ? firing.count :
           (firing.count + (1 << firing.decimation) - 1) / (1 << firing.decimation);
       bytes_per_depth = Beams * (firing.rf_mode ? 2 : 4);
       expected_beats = (depths * bytes_per_depth + 15) / 16;
       address = firing.base + Stride * firing.slot;
+      filtered_address = address - {firing.base[31:12], 12'd0} + {DopplerBase[31:12], 12'd0};
+      for (int term = 1; term < int'(WALL_TAPS_MAX); term++) begin
+        history_address[term] = firing.base + Stride * ((firing.slot - term) & 1023);
+      end
 
       // Full-scale values now and then, so that sums saturate
       for (int depth = 0; depth < depths; depth++) begin
@@ -328,6 +369,23 @@ module compound_harness
   int max_reads_outstanding = 0;
   int capture_lines = 0;
   int capture_bursts_long = 0;
+  int doppler_lines = 0;
+  int filtered_lines = 0;
+  int ensemble_lines = 0;
+  int ensemble_events = 0;
+  int terms_counted = 0;
+  int terms_not_counted = 0;
+  int history_refused_by_record = 0;
+  int history_refused_after_failure = 0;
+  int short_histories = 0;
+  int carried_flags = 0;
+  int history_header_errors = 0;
+  int history_beat_errors = 0;
+  int filtered_read_errors = 0;
+  int filtered_saturated = 0;
+  int filtered_write_errors = 0;
+  int history_reads = 0;
+  int lockstep_groups = 0;
   int capture_holds = 0;
   bit measuring_sizing = 0;
   int modes_seen[2][4];
@@ -350,6 +408,7 @@ module compound_harness
   // without wrapping.
   int record_run[int];
   int record_angle[int];
+  bit record_doppler[int];
   line_t record_line[int];
   int current_run = 0;
   int last_frame = -1;
@@ -424,10 +483,27 @@ module compound_harness
     return committed.exists(address) ? committed[address] : read_memory(address);
   endfunction
 
+  function automatic bit in_block(input bit [31:0] address, input bit [31:0] block, input int beats);
+    return address >= block && address <= block + 16 * beats;
+  endfunction
+
+  // The line's raw block, or its filtered block
   function automatic int block_of(input bit [31:0] address, input int ctx);
     line_t line = open_lines[ctx];
-    return (context_busy[ctx] && address >= line.address &&
-            address <= line.address + 16 * line.expected_beats) ? 1 : 0;
+    return (context_busy[ctx] && (in_block(address, line.address, line.expected_beats) ||
+            (line.filtered && in_block(address, line.filtered_address, line.expected_beats)))) ?
+        1 : 0;
+  endfunction
+
+  // The block that a read of the line targets: its own for an accumulating
+  // line, a history block for a filtered member, and 0 when it is none of them
+  function automatic int read_term(input bit [31:0] address, input line_t line);
+    if (line.context_value.accumulate) return in_block(address, line.address, line.expected_beats) ? 1 : 0;
+    if (!line.filtered) return 0;
+    for (int term = 1; term <= line.taps_count() - 1; term++) begin
+      if (in_block(address, line.history_address[term], line.expected_beats)) return term;
+    end
+    return 0;
   endfunction
 
   function automatic int open_count();
@@ -460,6 +536,10 @@ module compound_harness
   logic w_waiting;
   logic aw_taken;
   axi_w_t early_beats[$];
+  bit last_aw_valid;
+  int last_aw_ctx;
+  bit [31:0] last_aw_address;
+  int last_aw_len;
 
   // One W beat into the oldest accepted burst that still waits for data
   task automatic take_beat(input axi_w_t beat);
@@ -556,19 +636,41 @@ module compound_harness
           fail($sformatf("write at %h for an idle context", burst.address));
         end else begin
           line_t line;
+          bit filtered_burst;
           line = open_lines[burst.ctx];
-          if (burst.header != (burst.address == line.address) ||
+          filtered_burst = line.filtered &&
+              in_block(burst.address, line.filtered_address, line.expected_beats);
+          if (burst.header != (burst.address == line.address ||
+                               (line.filtered && burst.address == line.filtered_address)) ||
               block_of(burst.address + 16 * (burst.beats - 1), burst.ctx) == 0 ||
               block_of(burst.address, burst.ctx) == 0) begin
             fail($sformatf("write at %h outside the block of line %0d", burst.address, line.id));
           end
-          if (burst.header && line.header_error) burst.error = 1'b1;
+          // A copy goes to AXI right behind its raw burst
+          if (filtered_burst && (!last_aw_valid || last_aw_ctx != burst.ctx ||
+              last_aw_address - line.address != burst.address - line.filtered_address ||
+              last_aw_len != burst.beats)) begin
+            fail($sformatf("filtered burst at %h does not follow its raw burst", burst.address));
+          end
+          if (burst.header && !filtered_burst && line.header_error) burst.error = 1'b1;
+          if (burst.header && filtered_burst && line.filtered_header_error) burst.error = 1'b1;
           if (!burst.header && line.data_error && burst.address == line.address + 16) begin
             burst.error = 1'b1;
           end
+          if (!burst.header && line.filtered_data_error &&
+              burst.address == line.filtered_address + 16) begin
+            burst.error = 1'b1;
+            filtered_write_errors++;
+          end
           if (burst.error && !burst.header) open_lines[burst.ctx].got_write_error = 1'b1;
-          if (burst.error && burst.header) open_lines[burst.ctx].header_failed = 1'b1;
+          if (burst.error && burst.header && !filtered_burst) begin
+            open_lines[burst.ctx].header_failed = 1'b1;
+          end
           if (burst.error) write_errors_sent++;
+          last_aw_valid = !filtered_burst;
+          last_aw_ctx = burst.ctx;
+          last_aw_address = burst.address;
+          last_aw_len = burst.beats;
         end
         address_queue.push_back(burst);
         outstanding++;
@@ -586,18 +688,45 @@ module compound_harness
         int due;
         if (bad_attributes(axi_req.ar, 4'b0011)) fail($sformatf("bad AR %p", axi_req.ar));
         reader = int'(u_axi_master.read_command.tag[11:10]);
-        if (block_of(axi_req.ar.addr, reader) == 0 ||
-            block_of(axi_req.ar.addr + 16 * 32'(axi_req.ar.len), reader) == 0) begin
-          fail($sformatf("read at %h outside its line's block", axi_req.ar.addr));
-        end else if (!open_lines[reader].context_value.accumulate) begin
-          fail("read for a plain line");
-        end
-        for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-          if (ctx != reader && context_busy[ctx] && context_busy[reader] &&
-              open_lines[ctx].address == open_lines[reader].address &&
-              open_lines[ctx].id < open_lines[reader].id) begin
-            fail($sformatf("read of line %0d passes a write of line %0d", open_lines[reader].id,
-                           open_lines[ctx].id));
+        if (!context_busy[reader]) begin
+          fail("read for an idle context");
+        end else begin
+          line_t line;
+          int term;
+          bit [31:0] target;
+          line = open_lines[reader];
+          term = read_term(axi_req.ar.addr, line);
+          if (term == 0 || read_term(axi_req.ar.addr + 16 * 32'(axi_req.ar.len), line) != term) begin
+            fail($sformatf("read at %h outside the blocks line %0d reads", axi_req.ar.addr, line.id));
+          end else begin
+            target = line.context_value.accumulate ? line.address : line.history_address[term];
+            for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+              if (ctx != reader && context_busy[ctx] && open_lines[ctx].address == target &&
+                  open_lines[ctx].id < line.id) begin
+                fail($sformatf("read of line %0d passes a write of line %0d", line.id,
+                               open_lines[ctx].id));
+              end
+            end
+            // History lines go in lockstep: each group reads the same beats of
+            // every history block, from the farthest back to term 1
+            if (line.filtered) begin
+              int terms;
+              int index;
+              terms = line.taps_count() - 1;
+              index = line.ar_count % terms;
+              if (term != terms - index) fail($sformatf("line %0d reads term %0d out of turn", line.id, term));
+              if (index == 0) begin
+                line.ar_offset = axi_req.ar.addr - target;
+                line.ar_len = int'(axi_req.ar.len);
+              end else if (axi_req.ar.addr - target != line.ar_offset ||
+                           int'(axi_req.ar.len) != line.ar_len) begin
+                fail($sformatf("line %0d reads its history out of lockstep", line.id));
+              end else begin
+                lockstep_groups += (index == terms - 1);
+              end
+              line.ar_count++;
+              history_reads++;
+            end
           end
         end
         reads_checked++;
@@ -694,6 +823,7 @@ module compound_harness
   always @(posedge clk) begin
     if (rst_n && !in_reset) begin
       if (compound_events.angle_sequence) angle_events++;
+      if (compound_events.ensemble_sequence) ensemble_events++;
       if (axi_events.write_error) begin
         if (error_queue.size() == 0) begin
           fail("write error event without an error response");
@@ -799,6 +929,156 @@ module compound_harness
     written_since_reset[line.address] = 1;
     line.predecessor = null;
     context_busy[ctx] = 0;
+  endtask
+
+  // The wall filter of the Interface specification, section Doppler ensemble,
+  // on one halfword: x[0] is the line's own, x[j] history term j or zero
+  function automatic logic [15:0] wall_filter(input line_t line, input logic [15:0] x[WALL_TAPS_MAX],
+                                              inout bit saturated);
+    longint total;
+    longint scaled;
+    total = 0;
+    for (int term = 0; term < line.taps_count(); term++) begin
+      total += longint'($signed(line.context_value.settings.wall_coef[term])) *
+          longint'($signed(x[term]));
+    end
+    scaled = (total + 4096) >>> 13;
+    if (scaled > 32767) begin
+      saturated = 1;
+      return 16'h7FFF;
+    end
+    if (scaled < -32768) begin
+      saturated = 1;
+      return 16'h8000;
+    end
+    return 16'(scaled);
+  endfunction
+
+  // The filtered block of a member: history terms from the blocks that
+  // earlier lines left, checked against the record taken when the line opened
+  task automatic check_filtered(input line_t line, input int own_valid,
+                                input logic [127:0] raw_header);
+    int terms;
+    bit counts[WALL_TAPS_MAX];
+    int history_valid[WALL_TAPS_MAX];
+    bit ensemble;
+    bit read_error;
+    bit saturated;
+    bit carried_overflow;
+    bit carried_write_error;
+    logic [127:0] expected_header;
+    logic [127:0] header;
+
+    filtered_lines++;
+    terms = line.taps_count() - 1;
+    ensemble = 0;
+    read_error = 0;
+    saturated = 0;
+    carried_overflow = 0;
+    carried_write_error = 0;
+    for (int term = 1; term <= terms; term++) begin
+      logic [127:0] stored;
+      bit header_fits;
+      bit predecessor_failed;
+      bit header_read_error;
+      stored = read_committed(line.history_address[term]);
+      header_read_error = read_error_served.exists(line.history_address[term]);
+      header_fits = stored[DopplerHeaderBit] && !stored[63] &&
+          stored[31:16] == line.context_value.frame &&
+          int'(stored[45:42]) == int'(line.context_value.angle) - term;
+      predecessor_failed = line.history_line[term] != null && line.history_line[term].header_failed;
+      counts[term] = !header_read_error && header_fits && line.history_record[term] &&
+          !predecessor_failed;
+      history_valid[term] = int'(stored[15:0]);
+      if (header_read_error) begin
+        read_error = 1;
+        history_header_errors++;
+      end else if (!counts[term]) begin
+        ensemble = 1;
+        terms_not_counted++;
+        if (header_fits && !line.history_record[term]) history_refused_by_record++;
+        if (header_fits && line.history_record[term]) history_refused_after_failure++;
+      end
+      if (counts[term]) begin
+        terms_counted++;
+        if (history_valid[term] < own_valid) begin
+          ensemble = 1;
+          short_histories++;
+        end
+        carried_overflow |= stored[64];
+        carried_write_error |= stored[65];
+        if (stored[64] || stored[65]) carried_flags++;
+      end
+    end
+
+    // Data beats
+    for (int beat = 0; beat < line.expected_beats; beat++) begin
+      bit [31:0] address;
+      logic [127:0] expected;
+      logic [127:0] history[WALL_TAPS_MAX];
+      address = line.filtered_address + 16 * (beat + 1);
+      for (int term = 1; term <= terms; term++) begin
+        bit [31:0] history_beat;
+        history_beat = line.history_address[term] + 16 * (beat + 1);
+        history[term] = '0;
+        if (read_error_served.exists(history_beat)) begin
+          read_error = 1;
+          history_beat_errors++;
+        end else if (counts[term] && beat < history_valid[term]) begin
+          history[term] = read_committed(history_beat);
+        end
+      end
+      for (int halfword = 0; halfword < 8; halfword++) begin
+        logic [15:0] x[WALL_TAPS_MAX];
+        x[0] = line.beats[beat][16*halfword+:16];
+        for (int term = 1; term < int'(WALL_TAPS_MAX); term++) begin
+          x[term] = (term <= terms) ? history[term][16*halfword+:16] : '0;
+        end
+        expected[16*halfword+:16] = wall_filter(line, x, saturated);
+      end
+      if (beat < own_valid) begin
+        if (!line.write_times.exists(address) || line.write_times[address] != 1) begin
+          fail($sformatf("line %0d: filtered beat %0d written %0d times", line.id, beat,
+                         line.write_times.exists(address) ? line.write_times[address] : 0));
+        end else if (line.written[address] !== expected) begin
+          fail($sformatf("line %0d: filtered beat %0d is %h, expected %h", line.id, beat,
+                         line.written[address], expected));
+        end
+      end else if (line.write_times.exists(address)) begin
+        fail($sformatf("line %0d: filtered beat %0d written past the valid length", line.id, beat));
+      end
+    end
+
+    // Header
+    expected_header = raw_header;
+    expected_header[61] = 1'b1;
+    expected_header[60:58] = 3'(line.taps_count());
+    expected_header[64] = raw_header[64] || carried_overflow;
+    expected_header[65] = raw_header[65] || carried_write_error;
+    expected_header[66] = read_error;
+    expected_header[69] = saturated;
+    expected_header[70] = ensemble;
+    if (!line.write_times.exists(line.filtered_address) ||
+        line.write_times[line.filtered_address] != 1) begin
+      fail($sformatf("line %0d: filtered header written %0d times", line.id,
+                     line.write_times.exists(line.filtered_address) ?
+                     line.write_times[line.filtered_address] : 0));
+    end else begin
+      header = line.written[line.filtered_address];
+      for (int word = 0; word < 4; word++) begin
+        if (word_of(header, word) != word_of(expected_header, word)) begin
+          fail($sformatf("line %0d: filtered header word %0d is %h, expected %h", line.id, word,
+                         word_of(header, word), word_of(expected_header, word)));
+        end
+      end
+    end
+    if (ensemble) ensemble_lines++;
+    if (saturated) filtered_saturated++;
+    if (read_error) filtered_read_errors++;
+    if (line.expect_ensemble && !ensemble) fail($sformatf("line %0d: ENSEMBLE_SEQUENCE missing", line.id));
+    if (line.expect_clean && (ensemble || carried_overflow || carried_write_error || read_error)) begin
+      fail($sformatf("line %0d: filtered header should be clean", line.id));
+    end
   endtask
 
   task automatic check_line(input int ctx);
@@ -923,7 +1203,9 @@ module compound_harness
     if (continues) flags |= stored_header[69:64];
     expected_word[0] = {line.context_value.frame, 16'(header_valid)};
     expected_word[1] = {
-      6'd0,
+      1'b0,
+      line.context_value.doppler,
+      4'd0,
       line.context_value.line_slot,
       line.context_value.frame_end,
       line.context_value.accumulate,
@@ -946,6 +1228,11 @@ module compound_harness
                        word_of(header, word), expected_word[word]));
       end
     end
+    if (line.context_value.doppler) doppler_lines++;
+    if (line.filtered) begin
+      check_filtered(line, own_valid, {expected_word[3], expected_word[2], expected_word[1],
+                                       expected_word[0]});
+    end
 
     // The block as this line leaves it is what the next angle reads
     foreach (line.written[address]) begin
@@ -955,10 +1242,16 @@ module compound_harness
     for (int beat = 0; beat <= line.expected_beats; beat++) begin
       bit [31:0] address = line.address + 16 * beat;
       if (read_error_served.exists(address)) read_error_served.delete(address);
+      for (int term = 1; line.filtered && term < line.taps_count(); term++) begin
+        address = line.history_address[term] + 16 * beat;
+        if (read_error_served.exists(address)) read_error_served.delete(address);
+      end
     end
     // Only the immediate predecessor is needed, and a chain of them would keep
     // every line of a slot alive
     line.predecessor = null;
+    for (int term = 0; term < int'(WALL_TAPS_MAX); term++) line.history_line[term] = null;
+    if (line.arm_error) read_error_plan[line.arm_address] = 1;
     context_busy[ctx] = 0;
   endtask
 
@@ -1083,10 +1376,21 @@ module compound_harness
     int frame = int'(line.context_value.frame);
     int angle = int'(line.context_value.angle);
     bit angle_fits;
-    if (frame != last_frame || line.context_value.frame_gap) current_run++;
+    if (frame != last_frame || line.context_value.frame_gap || line.context_value.commit) begin
+      current_run++;
+    end
     last_frame = frame;
-    angle_fits = record_angle.exists(slot) && angle != 0 && record_angle[slot] == angle - 1;
+    angle_fits = record_angle.exists(slot) && angle != 0 && record_angle[slot] == angle - 1 &&
+        !record_doppler[slot];
     line.record_continues = angle_fits && record_run[slot] == current_run;
+    // A filtered member takes member e - j of its run on slot s - j
+    for (int term = 1; line.filtered && term < line.taps_count(); term++) begin
+      int history_slot = (slot - term) & 1023;
+      line.history_record[term] = record_angle.exists(history_slot) &&
+          record_run[history_slot] == current_run && record_doppler[history_slot] &&
+          record_angle[history_slot] == angle - term;
+      line.history_line[term] = record_line.exists(history_slot) ? record_line[history_slot] : null;
+    end
     // The engine's run number is 16 bits wide, so an entry a multiple of
     // 65,536 runs old must have been scrubbed by now
     if (angle_fits && record_run[slot] != current_run &&
@@ -1098,11 +1402,13 @@ module compound_harness
     line.predecessor = record_line.exists(slot) ? record_line[slot] : null;
     record_run[slot] = current_run;
     record_angle[slot] = angle;
+    record_doppler[slot] = line.context_value.doppler;
     record_line[slot] = line;
     // A capture empties the slot's entry
     if (line.capture) begin
       record_run.delete(slot);
       record_angle.delete(slot);
+      record_doppler.delete(slot);
     end
   endtask
 
@@ -1214,6 +1520,7 @@ module compound_harness
     written_since_reset.delete();
     record_run.delete();
     record_angle.delete();
+    record_doppler.delete();
     last_frame = -1;
     record_line.delete();
     rst_n = 1'b1;
@@ -1786,6 +2093,295 @@ module compound_harness
     frame_wrap_failures = failures - failures_before;
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Doppler ensembles
+  // ---------------------------------------------------------------------------
+
+  // Coefficient sets: the binomial canceller of the taps, random values, and
+  // values near the top of the range that make full-scale samples clip
+  typedef enum {
+    CoefCanceller,
+    CoefRandom,
+    CoefLarge
+  } coef_set_e;
+
+  function automatic firing_t doppler_firing(input int slot, input int frame, input int member,
+                                             input int taps, input int decimation, input int count,
+                                             input coef_set_e coef_set);
+    firing_t value;
+    value = firing(slot, frame, member, 0, 0, decimation, count);
+    value.doppler = 1;
+    value.taps = taps;
+    for (int term = 0; term < int'(WALL_TAPS_MAX); term++) value.coef[term] = 0;
+    case (coef_set)
+      CoefCanceller: begin
+        int binomial = 1;
+        for (int term = 0; term < taps; term++) begin
+          value.coef[term] = ((term % 2) ? -binomial : binomial) * 8192;
+          binomial = binomial * (taps - 1 - term) / (term + 1);
+        end
+      end
+      CoefRandom: begin
+        for (int term = 0; term < taps; term++) value.coef[term] = int'(source_rng.range(0, 65535)) - 32768;
+      end
+      default: begin
+        for (int term = 0; term < taps; term++) value.coef[term] = (term % 2) ? -32768 : 32767;
+      end
+    endcase
+    return value;
+  endfunction
+
+  // One depth per 2^decimation sample periods, as the IQ demodulator delivers
+  function automatic int doppler_gap(input int decimation);
+    return (SLOTS << decimation) / Beams - 1;
+  endfunction
+
+  task automatic send_member(input firing_t value, input bit expect_clean, input bit expect_ensemble,
+                             input int gap = -1);
+    line_t line;
+    line = make_line(value);
+    line.allow_overflow = 1;
+    line.expect_clean = expect_clean && line.filtered;
+    line.expect_ensemble = expect_ensemble && line.filtered;
+    send_line(line, gap < 0 ? doppler_gap(value.decimation) : gap, 0);
+  endtask
+
+  int taps_seen[WALL_TAPS_MAX + 1];
+
+  // Ensembles of T = 2, 3 and 4 on consecutive slots, one frame each, with
+  // random readies and latencies. Every filtered member counts all its terms.
+  task automatic phase_doppler_ensembles();
+    ready_percent = 75;
+    r_percent = 75;
+    latency_min = 1;
+    latency_max = 600;
+    read_latency_min = 1;
+    read_latency_max = 600;
+    for (int round = 0; round < 2; round++) begin
+      for (int taps = 2; taps <= int'(WALL_TAPS_MAX); taps++) begin
+        int members = 3 + taps;
+        int decimation = 2 + (taps + round) % 2;
+        int count = int'(source_rng.range(8, 90));
+        coef_set_e coef_set = coef_set_e'((taps + round) % 3);
+        int slot = 200 + 16 * taps + 64 * round;
+        sample_style = (coef_set == CoefLarge) ? 1 : 0;
+        for (int member = 0; member < members; member++) begin
+          send_member(doppler_firing(slot + member, frame_number, member, taps, decimation, count,
+                                     coef_set), 1, 0);
+        end
+        taps_seen[taps]++;
+        frame_number++;
+      end
+    end
+    sample_style = 0;
+    wait_idle("doppler ensembles");
+  endtask
+
+  // Interleaved ensembles A and B, E = 8, T = 3, with the canceller. A gain
+  // change committed after A2 lands at B2: B2 and B3 lose the terms of the old
+  // run, and so do A3 and A4. Then the same frame again with no commit.
+  task automatic phase_doppler_interleaved();
+    localparam int SlotA = 300;
+    localparam int SlotB = 310;
+    ready_percent = 90;
+    r_percent = 90;
+    latency_min = 100;
+    latency_max = 900;
+    read_latency_min = 100;
+    read_latency_max = 900;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int member = 0; member < 8; member++) begin
+        for (int position = 0; position < 2; position++) begin
+          firing_t value;
+          bit flagged;
+          value = doppler_firing((position == 0 ? SlotA : SlotB) + member, frame_number, member, 3, 2,
+                                 40, CoefCanceller);
+          value.commit = pass == 0 && position == 1 && member == 2;
+          flagged = pass == 0 && ((position == 1 && (member == 2 || member == 3)) ||
+                                  (position == 0 && (member == 3 || member == 4)));
+          send_member(value, !flagged, flagged);
+        end
+      end
+      taps_seen[3]++;
+      frame_number++;
+    end
+    wait_idle("doppler interleaved");
+  endtask
+
+  // History that does not count: a lost member, a shorter member, a member
+  // cut by overflow, a failed raw header, and read errors on a history header
+  // and a history beat. Write errors on a filtered burst and a filtered header.
+  task automatic phase_doppler_errors();
+    line_t line;
+    firing_t value;
+    int slot;
+    int beats_per_depth = (Beams * 4 + 15) / 16;
+    ready_percent = 85;
+    r_percent = 85;
+    latency_min = 1;
+    latency_max = 300;
+    read_latency_min = 1;
+    read_latency_max = 300;
+
+    // T = 2: member 3 is lost, so member 4 finds member 3 of the previous frame
+    slot = 400;
+    for (int frame = 0; frame < 2; frame++) begin
+      for (int member = 0; member < 6; member++) begin
+        if (frame == 1 && member == 3) continue;
+        send_member(doppler_firing(slot + member, frame_number, member, 2, 2, 30, CoefRandom),
+                    !(frame == 1 && member == 4), frame == 1 && member == 4);
+      end
+      frame_number++;
+    end
+
+    // T = 3: member 2 has fewer depths, so members 3 and 4 find a short term
+    slot = 420;
+    for (int member = 0; member < 6; member++) begin
+      value = doppler_firing(slot + member, frame_number, member, 3, 2, member == 2 ? 40 : 64,
+                             CoefRandom);
+      send_member(value, member == 5, member == 3 || member == 4);
+    end
+    frame_number++;
+
+    // T = 4: read errors on the header of member 1 as member 3's term 2, and
+    // on a data beat of member 2 as member 4's term 2. A member reads only
+    // once the member before has its header response, so an error planned at
+    // that response reaches the next member's read.
+    slot = 440;
+    for (int member = 0; member < 7; member++) begin
+      value = doppler_firing(slot + member, frame_number, member, 4, 3, 48, CoefRandom);
+      line = make_line(value);
+      line.allow_overflow = 1;
+      line.arm_error = member == 2 || member == 3;
+      line.arm_address = (member == 2) ? Base + Stride * (slot + 1) : Base + Stride * (slot + 2) + 16 * 3;
+      send_line(line, doppler_gap(3), 0);
+    end
+    frame_number++;
+
+    // T = 2: member 2's raw header fails, member 3 takes nothing from it.
+    // Member 4's first filtered burst and member 5's filtered header fail,
+    // and member 5 carries member 4's WRITE_ERROR.
+    slot = 460;
+    for (int member = 0; member < 7; member++) begin
+      value = doppler_firing(slot + member, frame_number, member, 2, 2, 50, CoefCanceller);
+      line = make_line(value);
+      line.allow_overflow = 1;
+      line.header_error = member == 2;
+      line.expect_ensemble = member == 3;
+      line.filtered_data_error = member == 4;
+      line.filtered_header_error = member == 5;
+      send_line(line, doppler_gap(2), 0);
+    end
+    frame_number++;
+    wait_idle("doppler errors");
+
+    // T = 2: member 1 overflows while the port stalls, member 2 finds it
+    // short and carries its OVERFLOW, and member 3 is clean again
+    begin
+      int depths_to_fill = (int'(Cfg.fifo_beats) + 64) / beats_per_depth + 8;
+      slot = 480;
+      ready_percent = 100;
+      r_percent = 100;
+      latency_min = 1;
+      latency_max = 50;
+      read_latency_min = 1;
+      read_latency_max = 50;
+      send_member(doppler_firing(slot, frame_number, 0, 2, 0, 2 * depths_to_fill, CoefRandom), 0, 0,
+                  0);
+      wait_idle("doppler overflow, member 0");
+      stall = 1;
+      line = make_line(doppler_firing(slot + 1, frame_number, 1, 2, 0, 2 * depths_to_fill,
+                                      CoefRandom));
+      line.allow_overflow = 1;
+      line.expect_overflow = 1;
+      fork
+        send_line(line, 0, 0);
+        begin
+          repeat (depths_to_fill * Beams + 40) @(posedge clk);
+          stall = 0;
+        end
+      join
+      for (int member = 2; member < 4; member++) begin
+        send_member(doppler_firing(slot + member, frame_number, member, 2, 0, 2 * depths_to_fill,
+                                   CoefRandom), member == 3, member == 2, (2 * SLOTS) / Beams - 1);
+      end
+      frame_number++;
+      wait_idle("doppler overflow");
+    end
+  endtask
+
+  // T = 4, members back to back at the smallest W + L with long lines, 2 us
+  // latencies and one 2,048-cycle stall. Each member's reads wait for the
+  // header of the one before while two other history lines are readable.
+  task automatic phase_doppler_load();
+    localparam int unsigned LineGap = 72 * SLOTS;
+    ready_percent = 100;
+    r_percent = 100;
+    latency_min = MaxLatency;
+    latency_max = MaxLatency;
+    read_latency_min = MaxLatency;
+    read_latency_max = MaxLatency;
+    fork
+      begin
+        repeat (30000) @(posedge clk);
+        stall = 1;
+        repeat (StallCycles) @(posedge clk);
+        stall = 0;
+      end
+      begin
+        for (int member = 0; member < 8; member++) begin
+          line_t line;
+          line = make_line(doppler_firing(500 + member, frame_number, member, 4, 2, 512,
+                                          CoefRandom));
+          line.expect_clean = line.filtered;
+          send_line(line, doppler_gap(2), 0);
+          repeat (LineGap) @(negedge clk);
+        end
+      end
+    join
+    taps_seen[4]++;
+    frame_number++;
+    wait_idle("doppler load");
+  endtask
+
+  // The smallest firing period of the Interface specification, section
+  // Doppler ensemble: T = 2, N = 64 at decimation 4, 2 us latencies and the
+  // smallest W + L, one ensemble of 8 members without interleaving. Each
+  // firing must find a free line context when it is accepted, W + L before
+  // its first sample, and no sample may be lost.
+  int doppler_period = 263;
+  int context_full = 0;
+
+  task automatic phase_doppler_period();
+    localparam int unsigned WaitPeriods = 71;
+    int start;
+    ready_percent = 100;
+    r_percent = 100;
+    latency_min = MaxLatency;
+    latency_max = MaxLatency;
+    read_latency_min = MaxLatency;
+    read_latency_max = MaxLatency;
+    void'($value$plusargs("doppler_period=%d", doppler_period));
+    @(negedge clk);
+    start = cycle;
+    for (int member = 0; member < 8; member++) begin
+      line_t line;
+      while (cycle < start + member * doppler_period * int'(SLOTS)) @(negedge clk);
+      if (open_count() == CONTEXTS) begin
+        context_full++;
+        fail($sformatf("member %0d finds no free line context at a period of %0d", member,
+                       doppler_period));
+      end
+      while (cycle < start + (member * doppler_period + WaitPeriods) * int'(SLOTS)) @(negedge clk);
+      line = make_line(doppler_firing(520 + member, frame_number, member, 2, 2, 64, CoefRandom));
+      line.expect_clean = line.filtered;
+      send_line(line, doppler_gap(2), 0, 1'b1);
+    end
+    frame_number++;
+    wait_idle("doppler period");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1899,6 +2495,19 @@ module compound_harness
     $display("[%s] cycle %0d: record done, %0d lines checked", Name, cycle, lines_checked);
     phase_capture();
     $display("[%s] cycle %0d: capture done, %0d lines checked", Name, cycle, lines_checked);
+    phase_doppler_ensembles();
+    $display("[%s] cycle %0d: Doppler ensembles done, %0d lines checked", Name, cycle, lines_checked);
+    phase_doppler_interleaved();
+    $display("[%s] cycle %0d: Doppler interleaved done, %0d lines checked", Name, cycle,
+             lines_checked);
+    phase_doppler_errors();
+    $display("[%s] cycle %0d: Doppler errors done, %0d lines checked", Name, cycle, lines_checked);
+    phase_doppler_load();
+    $display("[%s] cycle %0d: Doppler load done, %0d lines checked", Name, cycle, lines_checked);
+    if (RunSizing) begin
+      phase_doppler_period();
+      $display("[%s] cycle %0d: Doppler period done, %0d lines checked", Name, cycle, lines_checked);
+    end
     phase_frame_wrap();
     report_frame_wrap();
 
@@ -1927,6 +2536,21 @@ module compound_harness
     if (capture_lines != 3) fail($sformatf("%0d capture lines checked, expected 3", capture_lines));
     if (capture_bursts_long == 0) fail("no capture burst above 16 beats");
     if (capture_holds == 0) fail("no read held behind a capture line");
+    if (ensemble_events != ensemble_lines) begin
+      fail($sformatf("%0d ENSEMBLE_SEQUENCE events for %0d lines", ensemble_events, ensemble_lines));
+    end
+    for (int taps = 2; taps <= int'(WALL_TAPS_MAX); taps++) begin
+      if (taps_seen[taps] == 0) fail($sformatf("no ensemble with %0d taps", taps));
+    end
+    if (filtered_lines == 0 || terms_not_counted == 0 || short_histories == 0 || carried_flags == 0 ||
+        filtered_saturated == 0 || lockstep_groups == 0) begin
+      fail("Doppler rules not covered");
+    end
+    if (history_refused_by_record == 0 || history_refused_after_failure == 0) begin
+      fail("no matching history header refused by the record or after a failed header");
+    end
+    if (history_header_errors == 0 || history_beat_errors == 0) fail("no read error on history");
+    if (filtered_write_errors == 0) fail("no write error on a filtered burst");
     for (int mode = 0; mode < 2; mode++) begin
       for (int decimation = 0; decimation < 4; decimation++) begin
         if (modes_seen[mode][decimation] == 0) begin
@@ -1951,6 +2575,15 @@ module compound_harness
     $display("[%s] %0d W beats before the AW handshake of their burst", Name, early_beat_count);
     $display("[%s] %0d capture lines, %0d capture bursts above 16 beats, %0d reads held behind one",
              Name, capture_lines, capture_bursts_long, capture_holds);
+    $display(
+        "[%s] %0d Doppler lines, %0d filtered (%0d ENSEMBLE_SEQUENCE, %0d saturated, %0d READ_ERROR), %0d terms counted, %0d not (%0d refused by the record, %0d after a failed header), %0d short, %0d carrying flags",
+        Name, doppler_lines, filtered_lines, ensemble_lines, filtered_saturated, filtered_read_errors,
+        terms_counted, terms_not_counted, history_refused_by_record, history_refused_after_failure,
+        short_histories, carried_flags);
+    $display(
+        "[%s] %0d history reads, %0d lockstep groups, %0d history read errors (%0d on headers), %0d filtered write errors, period %0d sample periods, %0d without a free context",
+        Name, history_reads, lockstep_groups, history_beat_errors + history_header_errors,
+        history_header_errors, filtered_write_errors, doppler_period, context_full);
     failures_o = failures;
     checks_o = lines_checked;
     done_o = 1;
