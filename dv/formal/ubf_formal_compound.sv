@@ -589,6 +589,20 @@ module ubf_formal_compound
        unit_order[unit_order_tail-1'b1].ctx == read_tag.ctx &&
        unit_order[unit_order_tail-1'b1].len == rd_cmd.len);
 
+  // No line of the harness is a Doppler member, so the history side of the
+  // record, the line table and the read issuer stays idle
+  logic doppler_off;
+
+  always_comb begin
+    doppler_off = u_dut.filtered_q == '0 && u_dut.history_terms_q == '0 &&
+        u_dut.u_record.record_term_q == '0 && (!unit_issuer_loaded ||
+        (u_dut.u_reader.issuer_terms_q == 2'd1 && u_dut.u_reader.issuer_term_q == '0 &&
+         u_dut.u_reader.issuer_prepare_q == '0));
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      if (line_ctx[ctx].doppler || line_ctx[ctx].commit) doppler_off = 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -622,6 +636,7 @@ module ubf_formal_compound
       read_order_link : assert (read_order_linked);
       runs_link : assert (runs_linked);
       read_command_link : assert (read_command_linked);
+      doppler_idle : assert (doppler_off);
     end
   end
 
@@ -645,6 +660,9 @@ module ubf_formal_compound
 
   runs_link_sva :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> runs_linked);
+
+  doppler_idle_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> doppler_off);
 
   read_command_link_sva :
   assert property (@(posedge clk) disable iff (!rst_n)

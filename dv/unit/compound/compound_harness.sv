@@ -2274,6 +2274,24 @@ module compound_harness
       send_line(line, doppler_gap(2), 0);
     end
     frame_number++;
+
+    // The record's Doppler flag. An accumulating angle after a Doppler member
+    // of its frame at the angle below does not continue it, whatever the
+    // header says. A member whose history slot last took a plain line of the
+    // same angle, written to another buffer, does not count it either, though
+    // its own buffer still holds the member there.
+    slot = 470;
+    for (int member = 0; member < 2; member++) begin
+      send_member(doppler_firing(slot + member, frame_number, member, 2, 2, 30, CoefRandom), 1, 0);
+    end
+    line = make_line(firing(slot + 1, frame_number, 2, 1, 0, 2, 30));
+    line.expect_mismatch = 1;
+    send_line(line, doppler_gap(2), 0);
+    value = firing(slot, frame_number, 0, 0, 0, 2, 30);
+    value.base = Base + 32'h0100_0000;
+    send_line(make_line(value), doppler_gap(2), 0);
+    send_member(doppler_firing(slot + 1, frame_number, 1, 2, 2, 30, CoefRandom), 0, 1);
+    frame_number++;
     wait_idle("doppler errors");
 
     // T = 2: member 1 overflows while the port stalls, member 2 finds it
