@@ -67,6 +67,10 @@ class Firing:
     probe_pitch: float = None  # physical pitch in samples, else the programmed one
     # Last period in which the firing is surely in progress, where the sequencer knows it
     busy_until: int = None
+    # The acceptance applied a SHADOW_COMMIT, and the frame advances counted before it
+    # without the 16-bit wrap
+    commit: bool = False
+    advances: int = 0
 
     @property
     def pitch(self):

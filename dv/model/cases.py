@@ -82,14 +82,18 @@ class Case:
         """AFE samples of every channel for every period, echoes of every shot summed."""
         rng = np.random.default_rng(self.seed)
         positions = element_positions(self.build, self.probe.pitch)
-        # Shots with the same transmit differ only by a whole-period shift.
+        # Shots with the same transmit differ only by a whole-period shift, unless the
+        # scatterers move between them
         traces = np.zeros((self.build.channels, self.periods))
         echoes = {}
+        moving = self.scatterers.moving
         for shot in self.shots:
-            if id(shot.transmit) not in echoes:
-                echoes[id(shot.transmit)] = echo_traces(positions, self.scatterers, shot.transmit,
-                                                        0, self.periods, self.pulse, 1.0)
-            traces[:, shot.period:] += echoes[id(shot.transmit)][:, :self.periods - shot.period]
+            key = (id(shot.transmit), shot.period if moving else None)
+            if key not in echoes:
+                scatterers = self.scatterers.at(shot.period) if moving else self.scatterers
+                echoes[key] = echo_traces(positions, scatterers, shot.transmit, 0, self.periods,
+                                          self.pulse, 1.0)
+            traces[:, shot.period:] += echoes[key][:, :self.periods - shot.period]
         self.echo_gain = self.afe_peak / np.abs(traces).max()
         traces *= self.echo_gain
         if self.dc_offset is not None:

@@ -7,6 +7,7 @@ import numpy as np
 
 from capture import capture_block
 from cases import Case
+from doppler import filtered_block, member_terms
 from fixed_point import exact_line
 from formats import BEAT_BYTES, OUT_MAX, OUT_MIN, RATE_ONE, STATUS_BITS
 
@@ -17,7 +18,8 @@ FLAG_READ_ERROR = 1 << 2
 FLAG_WINDOW_ERROR = 1 << 3
 FLAG_ANGLE_SEQUENCE = 1 << 4
 FLAG_SATURATED = 1 << 5
-FLAGS = 0x3F
+FLAG_ENSEMBLE_SEQUENCE = 1 << 6
+FLAGS = 0x7F
 
 ANGLES = 16
 PAGE_BYTES = 4096
@@ -44,6 +46,12 @@ class LineFaults:
     truncated: bool = False
     # Whole blocks a capture line holds when its reader stopped with OVERFLOW
     capture_blocks: int = None
+    # Doppler member: data beats of the failed bursts of its filtered block, the data
+    # beats of history line j that came with an error response, and the j whose header
+    # read had one
+    filtered_write_error_beats: set = field(default_factory=set)
+    history_read_error_beats: dict = field(default_factory=dict)
+    history_header_read_error: set = field(default_factory=set)
 
 
 @dataclass
@@ -56,6 +64,9 @@ class StoredLine:
     quadrature: np.ndarray
     exact: tuple
     defined: np.ndarray
+    doppler: bool = False
+    capture: bool = False
+    firing: object = None
 
 
 def data_beat(build, rf_mode, shape):
@@ -117,22 +128,32 @@ def compound(build, outcome, blocks, ring, faults, stored=None):
     """Turn the per-firing line blocks into the blocks memory holds after each firing.
 
     Each block gets the compounded real values, the bit-exact twin's values, a mask of
-    the samples whose value the rules define, and its final header. The outcome's
-    STATUS bits and counts are updated with the compounding and bus events. `stored`
-    holds the blocks that memory kept from before the last reset, by address, and is
-    updated in place. The slot record starts empty, as after the sweep.
+    the samples whose value the rules define, and its final header. A Doppler member
+    with a filtered block is followed by that block. The outcome's STATUS bits and
+    counts are updated with the compounding, Doppler and bus events. `stored` holds the
+    blocks that memory kept from before the last reset, by address, and is updated in
+    place. The slot record starts empty, as after the sweep, and holds (run, angle or
+    ensemble index, Doppler) of every slot.
     """
     stored = {} if stored is None else stored
     record = {}
+    out = []
+    run = -1
+    before = None
     for order, block in enumerate(blocks):
         fault = faults.get(order, LineFaults())
         firing = block.firing
         desc = firing.descriptor
+        out.append(block)
+        if (before is None or firing.frame != before.frame or firing.commit
+                or firing.advances - before.advances >= 1 << 16):
+            run += 1
+        before = firing
         if desc.capture:
             # The capture's block no longer holds a partial line, and the slot record of
             # its line slot is cleared
-            blocks[order] = block = capture_block(build, firing, ring, fault.capture_blocks,
-                                                  fault.write_error_beats)
+            out[-1] = block = capture_block(build, firing, ring, fault.capture_blocks,
+                                            fault.write_error_beats)
             if block.overflow:
                 outcome.flag("OVERFLOW")
             if block.failed_bursts:
@@ -149,7 +170,7 @@ def compound(build, outcome, blocks, ring, faults, stored=None):
         if fault.truncated:
             flags |= FLAG_OVERFLOW
             outcome.flag("OVERFLOW")
-        if fault.write_error_beats:
+        if fault.write_error_beats or fault.filtered_write_error_beats:
             flags |= FLAG_WRITE_ERROR
             outcome.status |= 1 << STATUS_BITS["WRITE_ERROR"]
 
@@ -161,13 +182,17 @@ def compound(build, outcome, blocks, ring, faults, stored=None):
         if previous is not None:
             previous = conform(previous, in_phase.shape)
         recorded = record.get(desc.line_slot)
-        record[desc.line_slot] = (firing.frame, desc.angle)
+        if desc.doppler:
+            # The history terms see the record as it stood before this line
+            terms, history = member_terms(firing, run, record, stored, fault)
+        record[desc.line_slot] = (run, desc.angle, bool(desc.doppler))
 
         if desc.accumulate:
+            # A compounding line never continues a Doppler member
             continues = (previous is not None and not fault.header_read_error
                          and previous.frame == firing.frame and desc.angle > 0
-                         and previous.angle == desc.angle - 1
-                         and recorded == (firing.frame, desc.angle - 1))
+                         and previous.angle == desc.angle - 1 and not previous.doppler
+                         and recorded == (run, desc.angle - 1, False))
             if fault.header_read_error:
                 flags |= FLAG_READ_ERROR
             elif not continues:
@@ -214,7 +239,17 @@ def compound(build, outcome, blocks, ring, faults, stored=None):
         else:
             block.header[0] = (block.header[0] & ~0xFFFF) | valid
         stored[block.address] = StoredLine(firing.frame, desc.angle, valid, flags, in_phase,
-                                           quadrature, exact, defined)
+                                           quadrature, exact, defined, bool(desc.doppler),
+                                           False, firing)
+        if desc.doppler and desc.angle >= firing.settings.wall_taps - 1:
+            filtered = filtered_block(block, exact, valid, flags, terms, history,
+                                      data_beat(build, rf_mode, in_phase.shape), fault, outcome)
+            out.append(filtered)
+            stored[filtered.address] = StoredLine(firing.frame, desc.angle, valid,
+                                                  filtered.header[2] & FLAGS, filtered.in_phase,
+                                                  filtered.quadrature, filtered.exact,
+                                                  filtered.defined, True, False, firing)
+    blocks[:] = out
     return blocks
 
 
@@ -291,7 +326,7 @@ class CompoundCase(Case):
             print(f"lowest SER of the bit-exact twin over the blocks: {worst:.1f} dB")
         if worst < TWIN_SER_DB:
             raise ValueError(f"the bit-exact twin reaches only {worst:.1f} dB on this case")
-        if any(b.header[2] & FLAG_SATURATED for b in lines):
+        if any(b.header[2] & FLAG_SATURATED for b in lines if not getattr(b, "filtered", False)):
             raise ValueError("a compounded sum saturates, lower the gain")
         return blocks
 

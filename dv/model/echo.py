@@ -45,23 +45,42 @@ class Pulse:
 
 @dataclass
 class Scatterers:
+    """Point scatterers. ``velocity`` is the axial speed of each one in sample units per
+    sample period (v / c), and a firing sees them where they are at its trigger."""
+
     x: np.ndarray  # lateral, sample units
     z: np.ndarray  # depth, sample units
     amplitude: np.ndarray
+    velocity: np.ndarray = None
+
+    def __post_init__(self):
+        if self.velocity is None:
+            self.velocity = np.zeros(len(self.x))
 
     @classmethod
-    def points(cls, positions, amplitude=1.0):
+    def points(cls, positions, amplitude=1.0, velocity=0.0):
         positions = np.asarray(positions, dtype=float).reshape(-1, 2)
-        return cls(positions[:, 0], positions[:, 1], np.full(len(positions), amplitude))
+        return cls(positions[:, 0], positions[:, 1], np.full(len(positions), amplitude),
+                   np.full(len(positions), float(velocity)))
 
     @classmethod
-    def speckle(cls, rng, count, x_range, z_range):
+    def speckle(cls, rng, count, x_range, z_range, velocity=0.0):
         return cls(rng.uniform(*x_range, count), rng.uniform(*z_range, count),
-                   rng.normal(0.0, 1.0, count))
+                   rng.normal(0.0, 1.0, count), np.full(count, float(velocity)))
+
+    @property
+    def moving(self):
+        return bool(np.any(self.velocity != 0))
+
+    def at(self, period):
+        """The scatterers as a firing triggered in ``period`` sees them."""
+        return Scatterers(self.x, self.z + self.velocity * period, self.amplitude,
+                          self.velocity)
 
     def __add__(self, other):
         return Scatterers(np.concatenate([self.x, other.x]), np.concatenate([self.z, other.z]),
-                          np.concatenate([self.amplitude, other.amplitude]))
+                          np.concatenate([self.amplitude, other.amplitude]),
+                          np.concatenate([self.velocity, other.velocity]))
 
 
 class FocusedTransmit:

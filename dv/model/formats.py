@@ -69,6 +69,9 @@ REG_APERTURE_MIN = 0x058
 REG_DC_CONTROL = 0x05C
 REG_DEAD_MASK = 0x060
 REG_FILTER_COEF = 0x080
+REG_DOPPLER_BASE = 0x0E8
+REG_DOPPLER_TAPS = 0x0EC
+REG_DOPPLER_COEF = 0x0F0
 REG_WINDOW = 0x100
 REG_DESCRIPTOR = 0x8000
 
@@ -87,11 +90,22 @@ STATUS_BITS = {
     "READ_ERROR": 8,
     "ANGLE_SEQUENCE": 9,
     "LINE_DONE": 10,
+    "ENSEMBLE_SEQUENCE": 11,
 }
 
 # Header word 1 of a capture line, and word 2 flags
 HEADER_CAPTURE = 1 << 31
 FLAG_WINDOW_ERROR = 1 << 3
+
+# Doppler ensemble: header word 1 bits, word 2 flag, wall filter format and limits
+HEADER_TAPS_SHIFT = 26
+HEADER_FILTERED = 1 << 29
+HEADER_DOPPLER = 1 << 30
+FLAG_ENSEMBLE_SEQUENCE = 1 << 6
+WALL_TAPS_MAX = 4
+WALL_COEF_FRAC = 13
+DOPPLER_BASE_LOW = 12
+ENSEMBLE_MAX = 16
 
 # OUTPUT_BASE and OUTPUT_STRIDE keep bits 31:4 only
 BLOCK_ALIGN = 0xFFFF_FFF0
@@ -163,6 +177,8 @@ class Descriptor:
     sin_theta: int = 0
     step_rate: int = RATE_ONE
     capture: int = 0
+    doppler: int = 0
+    hold_commit: int = 0
     physical: tuple = field(default=None, compare=False)
 
     @classmethod
@@ -238,6 +254,7 @@ class Descriptor:
         word[3] = (to_unsigned(self.beam_origin, POS_W) | (self.line_slot & 0x3FF) << 20
                    | (self.accumulate & 1) << 30 | (self.frame_end & 1) << 31)
         word[4] = (to_unsigned(self.beam_spacing, POS_W) | (self.range_step & 0x1FF) << 20
+                   | (self.doppler & 1) << 29 | (self.hold_commit & 1) << 30
                    | (self.capture & 1) << 31)
         word[5] = ((self.start_depth & 0x3FFF) | to_unsigned(self.sin_theta, SIN_W) << 14
                    | (self.angle & 0xF) << 28)
@@ -257,6 +274,8 @@ class Descriptor:
             frame_end=(word[3] >> 31) & 1,
             beam_spacing=to_signed(word[4], POS_W),
             range_step=(word[4] >> 20) & 0x1FF,
+            doppler=(word[4] >> 29) & 1,
+            hold_commit=(word[4] >> 30) & 1,
             capture=(word[4] >> 31) & 1,
             start_depth=word[5] & 0x3FFF,
             sin_theta=to_signed(word[5] >> 14, SIN_W),
@@ -293,6 +312,10 @@ class Settings:
     dead_mask: int = 0
     filter_coef: list = field(default_factory=lambda: [0] * FILTER_COEFS)
     window: list = field(default_factory=lambda: [0] * WINDOW_ENTRIES)
+    # Filtered block base (bits 31:12), wall filter taps T and coefficients (signed Q3.13)
+    doppler_base: int = 0
+    wall_taps: int = 0
+    wall_coef: list = field(default_factory=lambda: [0] * WALL_TAPS_MAX)
 
     def output_mode(self):
         return (self.rf_mode & 1) | (self.decimation & 3) << 4 | (self.gain_shift & 0xF) << 8
@@ -312,7 +335,22 @@ class Settings:
                    for i in range(channels // 32)]
         writes += [(REG_FILTER_COEF + 4 * i, c & 0xFFFF) for i, c in enumerate(self.filter_coef)]
         writes += [(REG_WINDOW + 4 * i, w & 0xFFFF) for i, w in enumerate(self.window)]
+        # A set that leaves the Doppler registers at zero does not write them, so the
+        # timelines of the older cases keep their spacing
+        if self.doppler_base or self.wall_taps or any(self.wall_coef):
+            writes += self.doppler_writes()
         return writes
+
+    def doppler_writes(self):
+        writes = [(REG_DOPPLER_BASE, self.doppler_base << DOPPLER_BASE_LOW),
+                  (REG_DOPPLER_TAPS, self.wall_taps)]
+        writes += [(REG_DOPPLER_COEF + 4 * i, c & 0xFFFF) for i, c in enumerate(self.wall_coef)]
+        return writes
+
+    def filtered_base(self):
+        """Base of the filtered blocks: DOPPLER_BASE bits 31:12 and OUTPUT_BASE bits 11:0."""
+        return ((self.doppler_base << DOPPLER_BASE_LOW)
+                | (self.output_base & ((1 << DOPPLER_BASE_LOW) - 1)))
 
     def apply_write(self, address, data):
         """Update the live set for one APB write. Returns False for other registers."""
@@ -339,10 +377,16 @@ class Settings:
             self.filter_coef[(address - REG_FILTER_COEF) // 4] = to_signed(data, 16)
         elif REG_WINDOW <= address < REG_WINDOW + 4 * WINDOW_ENTRIES:
             self.window[(address - REG_WINDOW) // 4] = data & 0xFFFF
+        elif address == REG_DOPPLER_BASE:
+            self.doppler_base = (data & 0xFFFF_FFFF) >> DOPPLER_BASE_LOW
+        elif address == REG_DOPPLER_TAPS:
+            self.wall_taps = data & 0x7
+        elif REG_DOPPLER_COEF <= address < REG_DOPPLER_COEF + 4 * WALL_TAPS_MAX:
+            self.wall_coef[(address - REG_DOPPLER_COEF) // 4] = to_signed(data, 16)
         else:
             return False
         return True
 
     def copy(self):
         return Settings(**{**self.__dict__, "filter_coef": list(self.filter_coef),
-                           "window": list(self.window)})
+                           "window": list(self.window), "wall_coef": list(self.wall_coef)})

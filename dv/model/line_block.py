@@ -5,7 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from beamformer import beamform, demodulate, output_count
-from formats import BEAT_BYTES, FLAG_WINDOW_ERROR, block_address
+from formats import BEAT_BYTES, FLAG_WINDOW_ERROR, HEADER_DOPPLER, block_address
 
 
 @dataclass
@@ -40,13 +40,15 @@ def line_block(build, firing, samples, table):
     header = [
         (beats & 0xFFFF) | (firing.frame & 0xFFFF) << 16,
         (firing.index & 0x3FF) | (desc.angle & 0xF) << 10 | (desc.accumulate & 1) << 14
-        | (desc.frame_end & 1) << 15 | (desc.line_slot & 0x3FF) << 16,
+        | (desc.frame_end & 1) << 15 | (desc.line_slot & 0x3FF) << 16
+        | (HEADER_DOPPLER if desc.doppler else 0),
         flags,
         (desc.start_depth & 0x3FFF) | (desc.sample_count & 0x7FFF) << 16,
     ]
 
-    # Word 1 bit 31 is the CAPTURE bit, 0 for a beamformed line
-    mask = [0xFFFF_FFFF, 0x83FF_FFFF, 0xFFFF_F73F, 0x7FFF_3FFF]
+    # Word 1 bit 31 is the CAPTURE bit, 0 for a beamformed line, and bits 30:26 are those
+    # of a Doppler member
+    mask = [0xFFFF_FFFF, 0xFFFF_FFFF, 0xFFFF_F77F, 0x7FFF_3FFF]
 
     address = block_address(settings.output_base, settings.output_stride, desc.line_slot)
     return LineBlock(firing=firing, address=address, beats=beats, header=header, mask=mask,

@@ -17,6 +17,7 @@ from compound_cases import COMPOUND_CASES  # noqa: E402
 from control_cases import CONTROL_CASES  # noqa: E402
 from coverage_cases import COVERAGE_CASES  # noqa: E402
 from data_cases import DATA_CASES  # noqa: E402
+from doppler_cases import DOPPLER_CASES  # noqa: E402
 from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
 from line_block import line_block  # noqa: E402
@@ -42,7 +43,7 @@ def check_timeline(case):
 
 
 ALL_CASES = {**CASES, **COMPOUND_CASES, **PATTERN_CASES, **COVERAGE_CASES, **DATA_CASES,
-             **CONTROL_CASES, **CAPTURE_CASES, **SETTINGS_CASES}
+             **CONTROL_CASES, **CAPTURE_CASES, **SETTINGS_CASES, **DOPPLER_CASES}
 
 
 def attach_physical(case, firings):

@@ -4,7 +4,8 @@ from dataclasses import dataclass, field
 
 from beamformer import Firing
 from formats import (CTRL_ENABLE, CTRL_SHADOW_COMMIT, DEPTH_MAX, RANGE_STEP_FRAC, RATE_ONE,
-                     REG_CTRL, REG_DESCRIPTOR, REG_STATUS, STATUS_BITS, Descriptor, Settings)
+                     REG_CTRL, REG_DESCRIPTOR, REG_STATUS, STATUS_BITS, WALL_TAPS_MAX,
+                     Descriptor, Settings)
 
 # Smallest capture_delay + output_lag per build, in sample periods
 INIT_PERIODS = {"large": 71, "small": 23}
@@ -34,6 +35,8 @@ class Outcome:
     status: int = 0
     counts: dict = field(default_factory=dict)
     frame: int = 0
+    # Frame advances without the 16-bit wrap, for the frame gap of a run
+    advances: int = 0
     skipped: list = field(default_factory=list)
     decisions: list = field(default_factory=list)
 
@@ -48,8 +51,32 @@ class Outcome:
         self.decisions.append(Decision(index, period, slot, verdict, self.status, last_firing))
 
 
-def descriptor_error(build, desc):
-    """Acceptance checks on a descriptor. Returns the reason or None."""
+def doppler_error(desc, settings):
+    """Checks of a Doppler member against the settings it would take. Returns the reason
+    or None."""
+    if desc.accumulate:
+        return "accumulate set on a Doppler member"
+    if desc.capture:
+        return "capture set on a Doppler member"
+    if settings.rf_mode:
+        return "RF_MODE set for a Doppler member"
+    if settings.decimation < 2:
+        return "decimation below 4 for a Doppler member"
+    if not 2 <= settings.wall_taps <= WALL_TAPS_MAX:
+        return "DOPPLER_TAPS outside 2 to 4"
+    return None
+
+
+def descriptor_error(build, desc, settings=None):
+    """Acceptance checks on a descriptor. Returns the reason or None.
+
+    ``settings`` is the set that the firing would take, which the checks of a Doppler
+    member read.
+    """
+    if desc.doppler:
+        reason = doppler_error(desc, settings if settings is not None else Settings())
+        if reason:
+            return reason
     if desc.sample_count == 0:
         return "sample_count is zero"
     if desc.capture:
@@ -82,6 +109,7 @@ class RegisterModel:
         self.shadow = Settings()
         self.enable = False
         self.commit_pending = False
+        self.applied = False
         self.table = {}
 
     def write(self, address, data):
@@ -100,8 +128,15 @@ class RegisterModel:
     def descriptor(self, index):
         return Descriptor.from_words(self.table.get(index, [0] * 8))
 
-    def accept(self):
-        if self.commit_pending:
+    def taken(self, desc):
+        """The set that a firing of this descriptor would take at its acceptance."""
+        return self.live if self.commit_pending and not desc.hold_commit else self.shadow
+
+    def accept(self, hold=False):
+        """Settings of an accepted firing. A held commit stays pending. Sets ``applied``
+        when the acceptance applied a SHADOW_COMMIT."""
+        self.applied = self.commit_pending and not hold
+        if self.applied:
             self.shadow = self.live.copy()
             self.commit_pending = False
         return self.shadow.copy()
@@ -282,8 +317,10 @@ def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=R
         slot = event[3] if len(event) > 3 else TRIGGER_SLOT
         desc = registers.descriptor(index)
         frame = outcome.frame
+        advances = outcome.advances
         if desc.frame_end:
             outcome.frame = (outcome.frame + 1) & 0xFFFF
+            outcome.advances += 1
         repeated = period == previous_trigger
         previous_trigger = period
 
@@ -297,12 +334,12 @@ def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=R
             raise ValueError(f"trigger of descriptor {index} in period {period}: whether the "
                              f"firing before it is still in progress depends on the design's "
                              f"timing")
-        if descriptor_error(build, desc):
+        if descriptor_error(build, desc, registers.taken(desc)):
             outcome.decide(index, period, slot, "DESCRIPTOR_ERROR")
             continue
 
         firing = Firing(index=index & 0x3FF, descriptor=desc, settings=None,
-                        trigger_period=period, frame=frame)
+                        trigger_period=period, frame=frame, advances=advances)
         firing.busy_until = busy_window(build, firing, busy)[0]
         # Context index, or -1 where the design's timing decides it
         firing.context = contexts.reserve(firing, trigger_cycle(period, slot))
@@ -312,7 +349,8 @@ def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=R
             continue
 
         # The shadow copy is made only for an accepted firing
-        firing.settings = registers.accept()
+        firing.settings = registers.accept(desc.hold_commit)
+        firing.commit = registers.applied
         busy_until, unsure_until = busy_window(build, firing, busy)
         outcome.firings.append(firing)
         outcome.decide(index, period, slot, "ACCEPTED")
