@@ -52,6 +52,9 @@ class LineFaults:
     filtered_write_error_beats: set = field(default_factory=set)
     history_read_error_beats: dict = field(default_factory=dict)
     history_header_read_error: set = field(default_factory=set)
+    # The B response of the line's header, or of either header of a Doppler member, had
+    # an error, so the slot record forgets the line
+    header_write_error: bool = False
 
 
 @dataclass
@@ -186,6 +189,8 @@ def compound(build, outcome, blocks, ring, faults, stored=None):
             # The history terms see the record as it stood before this line
             terms, history = member_terms(firing, run, record, stored, fault)
         record[desc.line_slot] = (run, desc.angle, bool(desc.doppler))
+        if fault.header_write_error:
+            del record[desc.line_slot]
 
         if desc.accumulate:
             # A compounding line never continues a Doppler member

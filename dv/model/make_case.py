@@ -18,6 +18,7 @@ from control_cases import CONTROL_CASES  # noqa: E402
 from coverage_cases import COVERAGE_CASES  # noqa: E402
 from data_cases import DATA_CASES  # noqa: E402
 from doppler_cases import DOPPLER_CASES  # noqa: E402
+from doppler_timing_cases import DOPPLER_TIMING_CASES  # noqa: E402
 from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
 from line_block import line_block  # noqa: E402
@@ -43,7 +44,8 @@ def check_timeline(case):
 
 
 ALL_CASES = {**CASES, **COMPOUND_CASES, **PATTERN_CASES, **COVERAGE_CASES, **DATA_CASES,
-             **CONTROL_CASES, **CAPTURE_CASES, **SETTINGS_CASES, **DOPPLER_CASES}
+             **CONTROL_CASES, **CAPTURE_CASES, **SETTINGS_CASES, **DOPPLER_CASES,
+             **DOPPLER_TIMING_CASES}
 
 
 def attach_physical(case, firings):
@@ -65,7 +67,8 @@ def generate(name, build_name):
     check_timeline(case)
     outcome = run_sequencer(build, case.setup, case.timeline, case.holds,
                             getattr(case, "busy", None),
-                            getattr(case, "release_periods", RELEASE_PERIODS))
+                            getattr(case, "release_periods", RELEASE_PERIODS),
+                            getattr(case, "header_bounds", None))
     attach_physical(case, outcome.firings)
     samples = case.samples()
     # A test pattern replaces the AFE samples in front of the DC removal

@@ -209,12 +209,15 @@ class ContextModel:
 
     The handshake cycle is known only as a window: never before the end of the line's last
     step period, nor before a response hold ends, and at the latest RELEASE_PERIODS later.
-    A held header keeps every later one waiting, so their windows start after it.
+    A held header keeps every later one waiting, so their windows start after it. A case
+    that knows more of a line's response, such as a Doppler member behind its ensemble at
+    long latencies, gives its window in cycles in ``bounds`` by firing index.
     """
 
-    def __init__(self, holds, release_periods=RELEASE_PERIODS):
+    def __init__(self, holds, release_periods=RELEASE_PERIODS, bounds=None):
         self.holds = {hold.index: hold for hold in holds}
         self.release = release_periods
+        self.bounds = {} if bounds is None else bounds
         self.owner = [None] * CONTEXTS
         self.held_from = None
         self.index_known = True
@@ -223,6 +226,11 @@ class ContextModel:
         end = firing.last_step_period if firing.busy_until is None else firing.busy_until
         earliest = (end + 1) * CYCLES_PER_PERIOD
         latest = (firing.last_step_period + self.release) * CYCLES_PER_PERIOD
+        if firing.index in self.bounds:
+            low, high = self.bounds[firing.index]
+            if high < max(earliest, low):
+                raise ValueError(f"firing {firing.index}: the given handshake window is empty")
+            earliest, latest = max(earliest, low), high
         hold = self.holds.get(firing.index)
         if hold is not None:
             start, exact = hold.handshake_window()
@@ -287,7 +295,8 @@ def busy_window(build, firing, busy):
     return firing.last_step_period, firing.last_step_period
 
 
-def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=RELEASE_PERIODS):
+def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=RELEASE_PERIODS,
+                  bounds=None):
     """Replay the register writes and triggers and return the accepted firings.
 
     Timeline writes take effect before any trigger in a later period. A trigger in the
@@ -295,7 +304,8 @@ def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=R
     as a fourth item. ``holds`` are the response holds of the testbench, and ``busy``
     gives the window of a firing that backpressure lengthens (see busy_window). A trigger
     that falls where the firing may or may not be in progress is refused. A case of many
-    short lines may bound the header's response closer than RELEASE_PERIODS.
+    short lines may bound the header's response closer than RELEASE_PERIODS, and
+    ``bounds`` gives the header's B handshake window of single firings (see ContextModel).
     """
     busy = {} if busy is None else busy
     registers = RegisterModel(build)
@@ -303,7 +313,7 @@ def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=R
         registers.write(address, data)
 
     outcome = Outcome()
-    contexts = ContextModel(holds, release_periods)
+    contexts = ContextModel(holds, release_periods, bounds)
     busy_until = -1
     unsure_until = -1
     previous_trigger = None
