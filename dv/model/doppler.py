@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from formats import (FLAG_ENSEMBLE_SEQUENCE, HEADER_FILTERED, HEADER_TAPS_SHIFT, OUT_MAX,
-                     OUT_MIN, STATUS_BITS, WALL_COEF_FRAC, block_address)
+                     OUT_MIN, STATUS_BITS, WALL_COEF_FRAC, WALL_TAPS_MAX, block_address)
 
 LINE_SLOTS = 1024
 
@@ -187,3 +187,50 @@ def residual_db(filtered, raw):
     if power == 0:
         return -np.inf
     return 10 * np.log10(power / reference)
+
+
+def _reference_filter(coefs, values):
+    """One filtered halfword the long way: the exact rational sum, floor of it plus a half,
+    then the clip."""
+    from fractions import Fraction
+    from math import floor
+
+    total = sum(Fraction(h, 1 << WALL_COEF_FRAC) * x for h, x in zip(coefs, values))
+    y = floor(total + Fraction(1, 2))
+    return min(max(y, OUT_MIN), OUT_MAX), y != min(max(y, OUT_MIN), OUT_MAX)
+
+
+def self_check(check):
+    """The filter arithmetic against the long way on random vectors, with rounding ties
+    and clipping in both directions drawn on purpose."""
+    rng = np.random.default_rng(2024)
+    trials = 4000
+    differ = ties = clipped_high = clipped_low = 0
+    for trial in range(trials):
+        taps = int(rng.integers(2, WALL_TAPS_MAX + 1))
+        coefs = [int(c) for c in rng.integers(-(1 << 15), 1 << 15, taps)]
+        values = [int(v) for v in rng.integers(OUT_MIN, OUT_MAX + 1, taps)]
+        if trial % 4 == 1:
+            # A sum exactly halfway between two outputs: h_0 = 1/2 on an odd x_0
+            coefs = [1 << (WALL_COEF_FRAC - 1)] + [0] * (taps - 1)
+            values[0] |= 1
+        elif trial % 4 == 2:
+            # Small values, where the halfway sums of several terms come often
+            values = [int(v) for v in rng.integers(-8, 9, taps)]
+            coefs = [int(c) << 10 for c in rng.integers(-32, 32, taps)]
+        expected, clip = _reference_filter(coefs, values)
+        got, got_clip = wall_filter(coefs, [np.array([v]) for v in values])
+        differ += int(got[0] != expected or got_clip != clip)
+        total = sum(h * x for h, x in zip(coefs, values))
+        ties += int(total % (1 << WALL_COEF_FRAC) == 1 << (WALL_COEF_FRAC - 1))
+        clipped_high += int(clip and expected == OUT_MAX)
+        clipped_low += int(clip and expected == OUT_MIN)
+    print(f"wall filter: {trials} random vectors, {ties} rounding ties, {clipped_high} clipped "
+          f"high, {clipped_low} clipped low")
+    check(differ == 0 and ties > 100 and clipped_high > 100 and clipped_low > 100,
+          "wall filter: exact sum, one rounding half up and the clip, against the long way")
+    check(wall_filter([4096], [np.array([1, -1, 3, -3])])[0].tolist() == [1, 0, 2, -1],
+          "wall filter: halves round up, -0.5 to 0 and -1.5 to -1")
+    check(all(sum(canceller(taps)) == 0 for taps in (2, 3, 4))
+          and canceller(4) == [8192, -24576, 24576, -8192],
+          "wall filter: the binomial cancellers are zero-sum in Q3.13")

@@ -599,8 +599,14 @@ def combine(segment, build, ranges, ring):
     stored = {}
     write_capture = read_capture = None
     status = 0
+    run = -1
+    before = None
     for number, block in enumerate(segment.blocks):
         desc = block.firing.descriptor
+        # A new frame or an applied SHADOW_COMMIT starts a run
+        if before is None or block.firing.frame != before.frame or block.firing.commit:
+            run += 1
+        before = block.firing
         if desc.capture:
             failed = [(low - block.address) // BEAT_BYTES - 1 for low, _ in ranges
                       if block.address + BEAT_BYTES <= low
@@ -628,7 +634,7 @@ def combine(segment, build, ranges, ring):
                 if read_capture is None:
                     read_capture = (failed[0], block.firing.index)
             continues = (previous is not None and desc.angle != 0
-                         and previous["frame"] == block.firing.frame
+                         and previous["run"] == run and previous["frame"] == block.firing.frame
                          and (previous["angle"] + 1) & 0xF == desc.angle)
             if continues:
                 beats = beat_of_samples(build, block)
@@ -657,7 +663,8 @@ def combine(segment, build, ranges, ring):
         block.in_phase, block.quadrature = in_phase, quadrature
         block.header[0] = (valid & 0xFFFF) | (block.header[0] & 0xFFFF_0000)
         block.header[2] = (block.header[2] & ~HEADER_FLAGS) | flags
-        stored[block.address] = dict(frame=block.firing.frame, angle=desc.angle, valid=valid,
+        stored[block.address] = dict(run=run, frame=block.firing.frame, angle=desc.angle,
+                                     valid=valid,
                                      flags=flags, in_phase=in_phase, quadrature=quadrature)
         status |= flags
 

@@ -633,6 +633,7 @@ module tb_top;
   `include "tb_top_coverage_tests.svh"
   `include "tb_top_control_tests.svh"
   `include "tb_top_capture_tests.svh"
+  `include "tb_top_doppler_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

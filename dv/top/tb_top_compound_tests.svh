@@ -626,6 +626,10 @@ function automatic void check_compound_block(input int unsigned index);
     check_capture_block(block);
     return;
   end
+  if (is_filtered_block(index)) begin
+    check_filtered_block(index);
+    return;
+  end
   check_header(block);
   word0 = header_word(block.addr, 0);
   word2 = header_word(block.addr, 2);
@@ -989,6 +993,7 @@ task automatic run_compound_case(input string dir, input bit registers_only);
   load_bus({dir, "/bus.txt"});
   load_verdicts({dir, "/verdicts.txt"});
   if ($test$plusargs("bit_exact")) load_bit_exact({dir, "/bit_exact.txt"});
+  load_doppler({dir, "/doppler.txt"});
   if (handshake_holds.size() > 0 && verdicts.size() == 0)
     fail("handshake holds without the model's verdicts");
   foreach (timeline[i]) begin
@@ -1046,6 +1051,11 @@ task automatic run_compound_case(input string dir, input bit registers_only);
   if (exact_samples.size() > 0)
     $display("bit-exact: %0d samples of %0d blocks equal the twin", exact_compared,
              exact_samples.size());
+  if (filtered_checked != wall_filters.size())
+    fail($sformatf("%0d of %0d filtered blocks checked", filtered_checked, wall_filters.size()));
+  if (wall_filters.size() > 0)
+    $display("doppler: %0d filtered blocks equal the wall filter of the raw blocks",
+             filtered_checked);
   wait_idle(50);
   if ($test$plusargs("before_drain")) check_triggers_before_drain();
   if ($test$plusargs("rates")) print_rates();

@@ -1,0 +1,183 @@
+// Doppler checks of tb_top, included inside the module after the compounding tests.
+
+// doppler.txt: for every filtered block "FILTER <block> <raw block> <taps> <h0> <h1> <h2> <h3>",
+// then "TERM <j> <counts> <history block address> <writes to it before the member>",
+// "ZERO <j> <beat>" for a history beat that came with an error response, "SKIP <beat>"
+// for a beat whose raw or filtered burst failed, and "END"
+localparam int unsigned WallTapsMax = 4;
+localparam int unsigned HalfwordsPerBeat = AXI_DATA_W / 16;
+
+typedef struct {
+  int unsigned raw;
+  int unsigned taps;
+  int coef[WallTapsMax];
+  bit counts[WallTapsMax];
+  logic [AXI_ADDR_W-1:0] history[WallTapsMax];
+  int unsigned writes[WallTapsMax];
+} wall_filter_t;
+
+wall_filter_t wall_filters[int unsigned];
+bit wall_zero[longint unsigned];
+bit wall_skip[longint unsigned];
+int unsigned filtered_checked = 0;
+
+function automatic longint unsigned wall_key(input int unsigned block, input int unsigned j,
+                                             input int unsigned beat);
+  return (longint'(block) << 24) | (longint'(j) << 20) | longint'(beat);
+endfunction
+
+function automatic void load_doppler(input string path);
+  int fd;
+  string token;
+  wall_filters.delete();
+  wall_zero.delete();
+  wall_skip.delete();
+  filtered_checked = 0;
+  fd = $fopen(path, "r");
+  if (fd == 0) return;
+  while ($fscanf(
+      fd, "%s", token
+  ) == 1) begin
+    wall_filter_t filter;
+    int unsigned number;
+    filter = '{default: '0};
+    if (token != "FILTER" || $fscanf(fd, "%d %d %d %d %d %d %d", number, filter.raw, filter.taps,
+                                     filter.coef[0], filter.coef[1], filter.coef[2],
+                                     filter.coef[3]) != 7)
+      fail($sformatf("%s: bad FILTER line after %0d filters", path, wall_filters.size()));
+    if (number >= blocks.size() || filter.raw >= blocks.size() || filter.taps < 2 ||
+        filter.taps > WallTapsMax)
+      fail($sformatf("%s: FILTER line of block %0d does not fit the expected blocks", path,
+                     number));
+    forever begin
+      int unsigned j;
+      int unsigned counts;
+      int unsigned beat;
+      logic [AXI_ADDR_W-1:0] addr;
+      int unsigned writes;
+      if ($fscanf(fd, "%s", token) != 1) fail($sformatf("%s: END missing", path));
+      if (token == "END") break;
+      if (token == "TERM") begin
+        if ($fscanf(fd, "%d %d %h %d", j, counts, addr, writes) != 4 || j == 0 ||
+            j >= filter.taps)
+          fail($sformatf("%s: bad TERM line of block %0d", path, number));
+        filter.counts[j] = counts != 0;
+        filter.history[j] = addr;
+        filter.writes[j] = writes;
+      end else if (token == "ZERO") begin
+        if ($fscanf(fd, "%d %d", j, beat) != 2) fail($sformatf("%s: bad ZERO line", path));
+        wall_zero[wall_key(number, j, beat)] = 1'b1;
+      end else if (token == "SKIP") begin
+        if ($fscanf(fd, "%d", beat) != 1) fail($sformatf("%s: bad SKIP line", path));
+        wall_skip[wall_key(number, 0, beat)] = 1'b1;
+      end else begin
+        fail($sformatf("%s: unexpected token %s", path, token));
+      end
+    end
+    wall_filters[number] = filter;
+  end
+  $fclose(fd);
+  $display("doppler: %0d filtered blocks expected", wall_filters.size());
+endfunction
+
+function automatic bit is_filtered_block(input int unsigned index);
+  return wall_filters.exists(index);
+endfunction
+
+function automatic logic signed [15:0] halfword(input logic [AXI_DATA_W-1:0] beat,
+                                                input int unsigned position);
+  return $signed(beat[16*position+:16]);
+endfunction
+
+// The filtered block as memory holds it must equal the wall filter of the raw blocks
+// that memory holds, halfword by halfword, padding included. The history blocks must not
+// have been written again since the member read them.
+function automatic void check_filtered_block(input int unsigned index);
+  block_t block;
+  wall_filter_t filter;
+  logic [AXI_ADDR_W-1:0] raw_addr;
+  int unsigned valid;
+  int unsigned history_valid[WallTapsMax];
+  int unsigned differ;
+  int unsigned compared;
+  int unsigned skipped;
+  int unsigned clipped;
+  real filtered_power;
+  real raw_power;
+  block = blocks[index];
+  filter = wall_filters[index];
+  raw_addr = blocks[filter.raw].addr;
+  check_header(block);
+  valid = int'(header_word(block.addr, 0) & 32'hFFFF);
+  if (valid != (header_word(raw_addr, 0) & 32'hFFFF))
+    fail($sformatf("firing %0d: filtered block gives %0d valid beats, the raw block %0d",
+                   block.firing, valid, header_word(raw_addr, 0) & 32'hFFFF));
+  for (int unsigned j = 1; j < filter.taps; j++) begin
+    if (!filter.counts[j]) continue;
+    if (u_memory.bursts_done_at(filter.history[j]) != filter.writes[j])
+      fail($sformatf("firing %0d: history block %h has %0d headers written, %0d when it was read",
+                     block.firing, filter.history[j], u_memory.bursts_done_at(
+                     filter.history[j]), filter.writes[j]));
+    history_valid[j] = int'(header_word(filter.history[j], 0) & 32'hFFFF);
+  end
+
+  differ = 0;
+  compared = 0;
+  skipped = 0;
+  clipped = 0;
+  filtered_power = 0.0;
+  raw_power = 0.0;
+  for (int unsigned beat = 0; beat < valid; beat++) begin
+    logic [AXI_DATA_W-1:0] own;
+    logic [AXI_DATA_W-1:0] seen;
+    logic [AXI_DATA_W-1:0] past[WallTapsMax];
+    logic [AXI_ADDR_W-1:0] offset;
+    if (wall_skip.exists(wall_key(index, 0, beat))) begin
+      skipped++;
+      continue;
+    end
+    offset = AXI_ADDR_W'((beat + 1) * AXI_BEAT_BYTES);
+    own = u_memory.read_beat(raw_addr + offset);
+    seen = u_memory.read_beat(block.addr + offset);
+    for (int unsigned j = 1; j < filter.taps; j++)
+      past[j] = (filter.counts[j] && beat < history_valid[j] &&
+                 !wall_zero.exists(wall_key(index, j, beat))) ?
+          u_memory.read_beat(filter.history[j] + offset) : '0;
+    for (int unsigned h = 0; h < HalfwordsPerBeat; h++) begin
+      longint sum;
+      longint rounded;
+      logic signed [15:0] expected;
+      sum = longint'(filter.coef[0]) * longint'(halfword(own, h));
+      for (int unsigned j = 1; j < filter.taps; j++)
+        sum += longint'(filter.coef[j]) * longint'(halfword(past[j], h));
+      rounded = (sum + 64'sd4096) >>> 13;
+      if (rounded > 64'sd32767) begin
+        expected = 16'sd32767;
+        clipped++;
+      end else if (rounded < -64'sd32768) begin
+        expected = -16'sd32768;
+        clipped++;
+      end else begin
+        expected = 16'(rounded);
+      end
+      if (halfword(seen, h) != expected) begin
+        if (differ < 8)
+          $display("firing %0d filtered beat %0d halfword %0d: %0d, the raw blocks give %0d",
+                   block.firing, beat, h, halfword(seen, h), expected);
+        differ++;
+      end
+      filtered_power += real'(expected) * real'(expected);
+      raw_power += real'(halfword(own, h)) * real'(halfword(own, h));
+      compared++;
+    end
+  end
+  if (differ > 0)
+    fail($sformatf("firing %0d filtered block %h: %0d of %0d halfwords differ from the wall filter of the raw blocks",
+                   block.firing, block.addr, differ, compared));
+  if (compared == 0) fail($sformatf("firing %0d: no filtered halfword compared", block.firing));
+  filtered_checked++;
+  $display("firing %0d filtered block %h: header matches, %0d halfwords of %0d beats equal the filter of the raw blocks (%0d clipped, %0d beats skipped), %0.1f dB against the raw line",
+           block.firing, block.addr, compared, valid, clipped, skipped,
+           (filtered_power == 0.0 || raw_power == 0.0) ? -999.0 :
+           10.0 * $log10(filtered_power / raw_power));
+endfunction
