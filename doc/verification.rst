@@ -27,8 +27,9 @@ File                   Contents
 =====================  =============================================================
 ``formats.py``         Builds, field formats, register map, descriptor packing, the
                        shadowed settings
-``echo.py``            Probe, pulse and scatterers, pulse-echo simulation of the
-                       linear array and the AFE quantization
+``echo.py``            Probe, pulse and scatterers (still or moving axially between
+                       firings), pulse-echo simulation of the linear array and the
+                       AFE quantization
 ``beamformer.py``      DC removal, delay, ring window, interpolation, apodization,
                        channel sum, IQ demodulation and output scaling
 ``fixed_point.py``     Bit-exact twin of the datapath
@@ -52,6 +53,9 @@ File                   Contents
 ``settings_cases.py``  Firings that change every setting at the smallest spacing, the
                        trigger after a capture at both ends of its window, a capture
                        behind a full FIFO, and the bit-exact samples of their lines
+``doppler.py``         Doppler members: the wall filter, the history terms and the
+                       filtered block with its header
+``doppler_cases.py``   The Doppler ensemble cases
 ``make_case.py``       Command line that writes a case directory
 ``selftest.py``        Self-check of the model
 =====================  =============================================================
@@ -78,6 +82,12 @@ at ``fire + z``. A plane wave steered by alpha arrives at
 summed, scaled to a peak of 1,800, given 0.5 LSB of Gaussian noise, and
 rounded and saturated to 12 bits. Speckle is 2,000 to 16,000 scatterers with
 normal amplitudes at uniform random positions, from a fixed seed per case.
+
+For Doppler ensembles a scatterer may move axially at a constant speed v / c,
+in samples per sample period, and each shot sees it where it is at its
+trigger. The moving Doppler cases move the blood 0.9375 samples (an eighth of
+the 5 MHz wavelength) between two firings of one position, so its round-trip
+echo turns by a quarter cycle from member to member.
 
 The simulation never uses the delay formula. Each descriptor is derived from
 physical values the way software would do it. The image grid (x0, dx, dr, n0
@@ -898,6 +908,76 @@ are set per test in its row. Every test runs on the large build except
        cycle the reader begins every block far inside the ``R - 8`` frames
        of the Interface specification, section Overflow.
      - R18, R19
+   * - ``doppler_e8_t2_still``, ``doppler_e8_t3_still``,
+       ``doppler_e8_t4_still``, ``doppler_e16_t2_still``,
+       ``doppler_e16_t3_still``, ``doppler_e16_t4_still``
+     - One ensemble of 8 or 16 members over a still scene, with the binomial
+       canceller of T = 2, 3 or 4. The filtered lines must carry the still
+       scene's residual, which the model holds below -30 dB of the raw lines.
+       The 16-member rows run with random AW, W, B, AR and R readiness.
+     - Doppler ensemble
+   * - ``doppler_e8_t2_moving`` to ``doppler_e16_t4_moving``
+     - The same ensembles over a moving scene (a quarter cycle per member),
+       which the model holds above 0 dB of the raw lines.
+     - Doppler ensemble
+   * - ``doppler_interleaved``
+     - Ensembles A and B of eight members fired A0, B0, A1, B1, ..., T = 3,
+       still tissue in front of moving blood, with 1,200 cycles of write and
+       read latency. Every filtered line is clean.
+     - Doppler ensemble
+   * - ``doppler_commit_interleaved``
+     - The example of the Interface specification, section Settings across
+       an ensemble: a gain change committed after A2 without HOLD_COMMIT
+       lands at B2, and exactly B2, B3, A3 and A4 are flagged
+       ENSEMBLE_SEQUENCE.
+     - R25
+   * - ``doppler_commit_held``
+     - The same commit with HOLD_COMMIT on every firing but A0. Every
+       filtered line is clean, and the commit lands at the next frame's A0.
+     - R25
+   * - ``doppler_commit_compound``
+     - A commit between angles 1 and 2 of a compounded frame flags angle 2
+       ANGLE_SEQUENCE and angle 3 carries it. A held commit in the next
+       frame flags nothing and lands at the third frame's first angle.
+     - R25
+   * - ``doppler_saturating``
+     - The filter [4 - 2^-13, -4] over a moving scene, with filtered
+       halfwords clipped both ways and SATURATED in the filtered headers.
+     - Doppler ensemble
+   * - ``doppler_capture_between``
+     - A capture of A2's slot after A3 (T = 3) breaks A4's term 2, and a
+       capture of another slot after A5 breaks nothing.
+     - Doppler ensemble, capture
+   * - ``doppler_compound_between``
+     - A compounded frame between members that does not end the frame
+       breaks nothing. An accumulating angle 2 onto A1's slot (index 1 in
+       the same frame and run) does not continue the Doppler member and is
+       flagged ANGLE_SEQUENCE. A frame end between A5 and A6 flags A6.
+     - Doppler ensemble, compounding
+   * - ``doppler_member_skipped``
+     - A3 skipped with DESCRIPTOR_ERROR (``accumulate`` set), so A4 and A5
+       are flagged and A6 and A7 are clean (T = 3).
+     - Doppler ensemble
+   * - ``doppler_descriptor_errors``
+     - A Doppler descriptor with ``accumulate`` or ``capture``, and under a
+       pending commit without hold RF_MODE, DECIMATION 0 and 1 and
+       DOPPLER_TAPS 0, 1, 5 and 7, each rejected and followed by an accepted
+       member. The shadow set decides with no commit pending and under
+       HOLD_COMMIT, both ways. Twelve DESCRIPTOR_ERROR in all, and the commit
+       stays pending after each.
+     - R25, R27
+   * - ``doppler_small``
+     - An eight-member ensemble at T = 3 over a moving scene on the small
+       build.
+     - Doppler ensemble, small build
+   * - ``random_doppler_small``, ``random_doppler_interleaved_small``
+     - Ensembles drawn on a fixed seed (taps, canceller or random
+       coefficients, size, one to three interleaved positions, slots that
+       wrap past 1,023 in the first, block bases and stride, a commit in the
+       frame with or without HOLD_COMMIT, a member skipped in both frames,
+       two frames over the same slots), with random readiness and in the
+       second 400 cycles of latency.
+     - R25, small build
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the
@@ -921,6 +1001,38 @@ The row of ``range_step_limit`` sets a watchdog of 400,000 cycles. A design
 that accepts the first descriptor ignores the second trigger as an overrun,
 and the run then fails in a few minutes instead of waiting for a block that
 never comes.
+
+Doppler ensembles
+-----------------
+
+The Doppler rows run with ``+test=compound +bit_exact``. The model forms every
+raw line with the bit-exact twin and applies the rules of the Interface
+specification, section Doppler ensemble, to the sequence of accepted firings
+(``dv/model/doppler.py``). The slot record holds the run, the index and the
+Doppler flag of each slot, and a run is broken by a new frame, a frame gap or
+an applied SHADOW_COMMIT. A history term counts when the record and the raw
+header in memory both give the line's run, frame and index e - j with DOPPLER
+set. The filtered block follows its raw block in ``expected.txt`` and is
+compared three ways when its header lands:
+
+* its header under the mask, like any block;
+* every halfword of every valid beat, padding included, against the wall
+  filter that the testbench computes from the raw blocks as memory holds them,
+  with the model's history terms (``doppler.txt``), so a tie of the twin never
+  hides an error of the filter;
+* with ``+bit_exact``, every sample that no pair near a rounding tie reaches,
+  in the own line or a counted history line, against the model's filter of its
+  own twin lines.
+
+``doppler.txt`` has ``FILTER <block> <raw block> <T> <h0> <h1> <h2> <h3>`` for
+each filtered block, then ``TERM <j> <counts> <address> <writes>`` for each
+history term, where the testbench requires the history block to have had
+exactly that many headers written, ``ZERO <j> <beat>`` for a history beat read
+with an error response, ``SKIP <beat>`` for a beat whose raw or filtered burst
+failed, and ``END``. STATUS is compared with ENSEMBLE_SEQUENCE (bit 11)
+included. The model prints the filtered-to-raw power over all filtered lines
+into the test log (``doppler: still scene cancelled to ...``), and the case
+generator refuses a still case above -30 dB or a moving case below 0 dB.
 
 Compounding and test pattern
 ----------------------------
@@ -1789,7 +1901,15 @@ any failure. It checks:
   build, also each with its twin at 63 dB or more;
 * that on every case the programmed delays stay within the 13 * 2^-21 sample
   field budget of the reference, every twin tap is within 1/32 + 2^-17 sample
-  of it, and at least 99 % are within 1/32.
+  of it, and at least 99 % are within 1/32;
+* the wall filter against an exact rational sum, floor of it plus one half
+  and the clip, on 4,000 random vectors with rounding ties and clipping both
+  ways drawn on purpose, and the binomial cancellers summing to zero;
+* that the cancellers of T = 2, 3 and 4 over eight members cancel the still
+  scene below -30 dB and pass the moving one above 0 dB of the raw lines, that
+  the filtered lines of ``doppler_e8_t3_moving`` equal [1, -2, 1] over the raw
+  twin lines, and that the commit, capture, compounding and skipped-member
+  cases flag exactly the lines the specification names.
 
 =====================  =========  =====================  =========
 Case                   Twin (dB)  Case                   Twin (dB)
