@@ -56,6 +56,9 @@ File                   Contents
 ``doppler.py``         Doppler members: the wall filter, the history terms and the
                        filtered block with its header
 ``doppler_cases.py``   The Doppler ensemble cases
+``doppler_timing_``    The Doppler cases of rate, back-to-back members, the smallest
+``cases.py``           firing period, overflow, AXI errors, a member skipped with
+                       CONTEXT_FULL and a core reset
 ``make_case.py``       Command line that writes a case directory
 ``selftest.py``        Self-check of the model
 =====================  =============================================================
@@ -978,6 +981,75 @@ are set per test in its row. Every test runs on the large build except
        two frames over the same slots), with random readiness and in the
        second 400 cycles of latency.
      - R25, small build
+   * - ``doppler_rate_t4``
+     - Eight members of 1,024 steps (512 data beats) back to back at T = 4,
+       IQ at decimation 4, with 1,200 cycles of write and read latency and a
+       2,048-cycle stall of the whole port 100 periods into the second
+       filtered member. No lost sample, and the write and read rates are
+       printed (section Doppler timing and errors).
+     - R27
+   * - ``doppler_rate_t2``
+     - Six members of the same lines at T = 2.
+     - R27
+   * - ``doppler_rate_t4_small``
+     - ``doppler_rate_t4`` on the small build.
+     - R27, small build
+   * - ``doppler_back_to_back_t4``
+     - Eight members of 512 steps (256 data beats) back to back at T = 4 and
+       the smallest W + L, with 1,200 cycles of write and read latency. Every
+       member from the fifth on starts while the header of the one before it
+       waits for its response. A hang stops the run at the cycle watchdog.
+     - R28
+   * - ``doppler_period_smallest``
+     - Sixteen members at T = 2, N = 64 at decimation 4 and the smallest
+       W + L, one every 263 periods (7 us), with 1,200 cycles of write and
+       read latency. No CONTEXT_FULL event and no lost sample.
+     - R29
+   * - ``doppler_period_short``
+     - The same ensemble with N = 16 at one member every 87 periods, the
+       shortest that its steps allow. The fifth member finds four lines in
+       flight and is skipped with CONTEXT_FULL, and the model decides every
+       trigger from the windows of section Doppler timing and errors.
+     - R29
+   * - ``doppler_overflow_history``
+     - T = 2, members of 1,024 steps, the whole port stalled from member 2's
+       first step to member 3's last. Member 3 overflows, and member 4's
+       filtered header carries OVERFLOW and ENSEMBLE_SEQUENCE, with its own
+       term alone past member 3's valid count.
+     - R26, overflow
+   * - ``doppler_write_error_history``
+     - SLVERR on a raw data burst of member 2 at T = 3. WRITE_ERROR in both
+       of its headers and in the filtered headers of members 3 and 4, and
+       captured.
+     - R26, AXI errors
+   * - ``doppler_filtered_write_error``
+     - SLVERR on a filtered data burst of member 3 at T = 2. WRITE_ERROR in
+       both of its headers and in member 4's filtered header, and captured.
+     - AXI errors
+   * - ``doppler_filtered_header_write_error``
+     - DECERR on the filtered header write of member 3 at T = 2. The slot
+       record forgets member 3, so member 4 is flagged ENSEMBLE_SEQUENCE.
+     - AXI errors
+   * - ``doppler_history_read_error``
+     - SLVERR on one beat of a history line at T = 3. That term is zero in
+       that beat, READ_ERROR in the filtered header, and the beat's address
+       and the member's firing captured.
+     - AXI errors
+   * - ``doppler_history_header_read_error``
+     - SLVERR on a history header read at T = 3. The term is zero in every
+       beat, with READ_ERROR and no ENSEMBLE_SEQUENCE.
+     - AXI errors
+   * - ``doppler_context_full``
+     - T = 3, every write response held from member 1's header AW, so member
+       5 is skipped with CONTEXT_FULL. Members 6 and 7 are flagged
+       ENSEMBLE_SEQUENCE and member 8 is clean.
+     - Trigger against the line contexts
+   * - ``doppler_reset``
+     - ``rst_n`` alone in the history read and writes of member 3, with an
+       APB access and a trigger of member 0 in the first cycle after it. The
+       ensemble restarted at member 1 finds member 0 from before the reset
+       but does not count it.
+     - R3, R16
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the
@@ -1033,6 +1105,84 @@ failed, and ``END``. STATUS is compared with ENSEMBLE_SEQUENCE (bit 11)
 included. The model prints the filtered-to-raw power over all filtered lines
 into the test log (``doppler: still scene cancelled to ...``), and the case
 generator refuses a still case above -30 dB or a moving case below 0 dB.
+
+Doppler timing and errors
+-------------------------
+
+The cases of ``dv/model/doppler_timing_cases.py`` run with
+``+test=doppler_timing``, which is ``+test=compound`` with two additions. A
+case with ``rates.txt`` (``WINDOW <first period> <last period>``) has the
+testbench count the data beats on W and the beats on R whose handshake falls
+in that window, from the first step of member T - 1, the first with a filtered
+block, to the last step of the last member. It prints them as MB/s over the
+window, and over the periods in which the filtered members step, which is the
+rate that the lines produce while they step. The 2,048-cycle stall falls
+inside the window, so both figures include the catch-up after it. A case
+with ``reset.txt`` (``RESET_AFTER_BLOCKS <blocks> <index>``) runs its
+``before/`` case until that many blocks have landed, resets the core once 8
+history beats and 4 write beats of the next member have passed, with reads
+or writes outstanding, and drives a trigger of descriptor ``<index>`` and an
+APB read of ID in the first cycle after ``rst_n`` rises. The trigger must be
+counted as TRIGGER_DISABLED, and the main case then runs with its registers
+written again and the descriptors and memory kept.
+
+Every row checks its blocks, STATUS and counters as a compounding row does,
+and the filtered blocks as section Doppler ensembles describes. The rows
+without loss must end with every header at its full valid count and no
+OVERFLOW, and the rows at 2 us hang only at the cycle watchdog, which each row
+sets to about 1.5 times its length.
+
+Where the outcome depends on the design's timing, the cases are built so that
+it does not:
+
+* ``doppler_overflow_history`` stalls the whole port from 4 periods before
+  member 2's first step to 8 periods after member 3's last. Member 2 has 512
+  data beats, which fit in the 768-beat FIFO, and members 2 and 3 together
+  have 1,024, so member 3 overflows and member 2 does not, wherever the FIFO
+  stands within some hundred periods of either end. The valid count of
+  member 3 is taken from its header, as in ``compound_truncated``. The drain
+  after the stall runs at the filter's 8 cycles a beat, four times the rate
+  at which member 4 produces, so member 4 does not overflow.
+* ``doppler_context_full`` holds the responses with ``HOLD_RESPONSES`` of
+  section Compounding and test pattern, so the contexts of members 1 to 4 are
+  in use at member 5's trigger whatever the latencies, and the later members
+  come ``RELEASE_PERIODS`` after the hold ends.
+* ``doppler_period_short`` gives the model a window for the B handshake of
+  every member's header (``header_bounds`` of the case, which the context
+  model takes in place of its default window). The earliest cycle follows
+  from the ordering rules alone. A line's last data beat leaves at the end of
+  its last step period at the earliest, its burst is answered one write
+  latency later and its header one more after that. A member with a filtered
+  block reads its history only after the header of the member before it has
+  its response, and then needs a read latency, its 8 history beats and two
+  write latencies. The latest cycle adds 80 periods to the first path and 60
+  to every link of the second, which the case assumes and the specification
+  does not state. With one member every 87 periods, member 4 finds member 0
+  released at the latest 31 periods before its trigger, and member 5 finds
+  member 1 in flight until at least 27 periods after its own. The
+  ``doppler_period_smallest`` ensemble cannot show the same. At its N = 64
+  the shortest period is 136, and a skipped trigger there would need the
+  windows of the members before it narrower than 91 periods, where these
+  allowances give 200.
+* ``doppler_reset`` resets the core in whichever member is reading its
+  history once member 2's blocks have landed. The run after the reset
+  rewrites every slot that a member reads but slot 0, which holds member 0
+  from before the reset, so the result does not depend on which member the
+  reset cut.
+
+The specification leaves three outcomes open, and the cases take these:
+
+* An error response on the filtered header write alone makes the output
+  writer's one response for the pair an error, so the slot record forgets the
+  member as after any header write error (section Compounding), and the next
+  T - 1 filtered lines do not count it. The filtered header is not compared,
+  and the raw header has no flag.
+* A history header read with an error response sets READ_ERROR and not
+  ENSEMBLE_SEQUENCE, as a compounding header read error sets READ_ERROR and
+  not ANGLE_SEQUENCE.
+* An error on a filtered data burst sets WRITE_ERROR in the raw header too,
+  so the next members, which count that raw line, carry WRITE_ERROR into their
+  filtered headers although the raw data are whole.
 
 Compounding and test pattern
 ----------------------------

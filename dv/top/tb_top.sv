@@ -634,6 +634,7 @@ module tb_top;
   `include "tb_top_control_tests.svh"
   `include "tb_top_capture_tests.svh"
   `include "tb_top_doppler_tests.svh"
+  `include "tb_top_doppler_timing.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -674,6 +675,10 @@ module tb_top;
       "compound": begin
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
         fork run_compound(case_dir); join
+      end
+      "doppler_timing": begin
+        if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
+        fork run_doppler_timing(case_dir); join
       end
       "capture": begin
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
