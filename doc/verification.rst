@@ -2059,7 +2059,12 @@ any failure. It checks:
   scene below -30 dB and pass the moving one above 0 dB of the raw lines, that
   the filtered lines of ``doppler_e8_t3_moving`` equal [1, -2, 1] over the raw
   twin lines, and that the commit, capture, compounding and skipped-member
-  cases flag exactly the lines the specification names.
+  cases flag exactly the lines the specification names;
+* that in ``doppler_period_short`` member 4 finds member 0 released at the
+  latest 31 periods before its trigger and member 5 finds members 1 to 4 in
+  flight until at least 27 periods after its own, so only member 5 is
+  skipped, and that in ``doppler_filtered_header_write_error`` the next
+  filtered line takes its own term alone.
 
 =====================  =========  =====================  =========
 Case                   Twin (dB)  Case                   Twin (dB)

@@ -483,3 +483,31 @@ DOPPLER_TIMING_CASES = {
     "doppler_context_full": doppler_context_full,
     "doppler_reset": doppler_reset,
 }
+
+
+def self_check(check, generate):
+    """The short-period verdicts against the windows, and a header write error that the slot
+    record forgets."""
+    case, outcome, samples, blocks = generate("doppler_period_short", "large")
+    triggers = {event[2]: event[0] * CYCLES_PER_PERIOD + 4 for event in case.timeline
+                if event[1] == "TRIGGER"}
+    windows = case.header_bounds
+    first = min(windows)
+    released = (triggers[first + 4] - windows[first][1]) // CYCLES_PER_PERIOD
+    in_flight = (windows[first + 1][0] - triggers[first + 5]) // CYCLES_PER_PERIOD
+    check([firing.index for firing in outcome.skipped] == [first + 5]
+          and released == 31 and in_flight == 27
+          and all(windows[first + e][0] > triggers[first + 5] for e in range(1, 5)),
+          "doppler timing: member 5 of the short-period ensemble finds members 1 to 4 surely "
+          "in flight, member 4 finds member 0 surely released")
+
+    case, outcome, samples, blocks = generate("doppler_filtered_header_write_error", "large")
+    filtered = {b.firing.index: b for b in blocks if getattr(b, "filtered", False)}
+    raw = {b.firing.index: b for b in blocks if not getattr(b, "filtered", False)}
+    member = filtered[20]
+    alone = [np.clip((8192 * raw[20].exact[k] + 4096) >> 13, -32768, 32767) for k in (0, 1)]
+    check(member.header[2] & FLAG_ENSEMBLE_SEQUENCE and not filtered[21].header[2] & 0x7F
+          and all(np.array_equal(a, b) for a, b in zip(alone, member.exact))
+          and filtered[19].mask == [0, 0, 0, 0] and raw[19].header[2] & 0x7F == 0,
+          "doppler timing: a filtered header write error leaves the member out of the next "
+          "filtered line, which takes its own term alone")

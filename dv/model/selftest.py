@@ -31,6 +31,7 @@ import compound  # noqa: E402
 import data_cases  # noqa: E402
 import doppler  # noqa: E402
 import doppler_cases  # noqa: E402
+import doppler_timing_cases  # noqa: E402
 import test_pattern  # noqa: E402
 
 # The testbench target is 60 dB, and the twin keeps 3 dB of it for the design's own slips.
@@ -530,6 +531,7 @@ def main():
     capture_cases.self_check(check, generate)
     doppler.self_check(check)
     doppler_cases.self_check(check, generate)
+    doppler_timing_cases.self_check(check, generate)
     print(f"{len(failures)} failures")
     return 1 if failures else 0
 
