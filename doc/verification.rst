@@ -978,6 +978,13 @@ are set per test in its row. Every test runs on the large build except
        two frames over the same slots), with random readiness and in the
        second 400 cycles of latency.
      - R25, small build
+   * - ``doppler_checker_small``, ``doppler_checker_saturating_small``
+     - A self-check of the testbench with no traffic (``+test=doppler_checker``).
+       Memory is filled with the model's twin lines of
+       ``random_doppler_small`` or ``doppler_saturating``, every filtered
+       block must equal the testbench's filter of its raw blocks, and one
+       changed halfword must be found.
+     - Doppler ensemble
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the

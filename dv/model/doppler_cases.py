@@ -9,7 +9,7 @@ from beamformer import Firing
 from capture_cases import capture_descriptor, end_period
 from cases import (FIRST_TRIGGER, PROBE, PlaneWaveTransmit, Scatterers, _finish, base_settings,
                    beam_line, begin, enable, focused_descriptor)
-from compound import CompoundCase
+from compound import CompoundCase, write_expected
 from compound_cases import Frame, steering
 from doppler import canceller, residual_db
 from echo import CENTRE_FREQUENCY, SAMPLE_RATE
@@ -99,6 +99,9 @@ class DopplerCase(CompoundCase):
 
     def write_extra(self, out, blocks, exact):
         super().write_extra(out, blocks, exact)
+        if not exact:
+            # The testbench's checker self-test fills memory from the twin's integers
+            write_expected(out / "exact.txt", blocks, exact=True)
         number = {id(block): k for k, block in enumerate(blocks)}
         with open(out / "doppler.txt", "w") as file:
             for k, block in enumerate(blocks):

@@ -679,6 +679,10 @@ module tb_top;
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
         fork run_capture(case_dir); join
       end
+      "doppler_checker": begin
+        if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
+        fork test_doppler_checker(case_dir); join
+      end
       "register_map": fork test_register_map(); join
       "reset_core_mid_burst": fork test_reset_core_mid_burst(); join
       "quiesce_idle": fork test_quiesce_idle(); join

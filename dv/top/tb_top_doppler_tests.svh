@@ -94,6 +94,19 @@ endfunction
 // have been written again since the member read them.
 function automatic void check_filtered_block(input int unsigned index);
   block_t block;
+  int unsigned differ;
+  block = blocks[index];
+  check_header(block);
+  differ = compare_filtered_block(index);
+  if (differ > 0)
+    fail($sformatf("firing %0d filtered block %h: %0d halfwords differ from the wall filter of the raw blocks",
+                   block.firing, block.addr, differ));
+  filtered_checked++;
+endfunction
+
+// Returns the number of filtered halfwords that differ from the filter of the raw blocks
+function automatic int unsigned compare_filtered_block(input int unsigned index);
+  block_t block;
   wall_filter_t filter;
   logic [AXI_ADDR_W-1:0] raw_addr;
   int unsigned valid;
@@ -107,7 +120,6 @@ function automatic void check_filtered_block(input int unsigned index);
   block = blocks[index];
   filter = wall_filters[index];
   raw_addr = blocks[filter.raw].addr;
-  check_header(block);
   valid = int'(header_word(block.addr, 0) & 32'hFFFF);
   if (valid != (header_word(raw_addr, 0) & 32'hFFFF))
     fail($sformatf("firing %0d: filtered block gives %0d valid beats, the raw block %0d",
@@ -171,13 +183,41 @@ function automatic void check_filtered_block(input int unsigned index);
       compared++;
     end
   end
-  if (differ > 0)
-    fail($sformatf("firing %0d filtered block %h: %0d of %0d halfwords differ from the wall filter of the raw blocks",
-                   block.firing, block.addr, differ, compared));
   if (compared == 0) fail($sformatf("firing %0d: no filtered halfword compared", block.firing));
-  filtered_checked++;
-  $display("firing %0d filtered block %h: header matches, %0d halfwords of %0d beats equal the filter of the raw blocks (%0d clipped, %0d beats skipped), %0.1f dB against the raw line",
-           block.firing, block.addr, compared, valid, clipped, skipped,
+  $display("firing %0d filtered block %h: %0d of %0d halfwords of %0d beats equal the filter of the raw blocks (%0d clipped, %0d beats skipped), %0.1f dB against the raw line",
+           block.firing, block.addr, compared - differ, compared, valid, clipped, skipped,
            (filtered_power == 0.0 || raw_power == 0.0) ? -999.0 :
            10.0 * $log10(filtered_power / raw_power));
+  return differ;
 endfunction
+
+// Checker self-test. Memory is filled with the model's twin integers (exact.txt) in
+// block order, with no traffic, and every filtered block must equal the filter of its
+// raw blocks. Then one halfword of the last filtered block is changed, and the checker
+// must count exactly that one.
+task automatic test_doppler_checker(input string dir);
+  int unsigned last;
+  logic [31:0] word;
+  load_compound_expected({dir, "/exact.txt"});
+  load_doppler({dir, "/doppler.txt"});
+  if (wall_filters.size() == 0) fail("no filtered block in the case");
+  foreach (blocks[b]) begin
+    if (blocks[b].capture) fail("the checker self-test takes no capture block");
+    for (int w = 0; w < 4; w++)
+      u_memory.write_word(blocks[b].addr + AXI_ADDR_W'(4 * w), blocks[b].header[w]);
+    for (int unsigned s = blocks[b].first; s < blocks[b].first + blocks[b].count; s++)
+      u_memory.write_word(blocks[b].addr + AXI_ADDR_W'(AXI_BEAT_BYTES + 4 * (sample_depth[s] * Beams
+                          + sample_beam[s])), {16'($rtoi(sample_q[s])), 16'($rtoi(sample_i[s]))});
+    u_memory.responses_at[blocks[b].addr] = u_memory.bursts_done_at(blocks[b].addr) + 1;
+    if (is_filtered_block(b)) begin
+      check_filtered_block(b);
+      last = b;
+    end
+  end
+  word = u_memory.read_word(blocks[last].addr + AXI_ADDR_W'(AXI_BEAT_BYTES));
+  u_memory.write_word(blocks[last].addr + AXI_ADDR_W'(AXI_BEAT_BYTES), word ^ 32'h1);
+  if (compare_filtered_block(last) != 1)
+    fail("the checker missed a changed filtered halfword");
+  $display("doppler checker: %0d filtered blocks equal the filter of the model's raw lines, and one changed halfword is found",
+           filtered_checked);
+endtask
