@@ -1050,6 +1050,13 @@ are set per test in its row. Every test runs on the large build except
        ensemble restarted at member 1 finds member 0 from before the reset
        but does not count it.
      - R3, R16
+   * - ``doppler_checker_small``, ``doppler_checker_saturating_small``
+     - A self-check of the testbench with no traffic (``+test=doppler_checker``).
+       Memory is filled with the model's twin lines of
+       ``random_doppler_small`` or ``doppler_saturating``, every filtered
+       block must equal the testbench's filter of its raw blocks, and one
+       changed halfword must be found.
+     - Doppler ensemble
 
 In every pattern case the AFE still carries speckle echoes, which must not
 reach the rings. The model replaces the ring input with the pattern of the
