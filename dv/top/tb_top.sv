@@ -633,6 +633,8 @@ module tb_top;
   `include "tb_top_coverage_tests.svh"
   `include "tb_top_control_tests.svh"
   `include "tb_top_capture_tests.svh"
+  `include "tb_top_doppler_tests.svh"
+  `include "tb_top_doppler_timing.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -674,9 +676,17 @@ module tb_top;
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
         fork run_compound(case_dir); join
       end
+      "doppler_timing": begin
+        if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
+        fork run_doppler_timing(case_dir); join
+      end
       "capture": begin
         if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
         fork run_capture(case_dir); join
+      end
+      "doppler_checker": begin
+        if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
+        fork test_doppler_checker(case_dir); join
       end
       "register_map": fork test_register_map(); join
       "reset_core_mid_burst": fork test_reset_core_mid_burst(); join
