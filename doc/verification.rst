@@ -923,6 +923,14 @@ are set per test in its row. Every test runs on the large build except
      - The same ensembles over a moving scene (a quarter cycle per member),
        which the model holds above 0 dB of the raw lines.
      - Doppler ensemble
+   * - ``doppler_zero_sum``
+     - The zero-sum canceller [1, -2, 1] over eight members and two points on
+       the beams' axis, one still at depth 70 and one 36 samples deeper that
+       moves a quarter turn per member. Over the filtered blocks in memory,
+       the still point's band (outputs 0 to 13) must be at most -30 dB of the
+       raw lines and the moving point's band (outputs 16 to 39) at least 0 dB.
+       The testbench prints both figures (-63.6 dB and 6.0 dB).
+     - Doppler ensemble
    * - ``doppler_interleaved``
      - Ensembles A and B of eight members fired A0, B0, A1, B1, ..., T = 3,
        still tissue in front of moving blood, with 1,200 cycles of write and
@@ -1111,7 +1119,13 @@ with an error response, ``SKIP <beat>`` for a beat whose raw or filtered burst
 failed, and ``END``. STATUS is compared with ENSEMBLE_SEQUENCE (bit 11)
 included. The model prints the filtered-to-raw power over all filtered lines
 into the test log (``doppler: still scene cancelled to ...``), and the case
-generator refuses a still case above -30 dB or a moving case below 0 dB.
+generator refuses a still case above -30 dB or a moving case below 0 dB. The
+testbench prints the same figure for each filtered block as memory holds it
+(``... dB against the raw line``). A case with ``regions.txt`` (``REGION
+<name> <first output> <last output> <max|min> <limit dB>``) also has the
+testbench sum the filtered and raw power of those outputs, every beam, over
+all filtered blocks in memory, print the figure and fail it outside its
+limit, as ``doppler_zero_sum`` does for its still and moving points.
 
 Doppler timing and errors
 -------------------------
@@ -1177,18 +1191,21 @@ it does not:
   from before the reset, so the result does not depend on which member the
   reset cut.
 
-The specification leaves three outcomes open, and the cases take these:
+Three outcomes follow from rules of the specification that no sentence puts
+together, and the cases take them so:
 
 * An error response on the filtered header write alone makes the output
-  writer's one response for the pair an error, so the slot record forgets the
-  member as after any header write error (section Compounding), and the next
-  T - 1 filtered lines do not count it. The filtered header is not compared,
-  and the raw header has no flag.
+  writer's one response for the pair an error (the flags of the two B
+  responses are ORed), so the slot record forgets the member as after any
+  header write error (section Compounding), and the next T - 1 filtered lines
+  do not count it. The filtered header is not compared, and the raw header has
+  no flag.
 * A history header read with an error response sets READ_ERROR and not
   ENSEMBLE_SEQUENCE, as a compounding header read error sets READ_ERROR and
-  not ANGLE_SEQUENCE.
-* An error on a filtered data burst sets WRITE_ERROR in the raw header too,
-  so the next members, which count that raw line, carry WRITE_ERROR into their
+  not ANGLE_SEQUENCE. This one the specification leaves open.
+* An error on a filtered data burst sets WRITE_ERROR in the raw header too
+  (an error on a data burst of either block sets it in both headers), so the
+  next members, which count that raw line, carry WRITE_ERROR into their
   filtered headers although the raw data are whole.
 
 Compounding and test pattern

@@ -58,6 +58,10 @@ class DopplerCase(CompoundCase):
     # and the number of triggers that must be rejected with DESCRIPTOR_ERROR
     expected_flags: set = None
     rejected: int = 0
+    # Bands of output samples (all beams) whose filtered-to-raw power over the filtered
+    # lines is printed and held to a limit, by the model and by the testbench from memory:
+    # (name, first output, last output, "max" or "min", limit in dB)
+    regions: list = None
 
     def capture(self, period, index, descriptor):
         self.write_descriptor(index, descriptor)
@@ -87,6 +91,13 @@ class DopplerCase(CompoundCase):
                       f"(limit {MOVING_LIMIT_DB:.0f} dB)")
                 if not figure >= MOVING_LIMIT_DB:
                     raise ValueError("the wall filter does not pass the moving scene")
+        for name, first, last, bound, limit in self.regions or ():
+            figure = region_db(filtered, first, last)
+            print(f"doppler: {name}, outputs {first} to {last} of {len(filtered)} filtered "
+                  f"lines: filtered against raw power {figure:.1f} dB (limit "
+                  f"{'at most' if bound == 'max' else 'at least'} {limit:.0f} dB)")
+            if not (figure <= limit if bound == "max" else figure >= limit):
+                raise ValueError(f"region {name} is outside its limit")
         flagged = [b.firing.index for b in filtered if b.header[2] & FLAG_ENSEMBLE_SEQUENCE]
         print(f"doppler: ENSEMBLE_SEQUENCE on the filtered lines of firings {flagged}")
         if self.expected_flags is not None and set(flagged) != self.expected_flags:
@@ -119,12 +130,24 @@ class DopplerCase(CompoundCase):
                     file.write(f"SKIP {beat}\n")
                 file.write("END\n")
         write_bit_exact(out / "bit_exact.txt", self.build, blocks)
+        if self.regions:
+            with open(out / "regions.txt", "w") as file:
+                for name, first, last, bound, limit in self.regions:
+                    file.write(f"REGION {name.replace(' ', '_')} {first} {last} {bound} "
+                               f"{limit:.1f}\n")
         # STATUS is compared with ENSEMBLE_SEQUENCE included
         path = out / "status.txt"
         lines = path.read_text().splitlines()
         lines = [(line[:-8] + f"{0xFFF:08x}") if line.startswith("STATUS") else line
                  for line in lines]
         path.write_text("\n".join(lines) + "\n")
+
+
+def region_db(filtered, first, last):
+    """Filtered against raw power of the filtered lines over outputs first to last."""
+    power = sum(_power(tuple(x[first:last + 1] for x in b.exact)) for b in filtered)
+    reference = sum(_power(tuple(x[first:last + 1] for x in b.raw.exact)) for b in filtered)
+    return 10 * np.log10(power / reference) if power else -np.inf
 
 
 def _power(pair):
@@ -604,6 +627,32 @@ def random_doppler(build, seed):
     return _finish(case, period)
 
 
+def doppler_zero_sum(build):
+    """The zero-sum canceller [1, -2, 1] over one ensemble of eight members with two point
+    scatterers on the beams' axis: one still at depth 70 and one 36 samples deeper that moves
+    a quarter turn per member. The still point's band of the filtered lines must be
+    cancelled below -30 dB of the raw lines, and the moving point's band must pass above
+    0 dB. The model and the testbench, from the blocks in memory, print both figures."""
+    settings = doppler_settings(3)
+    case = _new(build, settings, 142)
+    ensemble = Ensemble(case, settings, 8, 0, 16, count=160, ends_frame=True)
+    enable(case)
+    period = FIRST_TRIGGER
+    starts = []
+    for e in range(8):
+        starts.append(period)
+        period = ensemble.fire(case, e, period)
+    velocity = QUARTER_TURN / (starts[1] - starts[0])
+    # Output k of these lines (n0 = 120, dr = 0.5, decimation 4) lies near depth 60 + 2k.
+    # The moving point goes from depth 106 to 112.6 over the ensemble.
+    still = Scatterers.points([(0.0, 70.0)])
+    moving = Scatterers.points([(0.0, 106.0 - velocity * starts[0])], velocity=velocity)
+    case.scatterers = still + moving
+    case.regions = [("still point", 0, 13, "max", STILL_LIMIT_DB),
+                    ("moving point", 16, 39, "min", MOVING_LIMIT_DB)]
+    return _finish(case, period)
+
+
 def doppler_small(build):
     """An eight-member ensemble with T = 3 over a moving scene, for the small build."""
     return _ensemble_case(build, 8, 3, "moving", 140)
@@ -623,6 +672,7 @@ DOPPLER_CASES.update({
     "doppler_compound_between": doppler_compound_between,
     "doppler_member_skipped": doppler_member_skipped,
     "doppler_descriptor_errors": doppler_descriptor_errors,
+    "doppler_zero_sum": doppler_zero_sum,
     "doppler_small": doppler_small,
     "random_doppler_small": lambda build: random_doppler(build, 159),
     "random_doppler_interleaved_small": lambda build: random_doppler(build, 171),

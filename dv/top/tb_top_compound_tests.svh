@@ -994,6 +994,7 @@ task automatic run_compound_case(input string dir, input bit registers_only);
   load_verdicts({dir, "/verdicts.txt"});
   if ($test$plusargs("bit_exact")) load_bit_exact({dir, "/bit_exact.txt"});
   load_doppler({dir, "/doppler.txt"});
+  load_wall_regions({dir, "/regions.txt"});
   if (handshake_holds.size() > 0 && verdicts.size() == 0)
     fail("handshake holds without the model's verdicts");
   foreach (timeline[i]) begin
@@ -1056,6 +1057,7 @@ task automatic run_compound_case(input string dir, input bit registers_only);
   if (wall_filters.size() > 0)
     $display("doppler: %0d filtered blocks equal the wall filter of the raw blocks",
              filtered_checked);
+  print_wall_regions();
   wait_idle(50);
   if ($test$plusargs("before_drain")) check_triggers_before_drain();
   if ($test$plusargs("rates")) print_rates();

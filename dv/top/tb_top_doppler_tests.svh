@@ -21,6 +21,66 @@ bit wall_zero[longint unsigned];
 bit wall_skip[longint unsigned];
 int unsigned filtered_checked = 0;
 
+// regions.txt: "REGION <name> <first output> <last output> <max|min> <limit dB>" for each
+// band of output samples (all beams) over which the filtered power of every filtered block,
+// as memory holds it, is summed against that of its raw block. The figure must lie at or
+// below a max limit and at or above a min limit.
+typedef struct {
+  string name;
+  int unsigned first;
+  int unsigned last;
+  bit at_most;
+  real limit;
+  real filtered_power;
+  real raw_power;
+  int unsigned samples;
+} wall_region_t;
+
+wall_region_t wall_regions[$];
+
+function automatic void load_wall_regions(input string path);
+  int fd;
+  string token;
+  wall_regions.delete();
+  fd = $fopen(path, "r");
+  if (fd == 0) return;
+  while ($fscanf(
+      fd, "%s", token
+  ) == 1) begin
+    wall_region_t region;
+    string bound;
+    region.filtered_power = 0.0;
+    region.raw_power = 0.0;
+    region.samples = 0;
+    if (token != "REGION" || $fscanf(fd, "%s %d %d %s %f", region.name, region.first,
+                                     region.last, bound, region.limit) != 5 ||
+        region.last < region.first || (bound != "max" && bound != "min"))
+      fail($sformatf("%s: bad REGION line", path));
+    region.at_most = bound == "max";
+    wall_regions.push_back(region);
+  end
+  $fclose(fd);
+endfunction
+
+// The figure of every region over the filtered blocks that memory holds, against its limit
+function automatic void print_wall_regions();
+  foreach (wall_regions[r]) begin
+    real figure;
+    string bound;
+    bound = wall_regions[r].at_most ? "at most" : "at least";
+    if (wall_regions[r].samples == 0 || wall_regions[r].raw_power == 0.0)
+      fail($sformatf("doppler: no raw power in region %s", wall_regions[r].name));
+    figure = wall_regions[r].filtered_power == 0.0 ? -999.0 :
+        10.0 * $log10(wall_regions[r].filtered_power / wall_regions[r].raw_power);
+    $display("doppler: %s, outputs %0d to %0d of %0d filtered blocks in memory: filtered against raw power %0.1f dB (limit %s %0.0f dB)",
+             wall_regions[r].name, wall_regions[r].first, wall_regions[r].last,
+             filtered_checked, figure, bound, wall_regions[r].limit);
+    if (wall_regions[r].at_most ? figure > wall_regions[r].limit : figure < wall_regions[r].limit)
+      fail($sformatf("doppler: region %s at %0.1f dB is outside its limit", wall_regions[r].name,
+                     figure));
+  end
+endfunction
+
 function automatic longint unsigned wall_key(input int unsigned block, input int unsigned j,
                                              input int unsigned beat);
   return (longint'(block) << 24) | (longint'(j) << 20) | longint'(beat);
@@ -172,13 +232,25 @@ function automatic int unsigned compare_filtered_block(input int unsigned index)
       end else begin
         expected = 16'(rounded);
       end
+      // Output sample of the halfword: each 32-bit word holds I and Q of one depth and beam
+      begin
+        int unsigned output_index;
+        output_index = (beat * (AXI_BEAT_BYTES / 4) + h / 2) / Beams;
+        foreach (wall_regions[r]) begin
+          if (output_index >= wall_regions[r].first && output_index <= wall_regions[r].last) begin
+            wall_regions[r].filtered_power += real'(halfword(seen, h)) * real'(halfword(seen, h));
+            wall_regions[r].raw_power += real'(halfword(own, h)) * real'(halfword(own, h));
+            wall_regions[r].samples++;
+          end
+        end
+      end
       if (halfword(seen, h) != expected) begin
         if (differ < 8)
           $display("firing %0d filtered beat %0d halfword %0d: %0d, the raw blocks give %0d",
                    block.firing, beat, h, halfword(seen, h), expected);
         differ++;
       end
-      filtered_power += real'(expected) * real'(expected);
+      filtered_power += real'(halfword(seen, h)) * real'(halfword(seen, h));
       raw_power += real'(halfword(own, h)) * real'(halfword(own, h));
       compared++;
     end
