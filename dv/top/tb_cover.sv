@@ -43,6 +43,85 @@ module tb_cover
   assign header_continues = header_returns && tb_top.u_dut.u_compound.u_reader.header_matches;
   assign header_angle = tb_top.u_dut.line_ctx[tb_top.u_dut.u_compound.u_reader.return_ctx].angle;
 
+  // Doppler path of the compounding engine
+  logic filtered_header;
+  logic [CONTEXT_INDEX_W-1:0] filtered_ctx;
+  logic [WALL_TAPS_W-1:0] filtered_taps;
+
+  assign filtered_header = tb_top.u_dut.u_compound.u_doppler.derive;
+  assign filtered_ctx = tb_top.u_dut.u_compound.u_doppler.beat_ctx_q;
+  assign filtered_taps = tb_top.u_dut.line_ctx[filtered_ctx].settings.wall_taps;
+
+  // History headers as the reader checks them. A term fails by the record when
+  // the slot record or a failed header write rules it out, and by the header
+  // when the stored header is not member e - j of the line's frame.
+  logic history_header;
+  logic [CONTEXT_INDEX_W-1:0] history_ctx;
+  logic [1:0] history_offset;
+  logic [AXI_DATA_W-1:0] history_data;
+  ubf_line_ctx_t history_line;
+  logic history_header_agrees;
+  logic history_record_agrees;
+
+  assign history_ctx = tb_top.u_dut.u_compound.u_reader.return_ctx;
+  assign history_offset = tb_top.u_dut.u_compound.u_reader.return_offset;
+  assign history_data = tb_top.u_dut.rd_data.data;
+  assign history_line = tb_top.u_dut.line_ctx[history_ctx];
+  assign history_header = header_returns && !tb_top.u_dut.rd_data.error &&
+      tb_top.u_dut.u_compound.u_reader.filtered_i[history_ctx];
+  assign history_header_agrees = history_data[62] && !history_data[63] &&
+      history_data[16+:FRAME_W] == history_line.frame &&
+      history_data[42+:ANGLE_W] == history_line.angle - ANGLE_W'(history_offset) - 1'b1;
+  assign history_record_agrees =
+      tb_top.u_dut.u_compound.u_reader.record_history_i[history_ctx][history_offset] &&
+      !tb_top.u_dut.u_compound.u_reader.history_failed_i[history_ctx][history_offset];
+
+  // Whether the record's current run was started by an applied commit alone,
+  // in the frame of the run before it, and for each line whether its own
+  // lookup fell in such a run. The scrub soon empties the entries of the run
+  // before, so the stored header is the witness that the member was there.
+  logic commit_starts_run;
+  logic commit_run_q;
+  logic [CONTEXTS-1:0] line_commit_run_q;
+
+  assign commit_starts_run =
+      tb_top.u_dut.line_ctx[tb_top.u_dut.u_compound.u_record.record_queue_ctx].commit &&
+      !tb_top.u_dut.line_ctx[tb_top.u_dut.u_compound.u_record.record_queue_ctx].frame_gap &&
+      tb_top.u_dut.u_compound.u_record.lookup_frame == tb_top.u_dut.u_compound.u_record.record_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_run_q <= 1'b0;
+      line_commit_run_q <= '0;
+    end else if (tb_top.u_dut.u_compound.u_record.record_own_issue) begin
+      if (tb_top.u_dut.u_compound.u_record.lookup_new_run) commit_run_q <= commit_starts_run;
+      line_commit_run_q[tb_top.u_dut.u_compound.u_record.record_queue_ctx] <=
+          tb_top.u_dut.u_compound.u_record.lookup_new_run ? commit_starts_run : commit_run_q;
+    end
+  end
+
+  // Filtered-burst buffer: a burst's copy still owed while the next burst has
+  // filtered beats in the other slot
+  logic store_full;
+
+  assign store_full = tb_top.u_dut.u_compound.u_doppler.copy_owed_q &&
+      tb_top.u_dut.u_compound.u_doppler.beat_valid_q &&
+      tb_top.u_dut.u_compound.u_doppler.filtered_i[filtered_ctx] &&
+      tb_top.u_dut.u_compound.u_doppler.beat_slot_q !=
+      tb_top.u_dut.u_compound.u_doppler.copy_slot_q &&
+      tb_top.u_dut.u_compound.u_doppler.slot_filled_q[tb_top.u_dut.u_compound.u_doppler.beat_slot_q] != '0;
+
+  // Second B response of a raw and filtered pair, where the two merge
+  logic pair_merges;
+  logic pair_raw_error;
+  logic pair_copy_error;
+
+  assign pair_merges = tb_top.u_dut.u_compound.u_doppler.wr_resp_valid_i &&
+      tb_top.u_dut.u_compound.u_doppler.response_pair &&
+      tb_top.u_dut.u_compound.u_doppler.response_copy_q;
+  assign pair_raw_error = tb_top.u_dut.u_compound.u_doppler.response_error_q;
+  assign pair_copy_error = tb_top.u_dut.u_compound.u_doppler.wr_resp_i.error;
+
   // The reset cover points count only resets after the end of the first one,
   // because the state before the power-on reset is random.
   logic core_entered = 1'b0;
@@ -208,6 +287,61 @@ module tb_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       !tb_top.u_dut.u_compound.u_reader.read_queue_empty &&
       tb_top.u_dut.u_compound.hazard_q[tb_top.u_dut.u_compound.u_reader.read_queue_ctx] != '0);
+
+  // ---------------------------------------------------------------------------
+  // Doppler ensembles
+  // ---------------------------------------------------------------------------
+
+  c_doppler_taps_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) filtered_header && filtered_taps == 3'd2);
+
+  c_doppler_taps_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) filtered_header && filtered_taps == 3'd3);
+
+  c_doppler_taps_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) filtered_header && filtered_taps == 3'd4);
+
+  c_ensemble_sequence_record :
+  cover property (@(posedge clk) disable iff (!rst_n) history_header && !history_record_agrees);
+
+  c_ensemble_sequence_header :
+  cover property (@(posedge clk) disable iff (!rst_n) history_header && !history_header_agrees);
+
+  c_ensemble_sequence_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      filtered_header &&
+      tb_top.u_dut.u_compound.u_doppler.history_valid_i[filtered_ctx] <
+      tb_top.u_dut.u_compound.u_doppler.own_valid);
+
+  c_ensemble_sequence_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      history_header && history_header_agrees && !history_record_agrees &&
+      line_commit_run_q[history_ctx]);
+
+  c_doppler_history_not_readable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !tb_top.u_dut.u_compound.u_reader.read_queue_empty &&
+      !tb_top.u_dut.u_compound.u_reader.issuer_loaded_q &&
+      tb_top.u_dut.u_compound.u_reader.filtered_i[tb_top.u_dut.u_compound.u_reader.read_queue_ctx] &&
+      tb_top.u_dut.u_compound.hazard_q[tb_top.u_dut.u_compound.u_reader.read_queue_ctx] != '0);
+
+  c_doppler_history_no_room :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.u_dut.u_compound.u_reader.issuer_ready &&
+      tb_top.u_dut.u_compound.u_reader.group_start &&
+      !tb_top.u_dut.u_compound.u_reader.issuer_cancel &&
+      !tb_top.u_dut.u_compound.u_reader.buffer_room &&
+      tb_top.u_dut.u_compound.u_reader.filtered_i[tb_top.u_dut.u_compound.u_reader.issuer_ctx_q] &&
+      tb_top.u_dut.u_compound.u_reader.issuer_terms_q >= 2'd2);
+
+  c_doppler_store_full :
+  cover property (@(posedge clk) disable iff (!rst_n) store_full);
+
+  c_doppler_response_raw_error :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_merges && pair_raw_error && !pair_copy_error);
+
+  c_doppler_response_copy_error :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_merges && !pair_raw_error && pair_copy_error);
 
   // ---------------------------------------------------------------------------
   // Output FIFO and AXI
