@@ -18,14 +18,18 @@ to V5. Before release, a read of the RTL and new tests written from the
 specifications alone found three faults in the design itself, rows D1 to D3.
 Raw channel capture, the first feature after release 1.0, was planned and
 reviewed by one reviewer with only the requirements and the plan, which
-added rows R18 to R24.
+added rows R18 to R24. A review of the Doppler ensemble and its wall filter
+added rows R25 to R29.
 
 The last column names the test or run that covers the row. A top-level test
 is a row of ``dv/top/tests.txt`` and runs with ``make top``, a unit test is a
 folder of ``dv/unit`` and runs with ``make unit``, and a proof is a
-``dv/formal/*.sby`` file and runs with ``make formal``. Every test named here
-passes on main. Rows R13 and R15 name synthesis runs, whose results are stated
-in the rows.
+``dv/formal/*.sby`` file and runs with ``make formal``. A cover point is a
+cover property of ``dv/top/tb_cover.sv``, which ``make coverage`` requires to
+be hit. Every test named here passes on main, but for rows R25 to R29. These
+name the tests of the Doppler ensemble, and the Verification plan, section
+Doppler coverage, gives how they ran. Rows R13, R15 and R27 name synthesis
+runs, whose results are stated in the rows.
 
 .. list-table::
    :header-rows: 1
@@ -362,8 +366,11 @@ in the rows.
      - The reader reads up to two lanes per cycle from different groups and
        feeds the port at 128 bits per cycle, so the lag drains at 32 bits
        per cycle.
-     - Top-level test ``capture_stalls`` (a 2,048-cycle stall every 480
-       periods, no lost sample); ``capture_drain_overrun``.
+     - Top-level tests ``capture_stalls`` (a 2,048-cycle stall every 480
+       periods, no lost sample), ``capture_behind_full_fifo`` (a reader
+       held behind a full FIFO under random readiness, no OVERFLOW) and
+       ``capture_drain_overrun`` (a 2,048-cycle stall of AW and W before a
+       capture opens, nothing lost).
    * - R20
      - Dead-element mask committed off for a capture at W = 0. If the settings
        of the ring's samples switched at acceptance, the samples before m = 0
@@ -421,6 +428,104 @@ in the rows.
        ``read_write_collision``, on in every capture test (the top-level
        build runs with ``--assert``); unit tests ``capture`` and
        ``sample_buffer``.
+   * - R25
+     - Interleaved ensembles A and B, E = 8, T = 3, canceller [1, -2, 1]. A
+       gain change committed while the probe scans lands at the next
+       acceptance, B3. For stationary clutter c, B3 gives c instead of 0 and
+       B4 gives -c, and A4 and A5 do the same. These four filtered lines
+       carry the whole clutter and pass every check. A compounded frame
+       mixes settings between its angles in the same way.
+     - serious
+     - The descriptor bit ``hold_commit`` keeps a pending SHADOW_COMMIT
+       pending through its firing's acceptance, so software lets commits
+       land at frame starts. An applied commit starts a new run of the slot
+       record, so no history term or partial sum formed under other settings
+       counts. It is taken as zero and the line is flagged ENSEMBLE_SEQUENCE
+       or ANGLE_SEQUENCE (Interface specification, section Settings across
+       an ensemble).
+     - Top-level tests ``doppler_commit_interleaved`` (a commit inside an
+       interleaved ensemble without HOLD_COMMIT, which flags exactly B2, B3,
+       A3 and A4), ``doppler_commit_held`` (the same commit held to the next
+       frame, every line clean), ``doppler_commit_compound`` (a commit inside
+       a compounded frame, with and without the hold),
+       ``doppler_descriptor_errors``, ``random_doppler_small`` and
+       ``random_doppler_interleaved_small``; unit tests ``regs``,
+       ``sequencer`` and ``compound`` (interleaved phase); cover point
+       ``c_ensemble_sequence_commit`` of ``make coverage``.
+   * - R26
+     - T = 2, [1, -1], N = 1,024 (512 data beats). A long stall makes member
+       3 overflow after 300 beats. Member 4 counts it as history, so its
+       beats 301 to 512 are y = x4, the whole clutter, with 512 valid beats
+       and no flag. A write error on member 3's data reaches up to T - 1
+       filtered lines unflagged in the same way.
+     - serious
+     - A counted history line with fewer valid beats than the line flags
+       ENSEMBLE_SEQUENCE, and its term is zero past its valid count. The
+       OVERFLOW and WRITE_ERROR flags of a counted history line are carried
+       into the filtered header (Interface specification, section History
+       terms).
+     - Top-level tests ``doppler_overflow_history`` (member 3 overflows,
+       member 4's filtered header carries OVERFLOW and ENSEMBLE_SEQUENCE),
+       ``doppler_write_error_history`` (SLVERR on a raw data burst of member
+       2, WRITE_ERROR carried into members 3 and 4) and
+       ``doppler_filtered_write_error``; unit test ``compound`` (errors
+       phase); cover points ``c_ensemble_sequence_short``,
+       ``c_doppler_response_raw_error`` and ``c_doppler_response_copy_error``
+       of ``make coverage``.
+   * - R27
+     - The cell budget did not hold the feature. A 16-beat filtered burst in
+       flip-flops takes about 4,000 cells, and at T = 4 each beat needs 32
+       products.
+     - serious
+     - Two multipliers in the wall filter, so a beat takes 4T cycles. A
+       Doppler firing needs decimation 4 or 8 and is rejected with
+       DESCRIPTOR_ERROR otherwise. The filtered-burst buffer holds two bursts
+       in a register-file macro. The feature has a budget of about 7,000
+       cells, and the lane's delay engine, apodization and interpolator are
+       trimmed to their shares.
+     - ``make synth SYNTH_BUILD=large`` within the 900,000 cells of the
+       requirements. The whole-build figure of the Synthesis document,
+       section Whole design, is of the RTL before the Doppler feature, and
+       the feature's units were measured with ``make synth-unit`` (Synthesis,
+       section Units). Top-level tests ``doppler_rate_t4``,
+       ``doppler_rate_t2`` and ``doppler_rate_t4_small`` (the rate at 4T
+       cycles a beat with 2 us latencies and a 2,048-cycle stall, no lost
+       sample) and ``doppler_descriptor_errors`` (decimation 1 and 2
+       rejected); unit test ``wall_filter``; cover point
+       ``c_doppler_store_full`` of ``make coverage``.
+   * - R28
+     - T = 4, members back to back. A reader that fetches each history line
+       ahead on its own fills the read buffer with slots s - 2 and s - 3
+       while s - 1 waits for member 4's header response. The filter needs
+       beat 0 of all three, and the engine hangs.
+     - medium
+     - The history lines are read in lockstep by beat range. A group of
+       bursts covers the same beats of every history line and is issued
+       only when all of them are readable and the buffer has room for all
+       (Interface specification, section Where Doppler requests meet).
+     - Top-level test ``doppler_back_to_back_t4`` (T = 4 at the smallest
+       W + L, 256 data beats a line, 2 us latencies, a hang stops it at the
+       cycle watchdog); unit test ``compound`` (load phase, which checks
+       that every group reads the same beats of each history line); cover
+       points ``c_doppler_history_not_readable`` and
+       ``c_doppler_history_no_room`` of ``make coverage``. The
+       compounding-order proof ``compound_order.sby`` is not extended to
+       history reads: its harness has no Doppler member and asserts that the
+       history side stays idle.
+   * - R29
+     - T = 2, E = 8, N = 64, the smallest W + L, a firing every 3.4 us at
+       2 us latencies. Each member waits for the previous member's data
+       responses, its header response and its own history read, so one
+       member finishes every 6 us. The four line contexts fill, and member 7
+       is skipped with CONTEXT_FULL.
+     - medium
+     - The Interface specification, section Smallest firing period, gives
+       the smallest firing period of an ensemble without interleaving at
+       2 us latencies.
+     - Top-level tests ``doppler_period_smallest`` (sixteen members at that
+       period, no CONTEXT_FULL and no lost sample) and
+       ``doppler_period_short`` (a shorter period, where the model predicts
+       the skipped member); unit test ``compound`` (period phase).
    * - V1
      - An APB access that the core has already answered when ``rst_n``
        falls, while the acknowledge is still crossing to ``pclk``, ends with
