@@ -760,12 +760,12 @@ second descriptor is written while the first line runs.
 Results
 ~~~~~~~
 
-The last ``make gls``, on the RTL of release 1.0, gave these results:
+The last ``make gls``, on the present RTL, gave these results:
 
 =======================================  ==================================================  ======================
 Figure                                   Result                                              Target
 =======================================  ==================================================  ======================
-Netlist of the proof build               183,429 standard cells and 17 RAM macros            ``make gls-synth``
+Netlist of the proof build               170,369 standard cells and 17 RAM macros            ``make gls-synth``
 Tests on the netlist                     ``lines`` 5 of 5 and ``afe`` 3 of 3 pass, no        ``make gls-netlist``
                                          control output unknown at a checked edge
 AXI write beats, netlist against RTL     21 of 21 (``lines``) and 10 of 10 (``afe``) equal   ``make gls``
@@ -773,15 +773,13 @@ AXI write beats, netlist against RTL     21 of 21 (``lines``) and 10 of 10 (``af
 Data beats against the reference model   16 of 16 (``lines``) and 8 of 8 (``afe``) equal,    ``make gls``
                                          in the RTL run and in the netlist run
 Simulated time                           8.57 us (``lines``) and 2.41 us (``afe``)           ``make gls-netlist``
-Wall time of the whole check             28 minutes, synthesis included                      ``make gls``
+Wall time of the whole check             17 minutes, synthesis included                      ``make gls``
 =======================================  ==================================================  ======================
 
-The run went from a clean build folder at normal priority, beside a
-whole-design synthesis and the eight-core CI run, and its synthesis took 7.6
-minutes. An earlier run on the RTL before the release's three fixes gave the
-same beat counts and took 14.2 minutes for the synthesis and 18.5 and 6.7
-minutes for the two netlist simulations at ``nice -n 19`` on a more loaded
-machine.
+The run went from a clean clone of main at normal priority, beside three
+unit layouts. The runs on the RTL of release 1.0 (183,429 cells, 28 minutes
+beside a whole-design synthesis and a CI run) and on the RTL before its three
+fixes gave the same beat counts.
 
 The RTL runs take under a second each. Their binary was also run by hand with
 three more random initial states (``+verilator+seed+2`` to ``4``), which gave

@@ -254,9 +254,8 @@ target and partial check is listed under Known issues.
   compounded RF line whose read of one beat is answered with SLVERR. Write
   error responses, DECERR, an error on a header read, ANGLE_SEQUENCE,
   SATURATED, OVERFLOW, alignment errors, IQ compounding, trigger overruns and
-  resets in mid-traffic are not run on the netlist. `make gls` was last run
-  on the RTL of release 1.0, not on the RTL with raw channel capture or on
-  the present RTL.
+  resets in mid-traffic are not run on the netlist, and neither is a
+  capture firing.
 - The output path is proved without a bound in four pieces for the harness's
   data shape only (one marked halfword, lines of one to three depths at
   decimation 1 on one slot). Inside the writer, the order of beats between
