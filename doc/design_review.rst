@@ -16,9 +16,9 @@ request port, the compounding record and the centred delay search) were
 reviewed once more against the requirements and the plan, which added rows V1
 to V5. Before release, a read of the RTL and new tests written from the
 specifications alone found three faults in the design itself, rows D1 to D3.
-Raw channel capture, the first feature after release 1.0, was planned and
-reviewed by one reviewer with only the requirements and the plan, which
-added rows R18 to R24.
+Raw channel capture, the first of the later features and part of release
+1.0, was planned and reviewed by one reviewer with only the requirements and
+the plan, which added rows R18 to R24.
 
 The last column names the test or run that covers the row. A top-level test
 is a row of ``dv/top/tests.txt`` and runs with ``make top``, a unit test is a

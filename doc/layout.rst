@@ -64,8 +64,8 @@ The hold repairs after clock-tree synthesis and after global routing aim at
 30 ps of hold slack instead of zero, because both time the wires of global
 routing, and detailed routing makes some of them longer. The output writer
 closed hold at +0.03 ps after global routing and ended at -15.7 ps at BC
-after detailed routing. The channel sum, the beam geometry and the register
-block ran before the margin was set (section Results).
+after detailed routing. The channel sum ran before the margin was set
+(section Results).
 
 The global route step computes pin access and stores the access points in the
 database, and the detailed router computes them once more unless it is given
@@ -169,14 +169,16 @@ present    The RTL of main as it stands: raw channel capture with the
            window stream in the register block, and the trimmed delay engine,
            apodization and interpolator. Two router threads and the hold
            margin, up to five runs at a time beside test runs and a
-           whole-design synthesis, at a load average of 7 to 24 on eight cores
+           whole-design synthesis, at a load average of 7 to 24 on eight
+           cores. The register block, the delay initialization and the beam
+           geometry ran one to three at a time beside test runs and proofs
 capture    The RTL with the raw channel capture reader and the capture changes
            in the lane, the output writer, the compounding engine and the AXI
            master. Two router threads (``PNR_JOBS=2``) and the hold margin,
            three runs at a time beside other jobs, at a load average of 4 to 21
            on eight cores
-earlier    The RTL of release 1.0, or the RTL before it for units that none of
-           its fixes touched, on a copy of the repository, two to four runs at
+earlier    The RTL before raw channel capture, or an RTL before that for units
+           that none of its last fixes touched, on a copy of the repository, two to four runs at
            a time at a load average of 10 to 30. The channel sum, the beam
            geometry and the register block ran with two router threads and
            without the hold margin, the other units with four router threads
@@ -196,43 +198,45 @@ Each present run was made on a copy of main at a commit of this RTL, and
 the unit's own files are unchanged since that commit. The package
 ``ubf_pkg`` gained types after the capture reader's run (the narrower
 contexts), and the reader uses none of them. The present RTL also changes
-three units that have not been laid out on it: the register block, which
-now holds the window stream (20,455 cells in ``make synth-unit``, against
-18,468), and the delay initialization and the beam geometry, whose context
-ports are narrower with the same cells and slack (Synthesis, section
-Units). Their rows are those of the earlier RTL.
+three units of the earlier RTL: the register block, which now holds the
+window stream (20,455 cells, against 18,468), and the delay initialization
+and the beam geometry, whose context ports are narrower with the same cells.
+All three were laid out again on the present RTL, and their rows are those
+runs.
 
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 ``ubf_axi_master``          capture  11,124  0       449.9     80.0     893.9     37.3     0    0         pass
-``ubf_beam_geometry``       earlier  14,190  0       77.4      53.5     804.2     20.9     0    0         pass
+``ubf_beam_geometry``       present  14,190  0       106.9     63.5     799.2     30.5     0    0         pass
 ``ubf_capture``             present  2,402   0       468.9     63.6     949.6     27.9     0    0         pass
 ``ubf_channel_sum``         earlier  7,025   0       478.1     57.0     1,126.0   24.4     0    0         pass
 ``ubf_compound``            capture  12,821  8       138.9     69.8     860.8     26.6     0    0         pass
-``ubf_delay_init``          earlier  20,935  0       61.4      61.7     888.3     25.7     0    0         pass
+``ubf_delay_init``          present  20,935  0       46.4      59.1     893.5     25.8     0    0         pass
 ``ubf_ingress``             earlier  24,855  10      136.1     62.6     753.2     27.9     0    0         pass
 ``ubf_iq_demod``            earlier  30,156  6       66.8      61.0     876.8     27.2     0    0         pass
 ``ubf_lane``                present  9,759   6       92.8      56.9     774.6     24.6     0    0         pass
 ``ubf_lane_fanout_group``   present  1,996   0       943.1     67.1     1,129.2   45.5     0    0         pass
 ``ubf_output_writer``       present  13,635  12      232.0     73.6      904.8     22.5     0    0         pass
-``ubf_register_block``      earlier  18,468  0       436.8     66.1     900.4     24.7     0    0         pass
+``ubf_register_block``      present  20,455  0       348.0     66.1     865.6     29.4     0    0         pass
 ``ubf_sequencer``           present  13,608  4       333.1     51.5     701.1     28.5     0    0         pass
 ``ubf_timebase``            earlier  164     0       1,004.6   73.1     1,184.6   38.2     0    0         pass
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 
 Slack is in picoseconds. Every unit of ``PNR_UNITS`` meets every pass
-criterion at both corners, eleven of the fourteen on the present RTL or on
-an earlier RTL of their unchanged files. The register block, the delay
-initialization and the beam geometry pass on the earlier RTL and were
-changed since (above). No unit has a timing exception of its own.
-The worst setup paths at WC of the tightest units are internal: the beam
-geometry's 84-bit term add from ``result_cycle`` to ``term_q`` (+77.4 ps),
-the IQ demodulator's filter product from ``coef_q`` to ``u_filter/part_q``
-(+66.8 ps) and the delay initialization's step from ``result_step`` to
-``channel_step_q`` (+61.4 ps). In the register block the worst runs from the
-port ``accept_i`` to the lane settings of the shadow set (+436.8 ps), and its
-``pclk`` side is timed at 1,667 ps like ``clk`` (section Constraints).
+criterion at both corners, every one on the present RTL or on an earlier RTL
+of its unchanged files. No unit has a timing exception of its own.
+The worst setup paths at WC of the tightest units are internal: the delay
+initialization's step from ``result_step`` to ``channel_step_q`` (+46.4 ps,
++61.4 ps on the earlier RTL), the IQ demodulator's filter product from
+``coef_q`` to ``u_filter/part_q`` (+66.8 ps) and the beam geometry's
+multiplier, from ``mul_b_q`` to ``u_mult/partial_q`` (+106.9 ps, with its
+84-bit term add from ``result_cycle`` to ``term_q`` next at +123.1 ps). In the register
+block the worst now runs from the port ``window_read_i`` into the window
+stream's output register ``window_load_o`` (+348.0 ps), where on the earlier
+RTL, without the stream, it ran from the port ``accept_i`` to the lane
+settings of the shadow set (+436.8 ps). Its ``pclk`` side is timed at
+1,667 ps like ``clk`` (section Constraints).
 
 The capture reader is a 32 x 32 um block with no RAM macro. On the present
 RTL its grant input comes from the writer's ``grant_q``, and its worst setup
@@ -314,17 +318,17 @@ for 50 ps of hold.
 Unit                        RTL      Synth+fp  Place  CTS  Grt  Drt  Finish  Total  Peak GB
 ==========================  =======  ========  =====  ===  ===  ===  ======  =====  =======
 ``ubf_axi_master``          capture  1         2      1    8    21   1       35     4.0
-``ubf_beam_geometry``       earlier  2         7      2    18   67   3       99     4.9
+``ubf_beam_geometry``       present  1         2      1    3    13   1       20     4.8
 ``ubf_capture``             present  1         1      1    1    7    1       11     2.0
 ``ubf_channel_sum``         earlier  3         9      3    12   42   2       70     3.3
 ``ubf_compound``            capture  1         4      2    9    37   2       55     5.8
-``ubf_delay_init``          earlier  2         7      2    14   46   3       74     7.4
+``ubf_delay_init``          present  1         2      1    8    26   1       39     7.1
 ``ubf_ingress``             earlier  10        17     3    17   91   6       143    10.5
 ``ubf_iq_demod``            earlier  6         13     3    31   58   4       115    9.8
 ``ubf_lane``                present  3         3      1    5    19   1       32     4.2
 ``ubf_lane_fanout_group``   present  1         1      1    2    20   2       26     3.2
 ``ubf_output_writer``       present  2         7      1    5    44   2       61     8.1
-``ubf_register_block``      earlier  3         8      2    15   117  3       148    7.1
+``ubf_register_block``      present  1         2      1    6    31   1       43     6.7
 ``ubf_sequencer``           present  1         13     1    6    45   4       71     13.0
 ``ubf_timebase``            earlier  1         1      0    1    1    1       5      0.9
 ==========================  =======  ========  =====  ===  ===  ===  ======  =====  =======
@@ -777,7 +781,7 @@ Wall time of the whole check             17 minutes, synthesis included         
 =======================================  ==================================================  ======================
 
 The run went from a clean clone of main at normal priority, beside three
-unit layouts. The runs on the RTL of release 1.0 (183,429 cells, 28 minutes
+unit layouts. The runs on the RTL before raw channel capture (183,429 cells, 28 minutes
 beside a whole-design synthesis and a CI run) and on the RTL before its three
 fixes gave the same beat counts.
 

@@ -122,16 +122,16 @@ has 11,195 cells.
 
 The runs before these changes, on the RTL with raw channel capture alone,
 gave 893,811 cells (+109 ps, on the ingress's test-pattern divider) and
-362,732 cells (+71 ps, in the lane's delay search). On the RTL of release
-1.0 the same runs gave 886,606 and 357,872 cells with +129 ps and +147 ps,
-and a run of the large build on the capture's base (the release RTL with the
+362,732 cells (+71 ps, in the lane's delay search). On the RTL before raw
+channel capture the same runs gave 886,606 and 357,872 cells with +129 ps and +147 ps,
+and a run of the large build on the capture's base (that RTL with the
 capture's configuration fields and types, which change no logic), taken on
 the same machine shortly before the capture run, gave 882,748 cells. Against
 that run the capture path cost 11,063 cells in the large build.
 
-The paragraph below describes the release 1.0 run.
+The paragraph below describes the run before raw channel capture.
 
-Both builds were run on the RTL of release 1.0, with the AXI master's W
+Both builds were run on the RTL before raw channel capture, with the AXI master's W
 channel, the STATE.IDLE flags and the compounding engine's padding fix. In
 the large build the lane has 10,920 standard cells, so the 64 lanes make
 698,880 of the total and the rest of the block 187,726. In the run before
@@ -1026,7 +1026,7 @@ Paths that miss
 
 The first survey found three paths between the compounding engine and the
 output writer that missed the 1,000 ps. The whole-design netlist of ``make
-synth SYNTH_BUILD=large`` of release 1.0, timed with OpenSTA through the
+synth SYNTH_BUILD=large`` before raw channel capture, timed with OpenSTA through the
 receiver's pins, gave 1,059 ps, 1,167 ps and 1,001 ps for them. With the
 capture path the engine's ``sums_ready_o``, ``sums_done_o``,
 ``wr_cmd_ready_o`` and ``wr_data_ready_o`` come from registers (Output path

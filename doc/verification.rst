@@ -1288,7 +1288,7 @@ The table has 53 rows. Rows m01 to m33 were drawn across all units, and 29 of
 them remain. Row m26 left the table when the beam geometry's context port was
 renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
 the line of the row, which read ``lane_ctx_i.beam_spacing``. Rows m34 to m43, five control and five data rows, were drawn from the lines
-that raw channel capture added or changed since release 1.0, and rows m44 to
+that raw channel capture added or changed, and rows m44 to
 m47, two control and two data rows, from the capture reader alone, which the
 first capture draw reached only once:
 

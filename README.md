@@ -87,11 +87,12 @@ with an empty HOME:
 
 | Cores | Wall time | Tree and conditions |
 |---|---|---|
+| four (`taskset -c 4-7`) | 50 min | main with the pruned build folder, before the release documents (128 tests, 17 proofs, 53 mutant rows); the build folder peaked at 1.9 GB; three unit layouts and the test, proof and build jobs of other trees shared the machine |
 | six (`taskset -c 2-7`) | 29.8 min | main as it stands (128 tests, 17 proofs, 53 mutant rows); a two-core run of `bash .ci/run` and a unit layout shared the machine |
 | two (`taskset -c 0,1`) | 75.1 min | the same tree but for the coverage exclusions, beside a six-core run of `bash .ci/run` and two to three unit layouts on the other cores, at a load average of about 20; every target passed but coverage, which failed on two exclusions that named removed functions of the delay engine (fixed since, and `make coverage` on a six-core run's data of that tree then passed) |
 | eight | 32.5 min | with raw channel capture (123 tests, 15 proofs, 44 mutant rows); two layouts, a proof run and, for its first 20 minutes, a second test run shared the machine |
-| two (`taskset -c 0,1`) | 59.1 min | release 1.0, before raw channel capture (106 tests, 14 proofs, 30 mutant rows); two to three layouts and a whole-design synthesis ran on the other six cores |
-| eight | 21.9 min | release 1.0, beside `make gls` (two threads) and a whole-design synthesis (one thread) |
+| two (`taskset -c 0,1`) | 59.1 min | before raw channel capture (106 tests, 14 proofs, 30 mutant rows); two to three layouts and a whole-design synthesis ran on the other six cores |
+| eight | 21.9 min | before raw channel capture, beside `make gls` (two threads) and a whole-design synthesis (one thread) |
 
 Every other run passed every target.
 
@@ -155,31 +156,32 @@ model (Layout).
 | Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +125.7 ps, small build +122.0 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (3,300 of 3,325), 99.8 % of branches (1,529 of 1,532), 57 of 57 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 53 rows (10 of them, m48 to m58 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary and the lane trims changed): 50 killed, 3 proved equivalent with eqy, none waived, in one `make mutants` run | `make mutants` |
-| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of the 14 units pass, 11 of them on the present RTL or on an earlier RTL of their unchanged files; the register block, the delay initialization and the beam geometry have changed since their layouts (Known issues) | `make pnr` |
+| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of the 14 units pass, every one on the present RTL or on an earlier RTL of its unchanged files | `make pnr` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 Layouts of `make pnr` (`make pnr-unit UNIT=<module>` for each unit, slack in
 ps, every unit with 0 DRC violations and 0 unrouted nets). The RTL column
 says whether a unit was laid out on the RTL of main as it stands (present),
 on the RTL with raw channel capture before the registered capture grant,
-the narrower sequencer boundary and the lane trims (capture), or on that of
-release 1.0 or before it (earlier), as the Layout document, section
-Results, gives in full:
+the narrower sequencer boundary and the lane trims (capture), or on the RTL
+before raw channel capture (earlier). A unit marked capture or earlier has
+had no change to its own files since its run. The Layout document, section
+Results, gives every run in full:
 
 | Unit | RTL | Cells | Macros | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|
 | `ubf_axi_master` | capture | 11,124 | 0 | +449.9 / +893.9 | +80.0 / +37.3 | pass |
-| `ubf_beam_geometry` | earlier | 14,190 | 0 | +77.4 / +804.2 | +53.5 / +20.9 | pass |
+| `ubf_beam_geometry` | present | 14,190 | 0 | +106.9 / +799.2 | +63.5 / +30.5 | pass |
 | `ubf_capture` | present | 2,402 | 0 | +468.9 / +949.6 | +63.6 / +27.9 | pass |
 | `ubf_channel_sum` | earlier | 7,025 | 0 | +478.1 / +1,126.0 | +57.0 / +24.4 | pass |
 | `ubf_compound` | capture | 12,821 | 8 | +138.9 / +860.8 | +69.8 / +26.6 | pass |
-| `ubf_delay_init` | earlier | 20,935 | 0 | +61.4 / +888.3 | +61.7 / +25.7 | pass |
+| `ubf_delay_init` | present | 20,935 | 0 | +46.4 / +893.5 | +59.1 / +25.8 | pass |
 | `ubf_ingress` | earlier | 24,855 | 10 | +136.1 / +753.2 | +62.6 / +27.9 | pass |
 | `ubf_iq_demod` | earlier | 30,156 | 6 | +66.8 / +876.8 | +61.0 / +27.2 | pass |
 | `ubf_lane` | present | 9,759 | 6 | +92.8 / +774.6 | +56.9 / +24.6 | pass |
 | `ubf_lane_fanout_group` | present | 1,996 | 0 | +943.1 / +1,129.2 | +67.1 / +45.5 | pass |
 | `ubf_output_writer` | present | 13,635 | 12 | +232.0 / +904.8 | +73.6 / +22.5 | pass |
-| `ubf_register_block` | earlier | 18,468 | 0 | +436.8 / +900.4 | +66.1 / +24.7 | pass |
+| `ubf_register_block` | present | 20,455 | 0 | +348.0 / +865.6 | +66.1 / +29.4 | pass |
 | `ubf_sequencer` | present | 13,608 | 4 | +333.1 / +701.1 | +51.5 / +28.5 | pass |
 | `ubf_timebase` | earlier | 164 | 0 | +1,004.6 / +1,184.6 | +73.1 / +38.2 | pass |
 
@@ -211,20 +213,22 @@ time.
 
 ## Release
 
-Main is not a release. It has every feature of the sections above and no
-known data corruption or hang, but a release also needs every unit of
-`make pnr` to pass on the RTL that ships. Every unit passes, the sequencer
-and the output writer now on the present RTL, but the register block, which
-now holds the window stream, and the delay initialization and the beam
-geometry, whose context ports are narrower, have changed since their
-layouts and have not been laid out again (Known issues). The faults found
-in the design before raw channel capture, the AXI master holding
-WVALID until AWREADY, STATE.IDLE set while a short line was still in the
-datapath, and a compounded line whose last beat kept an older angle's sum in
-its padding, are fixed, and each has the test that found it (`axi_master`,
-`idle_short_line`, `compound_mixed_lengths_small`). The figures of Measured
-results each name the make target that measured them, and every missed
-target and partial check is listed under Known issues.
+Main is release 1.0. It has every feature of the sections above, raw channel
+capture among them, each tested at the top level against the reference
+model, and no known data corruption or hang. Every unit of `make pnr` passes
+on the RTL that ships (Measured results), the whole design meets its cell
+target and the clock before placement, and the proof-build netlist passes
+`make gls`. The faults found in the design before raw channel capture, the
+AXI master holding WVALID until AWREADY, STATE.IDLE set while a short line
+was still in the datapath, and a compounded line whose last beat kept an
+older angle's sum in its padding, are fixed, and each has the test that
+found it (`axi_master`, `idle_short_line`, `compound_mixed_lengths_small`).
+The figures of Measured results each name the make target that measured
+them, and every missed target and partial check is listed under Known
+issues. The later features of the requirements other than raw channel
+capture (synthetic transmit aperture, row-column and matrix sub-apertures,
+the Doppler ensemble with its wall filter, coherence-factor weighting) are
+not in this release.
 
 ## Known issues
 
@@ -236,18 +240,13 @@ target and partial check is listed under Known issues.
   is laid out in a 100 um die around a 30 um core and passes on the present
   RTL, with the capture read broadcast and the registered return of the
   blocks (1,996 cells).
-- The channel sum, the beam geometry and the register block were laid out
-  before the 30 ps hold margin of the layout configuration was set, and the
-  channel sum also before the router skipped its second pin access (Layout,
-  section Results). They pass. The channel sum's RTL is unchanged since, and
-  the other two have changed (next item).
+- The channel sum was laid out before the 30 ps hold margin of the layout
+  configuration was set and before the router skipped its second pin access
+  (Layout, section Results). It passes, and its RTL is unchanged since.
 - The units marked earlier or capture in the layout table were not laid out
-  again on the present RTL. Three of them changed: the register block now
-  holds the window stream that the sequencer had (20,455 cells in `make
-  synth-unit`, against 18,468), and the delay initialization and the beam
-  geometry take narrower context ports with the same cells and slack
-  (Synthesis, section Units). The others' files are unchanged, but for
-  the shared package.
+  again on the present RTL. Their own files are unchanged since their runs,
+  but for the shared package, which gained types and fields that they do not
+  use.
 - The gate-level test of `make gls` runs the proof build only (a shipped
   build takes too long in Icarus). Its `afe` test runs AFE samples with DC
   offsets through the DC removal, with a dead element, AXI backpressure and a
