@@ -186,6 +186,7 @@ task automatic test_register_map();
     u_apb.expect_read(REG_ALIGN_ERROR0 + 16'(4 * i), 32'h0);
   for (int i = 0; i < Channels; i++) u_apb.expect_read(REG_SATURATION_COUNT0 + 16'(4 * i), 32'h0);
   for (int i = 0; i < FILTER_COEFS; i++) u_apb.expect_read(REG_FILTER_COEF0 + 16'(4 * i), 32'h0);
+  for (logic [15:0] a = REG_DOPPLER_BASE; a < REG_WINDOW0; a += 4) u_apb.expect_read(a, 32'h0);
   for (int i = 0; i < WINDOW_ENTRIES; i++) u_apb.expect_read(REG_WINDOW0 + 16'(4 * i), 32'h0);
   $display("register_map: reset values match");
 
@@ -202,6 +203,9 @@ task automatic test_register_map();
   for (int i = 0; i < Channels / 32; i++) read_write.push_back('{REG_DEAD_MASK0 + 16'(4 * i), '1});
   for (int i = 0; i < FILTER_COEFS; i++)
     read_write.push_back('{REG_FILTER_COEF0 + 16'(4 * i), 32'hFFFF});
+  read_write.push_back('{REG_DOPPLER_BASE, 32'hFFFF_F000});
+  read_write.push_back('{REG_DOPPLER_TAPS, 32'h0000_0007});
+  for (int j = 0; j < 4; j++) read_write.push_back('{REG_DOPPLER_COEF0 + 16'(4 * j), 32'hFFFF});
   for (int i = 0; i < WINDOW_ENTRIES; i++)
     read_write.push_back('{REG_WINDOW0 + 16'(4 * i), 32'hFFFF});
   foreach (read_write[i]) begin
@@ -342,7 +346,7 @@ task automatic test_register_map();
       16'h0A0,
       16'h0BC,
       16'h0D0,
-      16'h0FC,
+      16'h0DC,
       16'h400,
       16'h1000,
       16'h7FFC
