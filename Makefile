@@ -177,10 +177,14 @@ clean:
 
 FORMAL_JOBS ?= $(shell nproc)
 
-# The long proofs carry a time limit of their own, and they start first
+# The long proofs carry a time limit of their own, and they start first. One or
+# a few proofs: make formal FORMAL_PROOFS="compound_order compound_cover"
+FORMAL_PROOFS ?=
+FORMAL_FILES := $(if $(strip $(FORMAL_PROOFS)),$(patsubst %,dv/formal/%.sby,$(FORMAL_PROOFS)),dv/formal/*.sby)
+
 formal:
 	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/failed
-	@proofs=$$(grep -l '^timeout' dv/formal/*.sby; grep -L '^timeout' dv/formal/*.sby); \
+	@proofs=$$(grep -l '^timeout' $(FORMAL_FILES); grep -L '^timeout' $(FORMAL_FILES)); \
 	if [ -z "$$proofs" ]; then echo "formal: no proof files found"; exit 1; fi; \
 	printf '%s\n' $$proofs | xargs -P $(FORMAL_JOBS) -I{} sh -c \
 		'name=$$(basename {} .sby); \

@@ -1,6 +1,8 @@
 // Formal harness: a compounding read of a line never passes a write of an
-// earlier line to the same slot, under any order of commands, beats, responses
-// and read data that the writer and the AXI master can produce.
+// earlier line to the same slot, and a history read of a filtered Doppler
+// member never passes a write of an earlier line to any of its history slots,
+// under any order of commands, beats, responses and read data that the writer
+// and the AXI master can produce.
 module ubf_formal_compound
   import ubf_pkg::*;
 (
@@ -8,12 +10,16 @@ module ubf_formal_compound
     input logic                       rst_n,
     // Free line source
     input logic                       open_i,
-    input logic                       open_slot_i,
+    input logic [    LINE_SLOT_W-1:0] open_slot_i,
     input logic                       open_accumulate_i,
     input logic [        FRAME_W-1:0] open_frame_i,
     input logic                       open_frame_gap_i,
+    input logic                       open_commit_i,
     input logic [        ANGLE_W-1:0] open_angle_i,
+    input logic                       open_doppler_i,
+    input logic [                1:0] open_taps_i,
     input logic [     AXI_ADDR_W-1:0] open_address_i,
+    input logic [     AXI_ADDR_W-1:0] open_stride_i,
     input logic [                5:0] open_beats_i,
     input logic                       end_i,
     input logic [CONTEXT_INDEX_W-1:0] end_ctx_i,
@@ -43,6 +49,11 @@ module ubf_formal_compound
   localparam int unsigned MaxReads = 16;
   localparam int unsigned ReadIndexW = 4;
   localparam int unsigned CountW = 6;
+  localparam int unsigned HistoryTerms = WALL_TAPS_MAX - 1;
+  localparam int unsigned BurstQueueDepth = 8;
+  localparam int unsigned BurstQueueW = 3;
+  localparam int unsigned AwQueueDepth = 16;
+  localparam int unsigned AwQueueW = 4;
 
   typedef struct packed {
     logic [2:0]                 reserved;
@@ -66,6 +77,7 @@ module ubf_formal_compound
   logic line_resp_valid;
   ubf_wr_resp_t line_resp;
   logic wr_cmd_valid;
+  logic wr_cmd_ready;
   ubf_wr_cmd_t wr_cmd;
   logic wr_data_valid;
   ubf_wr_data_t wr_data;
@@ -78,8 +90,9 @@ module ubf_formal_compound
   ubf_events_t events;
   logic busy;
 
-  // A record of two words covers the one-bit line slot of the harness and keeps the
-  // sweep short. One word would leave its address bit outside the RAM depth.
+  // A record of two words keeps the sweep short. Slots that differ in their
+  // low two bits only share its entries, which changes what the record says
+  // but not when a read may leave.
   ubf_compound #(
       .Cfg        (Cfg),
       .RecordSlots(4)
@@ -100,7 +113,7 @@ module ubf_formal_compound
       .wr_resp_valid_o(line_resp_valid),
       .wr_resp_o      (line_resp),
       .wr_cmd_valid_o (wr_cmd_valid),
-      .wr_cmd_ready_i (wr_cmd_ready_i),
+      .wr_cmd_ready_i (wr_cmd_ready),
       .wr_cmd_o       (wr_cmd),
       .wr_data_valid_o(wr_data_valid),
       .wr_data_ready_i(wr_data_ready_i),
@@ -143,32 +156,96 @@ module ubf_formal_compound
 `endif
 
   // ---------------------------------------------------------------------------
+  // Per-line facts of the Interface specification, section Doppler ensemble:
+  // a Doppler member with e >= T - 1 is filtered and reads its T - 1 history
+  // slots s - 1 to s - T + 1, an accumulating line reads its own slot
+  // ---------------------------------------------------------------------------
+
+  function automatic logic reads_of(input logic [CONTEXT_INDEX_W-1:0] ctx);
+    return line_ctx[ctx].accumulate || line_filtered(line_ctx[ctx]);
+  endfunction
+
+  function automatic logic [1:0] history_terms_of(input logic [CONTEXT_INDEX_W-1:0] ctx);
+    return line_filtered(line_ctx[ctx]) ? 2'(line_ctx[ctx].settings.wall_taps - 1'b1) : 2'd0;
+  endfunction
+
+  function automatic logic [CONTEXTS-1:0] same_slot_of(input logic [CONTEXT_INDEX_W-1:0] reader);
+    logic [CONTEXTS-1:0] same;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      same[ctx] = line_ctx[ctx].line_slot == line_ctx[reader].line_slot;
+    end
+    return same;
+  endfunction
+
+  // Lines on slots s - 1 to s - T + 1 of a filtered member
+  function automatic logic [CONTEXTS-1:0] history_slot_of(
+      input logic [CONTEXT_INDEX_W-1:0] reader);
+    logic [CONTEXTS-1:0] found;
+    found = '0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      for (int term = 1; term <= HistoryTerms; term++) begin
+        if (2'(term) <= history_terms_of(reader) &&
+            line_ctx[ctx].line_slot == line_ctx[reader].line_slot - LINE_SLOT_W'(term)) begin
+          found[ctx] = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // The slots whose earlier writes hold a line's reads
+  function automatic logic [CONTEXTS-1:0] read_slot_of(input logic [CONTEXT_INDEX_W-1:0] reader);
+    return line_filtered(line_ctx[reader]) ? history_slot_of(reader) : same_slot_of(reader);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Lines, reserved in context order on a free context and opened at the
-  // writer a cycle later, as the sequencer fills a context before its line
-  // reaches the writer
+  // writer two cycles later. The sequencer fills a context at its acceptance,
+  // W + L periods before its line reaches the writer, and holds it until the
+  // release (Sequencer specification, section Firing contexts), so the
+  // engine's per-line facts, registered from the context, are in place when
+  // the line opens.
   // ---------------------------------------------------------------------------
 
   logic [CONTEXTS-1:0] live_q;
   logic [CONTEXTS-1:0][CONTEXTS-1:0] older_q;
   logic [CONTEXTS-1:0] held_q;
+  logic [CONTEXTS-1:0] history_held_q;
   logic [CONTEXTS-1:0] ended_q;
   logic [CONTEXTS-1:0] header_sent_q;
-  logic [CONTEXTS-1:0] header_out_q;
-  logic [CONTEXTS-1:0][CountW-1:0] queued_q;
-  logic [CONTEXTS-1:0][CountW-1:0] outstanding_q;
   logic [CONTEXT_INDEX_W-1:0] next_ctx_q;
   logic opens;
+  logic reserve_q;
+  logic [CONTEXT_INDEX_W-1:0] reserve_ctx_q;
+  logic [AXI_ADDR_W-1:0] reserve_address_q;
+  logic [5:0] reserve_beats_q;
   logic open_q;
   logic [CONTEXT_INDEX_W-1:0] open_ctx_q;
   logic [AXI_ADDR_W-1:0] open_address_q;
   logic [5:0] open_beats_q;
+  logic [CONTEXTS-1:0] pending_open;
+  logic [CONTEXTS-1:0] opened;
   logic [CONTEXTS-1:0] same_slot_live;
+  logic [CONTEXTS-1:0] history_slot_live;
   logic [CONTEXTS-1:0] releases;
+  logic [WALL_TAPS_W-1:0] open_taps;
+  logic open_doppler;
   tag_t in_tag;
   tag_t out_tag;
   tag_t read_tag;
 
   assign opens = open_i && !live_q[next_ctx_q];
+  // Taps 2 to 4, the only ones a Doppler member is accepted with
+  assign open_taps = (open_taps_i == 2'd0) ? WALL_TAPS_W'(4) : WALL_TAPS_W'(open_taps_i) + 1'b1;
+  assign open_doppler = open_doppler_i;
+
+  always_comb begin
+    pending_open = '0;
+    if (reserve_q) pending_open[reserve_ctx_q] = 1'b1;
+    if (open_q) pending_open[open_ctx_q] = 1'b1;
+    // Open at the unit, or opening in this cycle's edge
+    opened = live_q & ~pending_open;
+  end
 
   always_comb begin
     line_open = '0;
@@ -176,10 +253,20 @@ module ubf_formal_compound
     line_open.ctx = open_ctx_q;
     line_open.address = {open_address_q[AXI_ADDR_W-1:4], 4'b0};
     line_open.beats = LINE_BEATS_W'(open_beats_q) + 1'b1;
-    line_end.valid = end_i && live_q[end_ctx_i] && !ended_q[end_ctx_i];
+    // A line ends at the writer once it is open there
+    line_end.valid = end_i && live_q[end_ctx_i] && !ended_q[end_ctx_i] &&
+        !(reserve_q && reserve_ctx_q == end_ctx_i);
     line_end.ctx = end_ctx_i;
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      same_slot_live[ctx] = live_q[ctx] && line_ctx[ctx].line_slot == LINE_SLOT_W'(open_slot_i);
+      logic history_slot;
+      history_slot = 1'b0;
+      for (int term = 1; term <= HistoryTerms; term++) begin
+        if (term < 32'(open_taps) && line_ctx[ctx].line_slot == open_slot_i - LINE_SLOT_W'(term)) begin
+          history_slot = 1'b1;
+        end
+      end
+      same_slot_live[ctx] = live_q[ctx] && line_ctx[ctx].line_slot == open_slot_i;
+      history_slot_live[ctx] = live_q[ctx] && history_slot;
     end
   end
 
@@ -190,19 +277,25 @@ module ubf_formal_compound
 
   logic command_legal;
 
-  // The header of an accumulating line waits for its reads, and a data burst
-  // for the partial sums of all its beats, as in the writer
+  // The header of a line that reads waits for its reads, and a data burst
+  // for the partial sums or history of all its beats, as in the writer. A
+  // line's data bursts cover at most its expected beats, and none is formed
+  // after its end (line_end_o: every beat of the line is in a burst or
+  // dropped).
   logic [CONTEXTS-1:0][LINE_BEATS_W-1:0] sent_q;
+  logic [CONTEXTS-1:0][LINE_BEATS_W-1:0] line_beats_q;
   logic [LINE_BEATS_W:0] sent_after;
 
   assign sent_after = {1'b0, sent_q[command_ctx_i]} + LINE_BEATS_W'(command_len_i) + 1'b1;
   // Lines send their data in line order and their headers in line order
   logic [CONTEXTS-1:0] data_closed_q;
 
-  assign command_legal = live_q[command_ctx_i] && !header_sent_q[command_ctx_i] &&
+  assign command_legal = live_q[command_ctx_i] && !pending_open[command_ctx_i] &&
+      !header_sent_q[command_ctx_i] &&
       (command_header_i ? (older_q[command_ctx_i] & live_q & ~header_sent_q) == '0 :
-                          !data_closed_q[command_ctx_i]) &&
-      (!line_ctx[command_ctx_i].accumulate ||
+                          !data_closed_q[command_ctx_i] && !ended_q[command_ctx_i] &&
+                          sent_after <= {1'b0, line_beats_q[command_ctx_i]}) &&
+      (!reads_of(command_ctx_i) ||
        (command_header_i ? sums_done[command_ctx_i] :
                            sent_after <= {1'b0, sums_ready[command_ctx_i]}));
 
@@ -210,13 +303,13 @@ module ubf_formal_compound
     if (!rst_n) begin
       line_cmd_valid <= 1'b0;
       line_cmd <= '0;
-      line_data_valid <= 1'b0;
-      line_data <= '0;
       sent_q <= '0;
+      line_beats_q <= '0;
       data_closed_q <= '0;
     end else begin
       if (opens) begin
         sent_q[next_ctx_q] <= '0;
+        line_beats_q[next_ctx_q] <= LINE_BEATS_W'(open_beats_i) + 1'b1;
         data_closed_q[next_ctx_q] <= 1'b0;
       end
       if ((!line_cmd_valid || line_cmd_ready) && command_i && command_legal &&
@@ -232,12 +325,52 @@ module ubf_formal_compound
         line_cmd.len <= command_header_i ? '0 : command_len_i;
         line_cmd.tag <= WR_TAG_W'({4'b0, command_header_i, command_ctx_i, 10'(next_ctx_q)});
       end
-      if (!line_data_valid || line_data_ready) begin
-        line_data_valid <= beat_i;
+    end
+  end
+
+  // Beats follow the commands the unit has taken, in order, and the last
+  // beat of each burst carries last, as the writer's beat sender gives them
+  logic [BurstQueueDepth-1:0][3:0] burst_len_q;
+  logic [BurstQueueW-1:0] burst_head_q;
+  logic [BurstQueueW-1:0] burst_tail_q;
+  logic [BurstQueueW:0] bursts_q;
+  logic [3:0] burst_beat_q;
+  logic command_taken;
+  logic beat_load;
+  logic beat_presented;
+  logic beat_burst_last;
+
+  assign command_taken = line_cmd_valid && line_cmd_ready;
+  assign beat_load = !line_data_valid || line_data_ready;
+  assign beat_presented = beat_load && beat_i && bursts_q != '0;
+  assign beat_burst_last = burst_beat_q == burst_len_q[burst_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_data_valid <= 1'b0;
+      line_data <= '0;
+      burst_head_q <= '0;
+      burst_tail_q <= '0;
+      bursts_q <= '0;
+      burst_beat_q <= '0;
+    end else begin
+      if (command_taken) burst_tail_q <= burst_tail_q + 1'b1;
+      if (beat_presented) begin
+        burst_beat_q <= beat_burst_last ? '0 : burst_beat_q + 1'b1;
+        if (beat_burst_last) burst_head_q <= burst_head_q + 1'b1;
+      end
+      bursts_q <= bursts_q + (BurstQueueW + 1)'(command_taken) -
+          (BurstQueueW + 1)'(beat_presented && beat_burst_last);
+      if (beat_load) begin
+        line_data_valid <= beat_presented;
         line_data.data <= beat_data_i;
-        line_data.last <= 1'b0;
+        line_data.last <= beat_burst_last;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (command_taken) burst_len_q[burst_tail_q] <= line_cmd.len;
   end
 
   assign in_tag = tag_t'(line_cmd.tag);
@@ -245,48 +378,94 @@ module ubf_formal_compound
   assign read_tag = tag_t'(rd_cmd.tag);
 
   // ---------------------------------------------------------------------------
-  // AXI side: a data response only for an outstanding data burst, and a header
-  // response only once every data burst of the line is answered
+  // AXI side. Each burst of a filtered member goes out twice, raw and filtered,
+  // one command after the other, and the AXI master answers commands in order
+  // with one ID, so the two responses of a pair come one after the other.
   // ---------------------------------------------------------------------------
 
-  logic data_response_legal;
-  logic header_response_legal;
-
-  // B comes after the last W beat, so a header is answered only once every
-  // commanded beat has left
-  logic [7:0] beats_owed_q;
+  logic response_legal;
+  logic response_header;
+  logic [CONTEXT_INDEX_W-1:0] response_ctx;
+  logic copy_due_q;
+  logic copy_due_header_q;
+  logic [CONTEXT_INDEX_W-1:0] copy_due_ctx_q;
 
 `ifdef FORMAL
-  // The proof answers a data burst at any time and the header of any live
-  // line, an accumulating one once its reads are done, but not in the cycle
-  // its line opens at the unit. That covers every order the writer and AXI
-  // can produce and keeps the write path out of the induction. The reads are
-  // taken as done from the reader's state, which sums_done_o follows one
-  // cycle late, so the writer sees them done no earlier.
-  assign data_response_legal = !response_header_i;
-  assign header_response_legal = response_header_i && live_q[response_ctx_i] &&
-      (!line_ctx[response_ctx_i].accumulate || u_dut.u_reader.sums_done[response_ctx_i]) &&
-      !(open_q && open_ctx_q == response_ctx_i);
+  // The proof answers a data burst of an open line at any time and the header
+  // of any open line, one that reads once its reads are done. That covers
+  // every order the writer and AXI can produce and keeps the write path out
+  // of the induction. The reads are taken as done from the reader's state,
+  // which sums_done_o follows one cycle late, so the writer sees them done
+  // no earlier, and they stay done until the release. The second response of
+  // a pair follows its first.
+  assign wr_cmd_ready = wr_cmd_ready_i;
+  assign response_header = response_header_i;
+  assign response_ctx = response_ctx_i;
+  assign response_legal = (copy_due_q ?
+      (response_ctx_i == copy_due_ctx_q && response_header_i == copy_due_header_q) :
+      opened[response_ctx_i]) &&
+      (!response_header_i || !reads_of(response_ctx_i) || u_dut.u_reader.sums_done[response_ctx_i]);
 `else
-  assign data_response_legal = !response_header_i && outstanding_q[response_ctx_i] != '0;
-  assign header_response_legal = response_header_i && header_out_q[response_ctx_i] &&
-      outstanding_q[response_ctx_i] == '0 && queued_q[response_ctx_i] == '0 &&
-      beats_owed_q == '0;
-`endif
+  // The twin answers the commands in order, each once all its beats and
+  // those of the commands before it have left on W
+  logic [AwQueueDepth-1:0][3:0] aw_len_q;
+  logic [AwQueueDepth-1:0] aw_header_q;
+  logic [AwQueueDepth-1:0][CONTEXT_INDEX_W-1:0] aw_ctx_q;
+  logic [AwQueueW-1:0] aw_head_q;
+  logic [AwQueueW-1:0] aw_tail_q;
+  logic [AwQueueW:0] aws_q;
+  logic [7:0] w_credit_q;
+  logic command_out;
+
+  assign wr_cmd_ready = wr_cmd_ready_i && 32'(aws_q) < AwQueueDepth;
+  assign command_out = wr_cmd_valid && wr_cmd_ready;
+  assign response_header = aw_header_q[aw_head_q];
+  assign response_ctx = aw_ctx_q[aw_head_q];
+  assign response_legal = aws_q != '0 && w_credit_q >= 8'(aw_len_q[aw_head_q]) + 8'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) beats_owed_q <= '0;
-    else beats_owed_q <= beats_owed_q +
-        ((wr_cmd_valid && wr_cmd_ready_i) ? 8'(wr_cmd.len) + 8'd1 : 8'd0) -
-        8'(wr_data_valid && wr_data_ready_i);
+    if (!rst_n) begin
+      aw_head_q  <= '0;
+      aw_tail_q  <= '0;
+      aws_q      <= '0;
+      w_credit_q <= '0;
+    end else begin
+      if (command_out) aw_tail_q <= aw_tail_q + 1'b1;
+      if (wr_resp_valid) aw_head_q <= aw_head_q + 1'b1;
+      aws_q <= aws_q + (AwQueueW + 1)'(command_out) - (AwQueueW + 1)'(wr_resp_valid);
+      w_credit_q <= w_credit_q + 8'(wr_data_valid && wr_data_ready_i) -
+          (wr_resp_valid ? 8'(aw_len_q[aw_head_q]) + 8'd1 : 8'd0);
+    end
   end
 
+  always_ff @(posedge clk) begin
+    if (command_out) begin
+      aw_len_q[aw_tail_q] <= wr_cmd.len;
+      aw_header_q[aw_tail_q] <= out_tag.header;
+      aw_ctx_q[aw_tail_q] <= out_tag.ctx;
+    end
+  end
+`endif
+
   always_comb begin
-    wr_resp_valid = response_i && (data_response_legal || header_response_legal);
+    wr_resp_valid = response_i && response_legal;
     wr_resp.error = response_error_i;
-    wr_resp.tag = WR_TAG_W'({4'b0, response_header_i, response_ctx_i, 10'd0});
+    wr_resp.tag = WR_TAG_W'({4'b0, response_header, response_ctx, 10'd0});
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      releases[ctx] = wr_resp_valid && response_header_i && response_ctx_i == CONTEXT_INDEX_W'(ctx);
+      releases[ctx] = wr_resp_valid && response_header && response_ctx == CONTEXT_INDEX_W'(ctx) &&
+          (!line_filtered(line_ctx[ctx]) || copy_due_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_due_q <= 1'b0;
+      copy_due_header_q <= 1'b0;
+      copy_due_ctx_q <= '0;
+    end else if (wr_resp_valid && line_filtered(line_ctx[response_ctx])) begin
+      copy_due_q <= !copy_due_q;
+      copy_due_header_q <= response_header;
+      copy_due_ctx_q <= response_ctx;
     end
   end
 
@@ -295,33 +474,32 @@ module ubf_formal_compound
       live_q <= '0;
       older_q <= '0;
       held_q <= '0;
+      history_held_q <= '0;
       ended_q <= '0;
       header_sent_q <= '0;
-      header_out_q <= '0;
-      queued_q <= '0;
-      outstanding_q <= '0;
       next_ctx_q <= '0;
       line_ctx <= '0;
+      reserve_q <= 1'b0;
+      reserve_ctx_q <= '0;
+      reserve_address_q <= '0;
+      reserve_beats_q <= '0;
       open_q <= 1'b0;
       open_ctx_q <= '0;
       open_address_q <= '0;
       open_beats_q <= '0;
     end else begin
-      open_q <= opens;
-      open_ctx_q <= next_ctx_q;
-      open_address_q <= open_address_i;
-      open_beats_q <= open_beats_i;
+      reserve_q <= opens;
+      reserve_ctx_q <= next_ctx_q;
+      reserve_address_q <= open_address_i;
+      reserve_beats_q <= open_beats_i;
+      open_q <= reserve_q;
+      open_ctx_q <= reserve_ctx_q;
+      open_address_q <= reserve_address_q;
+      open_beats_q <= reserve_beats_q;
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        logic taken;
-        logic issued;
-        taken = line_cmd_valid && line_cmd_ready && in_tag.ctx == CONTEXT_INDEX_W'(ctx);
-        issued = wr_cmd_valid && wr_cmd_ready_i && out_tag.ctx == CONTEXT_INDEX_W'(ctx);
-        if (taken && in_tag.header) header_sent_q[ctx] <= 1'b1;
-        if (issued && out_tag.header) header_out_q[ctx] <= 1'b1;
-        queued_q[ctx] <= queued_q[ctx] + CountW'(taken && !in_tag.header) -
-            CountW'(issued && !out_tag.header);
-        outstanding_q[ctx] <= outstanding_q[ctx] + CountW'(issued && !out_tag.header) -
-            CountW'(wr_resp_valid && !response_header_i && response_ctx_i == CONTEXT_INDEX_W'(ctx));
+        if (command_taken && in_tag.header && in_tag.ctx == CONTEXT_INDEX_W'(ctx)) begin
+          header_sent_q[ctx] <= 1'b1;
+        end
         if (line_end.valid && line_end.ctx == CONTEXT_INDEX_W'(ctx)) ended_q[ctx] <= 1'b1;
         for (int other = 0; other < CONTEXTS; other++) begin
           if (releases[other]) older_q[ctx][other] <= 1'b0;
@@ -329,8 +507,8 @@ module ubf_formal_compound
         if (releases[ctx]) begin
           live_q[ctx] <= 1'b0;
           held_q[ctx] <= 1'b0;
+          history_held_q[ctx] <= 1'b0;
           header_sent_q[ctx] <= 1'b0;
-          header_out_q[ctx] <= 1'b0;
         end
       end
 
@@ -338,15 +516,24 @@ module ubf_formal_compound
         live_q[next_ctx_q] <= 1'b1;
         older_q[next_ctx_q] <= live_q & ~releases;
         held_q[next_ctx_q] <= |(same_slot_live & ~releases);
+        history_held_q[next_ctx_q] <= |(history_slot_live & ~releases);
         ended_q[next_ctx_q] <= 1'b0;
         next_ctx_q <= next_ctx_q + 1'b1;
         line_ctx[next_ctx_q] <= '0;
         line_ctx[next_ctx_q].firing_index <= 10'(next_ctx_q);
         line_ctx[next_ctx_q].frame <= open_frame_i;
         line_ctx[next_ctx_q].frame_gap <= open_frame_gap_i;
+        line_ctx[next_ctx_q].commit <= open_commit_i;
         line_ctx[next_ctx_q].angle <= open_angle_i;
-        line_ctx[next_ctx_q].accumulate <= open_accumulate_i;
-        line_ctx[next_ctx_q].line_slot <= LINE_SLOT_W'(open_slot_i);
+        // A Doppler descriptor with accumulate set is rejected (Interface
+        // specification, section Doppler firing)
+        line_ctx[next_ctx_q].accumulate <= open_accumulate_i && !open_doppler;
+        line_ctx[next_ctx_q].doppler <= open_doppler;
+        line_ctx[next_ctx_q].line_slot <= open_slot_i;
+        line_ctx[next_ctx_q].settings.output_stride <= open_stride_i;
+        line_ctx[next_ctx_q].settings.wall_taps <= open_taps;
+        // The settings of a Doppler member are IQ at decimation 4 or more
+        line_ctx[next_ctx_q].settings.decimation <= DECIM_W'(2);
       end
     end
   end
@@ -415,8 +602,14 @@ module ubf_formal_compound
 
   logic [CONTEXTS-1:0] unit_open;
   logic [CONTEXTS-1:0][CONTEXTS-1:0] unit_hazard;
+  logic [CONTEXTS-1:0] unit_filtered;
+  logic [CONTEXTS-1:0][1:0] unit_history_terms;
+  logic unit_copy_due;
   logic unit_issuer_loaded;
   logic [CONTEXT_INDEX_W-1:0] unit_issuer_ctx;
+  logic [1:0] unit_issuer_terms;
+  logic [1:0] unit_issuer_term;
+  logic [1:0] unit_issuer_prepare;
   logic [CONTEXTS-1:0] unit_reads_finished;
   logic [CONTEXTS-1:0][ReadCountW-1:0] unit_reads_open;
   logic [3:0] unit_return_beat;
@@ -434,8 +627,14 @@ module ubf_formal_compound
 
   assign unit_open = u_dut.open_q;
   assign unit_hazard = u_dut.hazard_q;
+  assign unit_filtered = u_dut.filtered_q;
+  assign unit_history_terms = u_dut.history_terms_q;
+  assign unit_copy_due = u_dut.u_doppler.response_copy_q;
   assign unit_issuer_loaded = u_dut.u_reader.issuer_loaded_q;
   assign unit_issuer_ctx = u_dut.u_reader.issuer_ctx_q;
+  assign unit_issuer_terms = u_dut.u_reader.issuer_terms_q;
+  assign unit_issuer_term = u_dut.u_reader.issuer_term_q;
+  assign unit_issuer_prepare = u_dut.u_reader.issuer_prepare_q;
   assign unit_reads_finished = u_dut.u_reader.reads_finished_q;
   assign unit_reads_open = u_dut.u_reader.reads_open_q;
   assign unit_return_beat = u_dut.u_reader.return_beat_q;
@@ -465,26 +664,55 @@ module ubf_formal_compound
   logic read_queue_linked;
   logic read_order_linked;
   logic read_command_linked;
+  logic history_linked;
 
-  // A line is open at the unit from the cycle after its open, its earlier
-  // lines are all still live, and its hazard bits are those of its slot
+  // A line is open at the unit from the cycle after its open, the earlier
+  // lines of a line reserved or opening are all the other live lines but a
+  // newer one still on its way, and the unit's hazard bits of an open line
+  // are its earlier live lines on the slots it reads
   always_comb begin
-    lines_linked = !open_q || (live_q[open_ctx_q] &&
-        older_q[open_ctx_q] == (live_q & ~(CONTEXTS'(1) << open_ctx_q)));
+    lines_linked = (!open_q || (live_q[open_ctx_q] &&
+        older_q[open_ctx_q] == (live_q & ~(CONTEXTS'(1) << open_ctx_q) &
+            ~(reserve_q ? CONTEXTS'(1) << reserve_ctx_q : '0)))) &&
+        (!reserve_q || (live_q[reserve_ctx_q] &&
+        older_q[reserve_ctx_q] == (live_q & ~(CONTEXTS'(1) << reserve_ctx_q)))) &&
+        !(open_q && reserve_q && open_ctx_q == reserve_ctx_q);
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      if (unit_open[ctx] != (live_q[ctx] && !(open_q && open_ctx_q == CONTEXT_INDEX_W'(ctx)))) begin
-        lines_linked = 1'b0;
-      end
+      if (unit_open[ctx] != opened[ctx]) lines_linked = 1'b0;
       if (live_q[ctx] && (older_q[ctx] & ~live_q) != '0) lines_linked = 1'b0;
       if (unit_open[ctx] &&
-          unit_hazard[ctx] != (older_q[ctx] & live_q & same_slot_of(CONTEXT_INDEX_W'(ctx)))) begin
+          unit_hazard[ctx] != (older_q[ctx] & live_q & read_slot_of(CONTEXT_INDEX_W'(ctx)))) begin
         lines_linked = 1'b0;
       end
     end
   end
 
-  // The read queue holds distinct open accumulating lines whose reads are not
-  // finished, and a loaded issuer works on its head
+  // The engine's per-line facts follow the contexts a cycle late, and the
+  // two responses of a pair are followed alike by the unit and the harness.
+  // A pair whose second response is due is open.
+  // A loaded issuer reads one block for an accumulating line and T - 1 for a
+  // filtered member, and works out history addresses for a filtered member
+  // only.
+  always_comb begin
+    history_linked = unit_copy_due == copy_due_q &&
+        (!copy_due_q || (line_filtered(line_ctx[copy_due_ctx_q]) && opened[copy_due_ctx_q]));
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      if (!(reserve_q && reserve_ctx_q == CONTEXT_INDEX_W'(ctx)) &&
+          (unit_filtered[ctx] != line_filtered(line_ctx[ctx]) ||
+           unit_history_terms[ctx] != history_terms_of(CONTEXT_INDEX_W'(ctx)))) begin
+        history_linked = 1'b0;
+      end
+    end
+    if (unit_issuer_loaded && (unit_issuer_term >= unit_issuer_terms ||
+        unit_issuer_terms != (line_filtered(line_ctx[unit_issuer_ctx]) ?
+                              history_terms_of(unit_issuer_ctx) : 2'd1) ||
+        (!line_filtered(line_ctx[unit_issuer_ctx]) && unit_issuer_prepare != '0))) begin
+      history_linked = 1'b0;
+    end
+  end
+
+  // The read queue holds distinct open lines that read and whose reads are
+  // not finished, and a loaded issuer works on its head
   always_comb begin
     read_queue_linked = 32'(unit_queue_count) <= QueueDepth &&
         unit_queue_tail == unit_queue_head + CONTEXT_INDEX_W'(unit_queue_count);
@@ -492,7 +720,7 @@ module ubf_formal_compound
       logic [CONTEXT_INDEX_W-1:0] ctx;
       ctx = unit_queue[unit_queue_head+CONTEXT_INDEX_W'(index)];
       if (index < 32'(unit_queue_count)) begin
-        if (!unit_open[ctx] || !line_ctx[ctx].accumulate || unit_reads_finished[ctx]) begin
+        if (!unit_open[ctx] || !reads_of(ctx) || unit_reads_finished[ctx]) begin
           read_queue_linked = 1'b0;
         end
         for (int other = 0; other < index; other++) begin
@@ -547,7 +775,7 @@ module ubf_formal_compound
   end
 
   // A line's bursts are exactly the entries of its run, and only an open
-  // accumulating line has any. A line waiting in the read queue has none yet,
+  // line that reads has any. A line waiting in the read queue has none yet,
   // and the run of the line being read ends at the newest burst. Stated for
   // the watched context only, which keeps the solver's work small.
   logic runs_linked;
@@ -558,7 +786,7 @@ module ubf_formal_compound
   assign watch_start = run_start_q[watch_q];
 
   always_comb begin
-    runs_linked = watch_reads == '0 || (unit_open[watch_q] && line_ctx[watch_q].accumulate &&
+    runs_linked = watch_reads == '0 || (unit_open[watch_q] && reads_of(watch_q) &&
         32'(watch_reads) <= MaxReads &&
         32'(ReadIndexW'(watch_start - unit_order_head)) + 32'(watch_reads) <=
         32'(unit_order_count) &&
@@ -581,53 +809,38 @@ module ubf_formal_compound
     end
   end
 
-  // A waiting read command of the watched context belongs to an open
-  // accumulating line without a hazard and is the newest burst in flight
+  // A waiting read command of the watched context belongs to an open line
+  // that reads, without a hazard, and is the newest burst in flight
   assign read_command_linked = !rd_cmd_valid || read_tag.ctx != watch_q ||
-      (unit_open[read_tag.ctx] && line_ctx[read_tag.ctx].accumulate &&
+      (unit_open[read_tag.ctx] && reads_of(read_tag.ctx) &&
        unit_hazard[read_tag.ctx] == '0 &&
        unit_order[unit_order_tail-1'b1].ctx == read_tag.ctx &&
        unit_order[unit_order_tail-1'b1].len == rd_cmd.len);
-
-  // No line of the harness is a Doppler member, so the history side of the
-  // record, the line table and the read issuer stays idle
-  logic doppler_off;
-
-  always_comb begin
-    doppler_off = u_dut.filtered_q == '0 && u_dut.history_terms_q == '0 &&
-        u_dut.u_record.record_term_q == '0 && (!unit_issuer_loaded ||
-        (u_dut.u_reader.issuer_terms_q == 2'd1 && u_dut.u_reader.issuer_term_q == '0 &&
-         u_dut.u_reader.issuer_prepare_q == '0));
-    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      if (line_ctx[ctx].doppler || line_ctx[ctx].commit) doppler_off = 1'b0;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
+  logic read_filtered;
   logic read_passes;
+  logic history_read_passes;
   logic read_of_plain;
 
-  // A read leaves for a line while an earlier line of its slot is still open,
-  // that is, has a write queued, outstanding or its header not yet answered
-  assign read_passes = read_taken &&
+  // A read leaves for a line while an earlier line of a slot it reads is
+  // still open, that is, has a write queued, outstanding or its header not
+  // yet answered. An accumulating line reads its own slot, a filtered member
+  // its T - 1 history slots, all of them in lockstep.
+  assign read_filtered = line_filtered(line_ctx[read_tag.ctx]);
+  assign read_passes = read_taken && !read_filtered &&
       |(older_q[read_tag.ctx] & live_q & same_slot_of(read_tag.ctx));
-  assign read_of_plain = read_taken &&
-      !(live_q[read_tag.ctx] && line_ctx[read_tag.ctx].accumulate);
-
-  function automatic logic [CONTEXTS-1:0] same_slot_of(input logic [CONTEXT_INDEX_W-1:0] reader);
-    logic [CONTEXTS-1:0] same;
-    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      same[ctx] = line_ctx[ctx].line_slot == line_ctx[reader].line_slot;
-    end
-    return same;
-  endfunction
+  assign history_read_passes = read_taken && read_filtered &&
+      |(older_q[read_tag.ctx] & live_q & history_slot_of(read_tag.ctx));
+  assign read_of_plain = read_taken && !(live_q[read_tag.ctx] && reads_of(read_tag.ctx));
 
   always_ff @(posedge clk) begin
     if (rst_n && started_q && read_tag.ctx == watch_q) begin
       read_never_passes_write : assert (!read_passes);
+      history_read_never_passes_write : assert (!history_read_passes);
       read_only_accumulating : assert (!read_of_plain);
     end
     if (rst_n && started_q) begin
@@ -636,18 +849,24 @@ module ubf_formal_compound
       read_order_link : assert (read_order_linked);
       runs_link : assert (runs_linked);
       read_command_link : assert (read_command_linked);
-      doppler_idle : assert (doppler_off);
+      history_link : assert (history_linked);
     end
   end
 
 `ifndef FORMAL
   read_never_passes_write_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_taken |-> (older_q[read_tag.ctx] & live_q & same_slot_of(read_tag.ctx)) == '0);
+      read_taken && !read_filtered |->
+      (older_q[read_tag.ctx] & live_q & same_slot_of(read_tag.ctx)) == '0);
+
+  history_read_never_passes_write_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_taken && read_filtered |->
+      (older_q[read_tag.ctx] & live_q & history_slot_of(read_tag.ctx)) == '0);
 
   read_only_accumulating_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_taken |-> live_q[read_tag.ctx] && line_ctx[read_tag.ctx].accumulate);
+      read_taken |-> live_q[read_tag.ctx] && reads_of(read_tag.ctx));
 
   lines_link_sva :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> lines_linked);
@@ -661,23 +880,64 @@ module ubf_formal_compound
   runs_link_sva :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> runs_linked);
 
-  doppler_idle_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> doppler_off);
+  history_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> history_linked);
 
   read_command_link_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_cmd_valid && read_tag.ctx == watch_q |-> read_command_linked);
+
+  // In simulation only: a read command lies inside the block it is for, the
+  // line's own block for an accumulating line and the block of slot s - j
+  // for term j of a filtered member, the term taken from the unit's read
+  // order. Blocks lie at OUTPUT_BASE + slot * OUTPUT_STRIDE, and the harness
+  // gives each line its address as the block of its slot at a base of its
+  // own, so slot s - j's block is j strides below, or 1,024 - j strides
+  // above when the slot wraps.
+  logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] block_address_q;
+
+  always_ff @(posedge clk) begin
+    if (open_q) block_address_q[open_ctx_q] <= line_open.address;
+  end
+
+  function automatic logic [AXI_ADDR_W-1:0] history_block(input logic [CONTEXT_INDEX_W-1:0] ctx,
+                                                          input logic [1:0] term);
+    logic [AXI_ADDR_W-1:0] stride;
+    logic [AXI_ADDR_W-1:0] steps;
+    stride = {line_ctx[ctx].settings.output_stride[AXI_ADDR_W-1:4], 4'b0};
+    steps = (line_ctx[ctx].line_slot < LINE_SLOT_W'(term)) ?
+        AXI_ADDR_W'(32'(term) - 1024) : AXI_ADDR_W'(term);
+    return block_address_q[ctx] - steps * stride;
+  endfunction
+
+  logic [1:0] read_term;
+  logic [AXI_ADDR_W-1:0] read_block;
+  logic [AXI_ADDR_W-1:0] read_end;
+  logic [AXI_ADDR_W-1:0] block_end;
+
+  assign read_term = read_filtered ? unit_order[unit_order_tail-1'b1].offset + 1'b1 : 2'd0;
+  assign read_block = history_block(read_tag.ctx, read_term);
+  assign read_end = rd_cmd.addr + ((AXI_ADDR_W'(rd_cmd.len) + 1'b1) << 4);
+  assign block_end = read_block + ((AXI_ADDR_W'(u_dut.beats_q[read_tag.ctx]) + 1'b1) << 4);
+
+  read_inside_block_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_taken |-> rd_cmd.addr - read_block < block_end - read_block &&
+      read_end - read_block <= block_end - read_block && read_end != read_block);
 `endif
 
   // ---------------------------------------------------------------------------
   // Slot record, in simulation only: the run rule of the Interface
   // specification, section Compounding, kept from the lookups and clears the
   // unit serves. A lookup must continue exactly when this shadow says so,
-  // whatever the scrub has done to the RAM in between.
+  // whatever the scrub has done to the RAM in between, and a history lookup
+  // must count exactly when the shadow holds member e - j of the line's run
+  // on slot s - j. Slots that differ in their low two bits only share an
+  // entry, as in the unit's record of four slots.
   // ---------------------------------------------------------------------------
 
 `ifndef FORMAL
-  localparam int unsigned ShadowSlots = 2;
+  localparam int unsigned ShadowSlots = 4;
   localparam int unsigned ShadowRunW = 32;
 
   logic [ShadowRunW-1:0] shadow_run_q;
@@ -685,9 +945,12 @@ module ubf_formal_compound
   logic [ShadowSlots-1:0] shadow_valid_q;
   logic [ShadowSlots-1:0][ShadowRunW-1:0] shadow_entry_run_q;
   logic [ShadowSlots-1:0][ANGLE_W-1:0] shadow_angle_q;
+  logic [ShadowSlots-1:0] shadow_doppler_q;
   logic shadow_continues_q;
+  logic shadow_history_q;
   int unsigned record_continued = 0;
   int unsigned gap_refused = 0;
+  int unsigned history_counted = 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -696,47 +959,92 @@ module ubf_formal_compound
       shadow_valid_q <= '0;
       shadow_entry_run_q <= '0;
       shadow_angle_q <= '0;
+      shadow_doppler_q <= '0;
       shadow_continues_q <= 1'b0;
+      shadow_history_q <= 1'b0;
     end else begin
-      if (u_dut.u_record.clear_issue) shadow_valid_q[u_dut.u_record.clear_queue_slot[0]] <= 1'b0;
-      if (u_dut.u_record.record_issue) begin
+      if (u_dut.u_record.clear_issue) shadow_valid_q[u_dut.u_record.clear_queue_slot[1:0]] <= 1'b0;
+      if (u_dut.u_record.record_issue && u_dut.u_record.record_term_q != '0) begin
         logic [CONTEXT_INDEX_W-1:0] ctx;
-        logic slot;
+        logic [1:0] slot;
+        logic [1:0] term;
+        ctx = u_dut.u_record.record_queue_ctx;
+        term = u_dut.u_record.record_term_q;
+        slot = 2'(line_ctx[ctx].line_slot - LINE_SLOT_W'(term));
+        shadow_history_q <= shadow_valid_q[slot] && shadow_entry_run_q[slot] == shadow_run_q &&
+            shadow_doppler_q[slot] && shadow_angle_q[slot] == line_ctx[ctx].angle - ANGLE_W'(term);
+      end
+      if (u_dut.u_record.record_own_issue) begin
+        logic [CONTEXT_INDEX_W-1:0] ctx;
+        logic [1:0] slot;
         logic [ShadowRunW-1:0] run;
         ctx = u_dut.u_record.record_queue_ctx;
-        slot = line_ctx[ctx].line_slot[0];
+        slot = line_ctx[ctx].line_slot[1:0];
         run = shadow_run_q + ShadowRunW'(line_ctx[ctx].frame != shadow_frame_q ||
-            line_ctx[ctx].frame_gap);
+            line_ctx[ctx].frame_gap || line_ctx[ctx].commit);
         // Lookups that would have continued without the frame gap
         if (line_ctx[ctx].frame_gap && line_ctx[ctx].frame == shadow_frame_q &&
             shadow_valid_q[slot] && shadow_entry_run_q[slot] == shadow_run_q &&
+            !shadow_doppler_q[slot] &&
             line_ctx[ctx].angle != '0 && shadow_angle_q[slot] == line_ctx[ctx].angle - 1'b1) begin
           gap_refused++;
         end
         shadow_continues_q <= shadow_valid_q[slot] && shadow_entry_run_q[slot] == run &&
+            !shadow_doppler_q[slot] &&
             line_ctx[ctx].angle != '0 && shadow_angle_q[slot] == line_ctx[ctx].angle - 1'b1;
         shadow_run_q <= run;
         shadow_frame_q <= line_ctx[ctx].frame;
         shadow_valid_q[slot] <= 1'b1;
         shadow_entry_run_q[slot] <= run;
         shadow_angle_q[slot] <= line_ctx[ctx].angle;
+        shadow_doppler_q[slot] <= line_ctx[ctx].doppler;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_record.record_lookup_q && u_dut.u_record.record_matches) begin
+    if (rst_n && u_dut.u_record.record_lookup_q && u_dut.u_record.record_lookup_term_q == '0 &&
+        u_dut.u_record.record_matches) begin
       record_continued++;
+    end
+    if (rst_n && u_dut.u_record.record_lookup_q && u_dut.u_record.record_lookup_term_q != '0 &&
+        u_dut.u_record.history_matches) begin
+      history_counted++;
     end
   end
 
   record_follows_runs_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.u_record.record_lookup_q |-> u_dut.u_record.record_matches == shadow_continues_q);
+      u_dut.u_record.record_lookup_q && u_dut.u_record.record_lookup_term_q == '0 |->
+      u_dut.u_record.record_matches == shadow_continues_q);
+
+  record_history_follows_runs_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_record.record_lookup_q && u_dut.u_record.record_lookup_term_q != '0 |->
+      u_dut.u_record.history_matches == shadow_history_q);
 `endif
 
   // A read that waited for an earlier line of its slot
   read_after_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) read_taken && held_q[read_tag.ctx]);
+  cover property (@(posedge clk) disable iff (!rst_n) read_taken && held_q[read_tag.ctx] &&
+      !read_filtered);
+
+  // History reads of filtered members with T = 2, 3 and 4, and one that
+  // waited for an earlier line on one of its history slots
+  history_read_taps_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) read_taken && read_filtered &&
+      line_ctx[read_tag.ctx].settings.wall_taps == WALL_TAPS_W'(2));
+
+  history_read_taps_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) read_taken && read_filtered &&
+      line_ctx[read_tag.ctx].settings.wall_taps == WALL_TAPS_W'(3));
+
+  history_read_taps_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) read_taken && read_filtered &&
+      line_ctx[read_tag.ctx].settings.wall_taps == WALL_TAPS_W'(4));
+
+  history_read_after_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) read_taken && read_filtered &&
+      history_held_q[read_tag.ctx]);
 
 endmodule
