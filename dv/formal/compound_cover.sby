@@ -1,8 +1,8 @@
-# Compounding on the proof build: history reads of filtered Doppler members with T = 2, 3 and 4 are reached, and reads after a hold (cover)
+# Compounding on the proof build: history reads of filtered Doppler members with T = 2 and 3 are reached, and reads and history reads after a hold (cover)
 [options]
 mode cover
-depth 40
-timeout 1800
+depth 30
+timeout 1200
 
 [engines]
 smtbmc yices
@@ -11,7 +11,7 @@ smtbmc yices
 # or not the buffer has space. That keeps the write path out of the induction,
 # and the order of reads does not depend on it.
 [script]
-read_slang -D SYNTHESIS -D FORMAL ubf_pkg.sv ubf_ram_1r1w.sv ubf_flop_fifo.sv ubf_compound_record.sv ubf_compound_reader.sv ubf_wall_filter.sv ubf_compound_lines.sv ubf_compound_doppler.sv ubf_compound.sv ubf_formal_compound.sv --top ubf_formal_compound
+read_slang -D SYNTHESIS -D FORMAL -D COVER_RUN -D COVER_TAPS_2_3 ubf_pkg.sv ubf_ram_1r1w.sv ubf_flop_fifo.sv ubf_compound_record.sv ubf_compound_reader.sv ubf_wall_filter.sv ubf_compound_lines.sv ubf_compound_doppler.sv ubf_compound.sv ubf_formal_compound.sv --top ubf_formal_compound
 prep -top ubf_formal_compound
 flatten
 cutpoint w:u_dut.u_reader.buffer_room

@@ -153,6 +153,24 @@ module ubf_formal_compound
 
   read_data_zero :
   assume property (@(posedge clk) rd_data_i == '0);
+
+`ifdef COVER_RUN
+  // The cover runs only have to show that reads happen, so they leave the
+  // writer idle and the read data clean, which keeps the write path out of
+  // their search. In compound_cover.sby responses stay free, so holds still
+  // clear.
+  cover_writer_idle :
+  assume property (@(posedge clk) !command_i && !beat_i && !end_i && !rd_error_i);
+`ifdef COVER_TAPS_4
+  // compound_cover_taps4.sby: a filtered member with T = 4 needs four record
+  // lookups and three address steps before its first read, about 33 cycles,
+  // which the free environment makes too slow to reach. Here every line is
+  // such a member and the AXI side takes reads at once.
+  cover_taps_4_only :
+  assume property (@(posedge clk) open_doppler_i && open_taps_i == 2'd0 && open_angle_i == 4'd3 &&
+      !response_i && rd_cmd_ready_i);
+`endif
+`endif
 `endif
 
   // ---------------------------------------------------------------------------
@@ -1024,6 +1042,7 @@ module ubf_formal_compound
       u_dut.u_record.history_matches == shadow_history_q);
 `endif
 
+`ifndef COVER_TAPS_4
   // A read that waited for an earlier line of its slot
   read_after_hold :
   cover property (@(posedge clk) disable iff (!rst_n) read_taken && held_q[read_tag.ctx] &&
@@ -1038,13 +1057,18 @@ module ubf_formal_compound
   history_read_taps_3 :
   cover property (@(posedge clk) disable iff (!rst_n) read_taken && read_filtered &&
       line_ctx[read_tag.ctx].settings.wall_taps == WALL_TAPS_W'(3));
+`endif
 
+`ifndef COVER_TAPS_2_3
   history_read_taps_4 :
   cover property (@(posedge clk) disable iff (!rst_n) read_taken && read_filtered &&
       line_ctx[read_tag.ctx].settings.wall_taps == WALL_TAPS_W'(4));
+`endif
 
+`ifndef COVER_TAPS_4
   history_read_after_hold :
   cover property (@(posedge clk) disable iff (!rst_n) read_taken && read_filtered &&
       history_held_q[read_tag.ctx]);
+`endif
 
 endmodule

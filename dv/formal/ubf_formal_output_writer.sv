@@ -15,6 +15,10 @@ module ubf_formal_output_writer
     input logic [                1:0] depths_i,
     input logic [     AXI_ADDR_W-1:0] base_i,
     input logic [     AXI_ADDR_W-1:0] stride_i,
+    input logic                       doppler_i,
+    input logic                       accumulate_i,
+    input logic [        ANGLE_W-1:0] angle_i,
+    input logic [                1:0] taps_i,
     input logic                       beat_i,
     input logic                       beat_last_i,
     input logic                       beat_marker_i,
@@ -25,7 +29,11 @@ module ubf_formal_output_writer
     input logic                       resp_valid_i,
     input logic                       resp_header_i,
     input logic [CONTEXT_INDEX_W-1:0] resp_ctx_i,
-    input logic                       resp_error_i
+    input logic                       resp_error_i,
+    // Free compounding reader: partial sums or history beats arrive, and the
+    // reads of a line finish
+    input logic [       CONTEXTS-1:0] sums_grow_i,
+    input logic [       CONTEXTS-1:0] sums_finish_i
 );
 
   localparam ubf_cfg_t Cfg = UBF_PROOF;
@@ -50,6 +58,9 @@ module ubf_formal_output_writer
   ubf_wr_resp_t wr_resp;
   ubf_events_t events;
   logic busy;
+  ubf_line_open_t line_open;
+  logic [CONTEXTS-1:0][LINE_BEATS_W-1:0] sums_ready;
+  logic [CONTEXTS-1:0] sums_done;
 
   always_comb begin
     wr_resp = '0;
@@ -66,10 +77,10 @@ module ubf_formal_output_writer
       .line_ctx_i          (line_ctx),
       .ctx_release_o       (ctx_release),
       .ctx_release_index_o (ctx_release_index),
-      .line_open_o         (),
+      .line_open_o         (line_open),
       .line_end_o          (),
-      .sums_ready_i        ('1),
-      .sums_done_i         ('1),
+      .sums_ready_i        (sums_ready),
+      .sums_done_i         (sums_done),
       .capture_request_i   ('0),
       .capture_grant_o     (),
       .capture_beat_valid_i(1'b0),
@@ -126,6 +137,10 @@ module ubf_formal_output_writer
   logic [CONTEXTS-1:0][1:0] depths_q;
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] base_q;
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] stride_q;
+  logic [CONTEXTS-1:0] doppler_q;
+  logic [CONTEXTS-1:0] accumulate_q;
+  logic [CONTEXTS-1:0][ANGLE_W-1:0] angle_q;
+  logic [CONTEXTS-1:0][WALL_TAPS_W-1:0] taps_q;
   logic line_opens;
   logic beat_valid;
   logic beat_last;
@@ -139,8 +154,12 @@ module ubf_formal_output_writer
   assign beat_marked = beat_valid && beat_marker_i && !marker_given_q;
   assign beat_data = beat_marked ? marker_beat(beat_halfword_i) : '0;
 
-  // The line slot, frame, firing, angle and start depth stay zero and the
-  // counts small, so no header field can hold the marker
+  // The line slot, frame, firing, frame-end flag and start depth stay zero
+  // and the counts small, so no header field can hold the marker: the angle
+  // and the accumulate and Doppler flags leave bit 15 of their halfwords
+  // clear. Lines may be accumulating, or Doppler members with T = 2 to 4 and
+  // any ensemble index, filtered or not, but not both (Interface
+  // specification, section Doppler firing).
   always_comb begin
     line_ctx = '0;
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
@@ -148,6 +167,10 @@ module ubf_formal_output_writer
       line_ctx[ctx].settings.rf_mode = rf_mode_q[ctx];
       line_ctx[ctx].settings.output_base = base_q[ctx];
       line_ctx[ctx].settings.output_stride = stride_q[ctx];
+      line_ctx[ctx].doppler = doppler_q[ctx];
+      line_ctx[ctx].accumulate = accumulate_q[ctx];
+      line_ctx[ctx].angle = angle_q[ctx];
+      line_ctx[ctx].settings.wall_taps = taps_q[ctx];
     end
   end
 
@@ -164,6 +187,10 @@ module ubf_formal_output_writer
       depths_q <= '0;
       base_q <= '0;
       stride_q <= '0;
+      doppler_q <= '0;
+      accumulate_q <= '0;
+      angle_q <= '0;
+      taps_q <= '0;
     end else begin
       start_pending_q <= line_opens;
       if (line_opens) begin
@@ -172,6 +199,10 @@ module ubf_formal_output_writer
         depths_q[open_ctx_i] <= depths_i;
         base_q[open_ctx_i] <= base_i;
         stride_q[open_ctx_i] <= stride_i;
+        doppler_q[open_ctx_i] <= doppler_i;
+        accumulate_q[open_ctx_i] <= accumulate_i && !doppler_i;
+        angle_q[open_ctx_i] <= angle_i;
+        taps_q[open_ctx_i] <= (taps_i == 2'd0) ? WALL_TAPS_W'(4) : WALL_TAPS_W'(taps_i) + 1'b1;
       end
       if (ctx_release) out_busy_q[ctx_release_index] <= 1'b0;
       if (start_pending_q) begin
@@ -254,6 +285,41 @@ module ubf_formal_output_writer
         unanswered_q[class_index] <= unanswered_q[class_index] +
             CountW'(command_taken && command_class == ClassW'(class_index)) -
             CountW'(resp_valid_i && response_class == ClassW'(class_index));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compounding reader, as ubf_compound_reader gives sums_ready_o and
+  // sums_done_o: from the line's open at the engine to its release, the count
+  // of arrived beats only grows, and once the reads are done the flag stays
+  // up and the count is all ones. Only lines that read (accumulating lines and
+  // filtered Doppler members) have reads.
+  // ---------------------------------------------------------------------------
+
+  logic [CONTEXTS-1:0] reading_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q <= '0;
+      sums_ready <= '0;
+      sums_done <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (reading_q[ctx] && line_reads(line_ctx[ctx]) && !sums_done[ctx]) begin
+          if (sums_finish_i[ctx]) begin
+            sums_done[ctx] <= 1'b1;
+            sums_ready[ctx] <= '1;
+          end else if (sums_grow_i[ctx]) begin
+            sums_ready[ctx] <= sums_ready[ctx] + 1'b1;
+          end
+        end
+        if ((line_open.valid && line_open.ctx == CONTEXT_INDEX_W'(ctx)) ||
+            (ctx_release && ctx_release_index == CONTEXT_INDEX_W'(ctx))) begin
+          reading_q[ctx] <= line_open.valid && line_open.ctx == CONTEXT_INDEX_W'(ctx);
+          sums_ready[ctx] <= '0;
+          sums_done[ctx] <= 1'b0;
+        end
       end
     end
   end
