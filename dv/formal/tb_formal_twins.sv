@@ -213,6 +213,106 @@ module tb_formal_twins;
   );
 
   // ---------------------------------------------------------------------------
+  // Compounding engine with Doppler members: commands and responses, and the
+  // beats of the Doppler path. Their stimulus comes from a generator of its
+  // own.
+  // ---------------------------------------------------------------------------
+
+  logic od_open;
+  logic od_open_doppler;
+  logic [ANGLE_W-1:0] od_open_angle;
+  logic [1:0] od_open_taps;
+  logic [1:0] od_open_beats;
+  logic [AXI_ADDR_W-1:0] od_open_base;
+  logic [AXI_ADDR_W-1:12] od_open_doppler_base;
+  logic od_command;
+  logic [CONTEXT_INDEX_W-1:0] od_command_ctx;
+  logic od_command_header;
+  logic [1:0] od_command_len;
+  logic [AXI_ADDR_W-1:4] od_command_addr;
+  logic od_beat;
+  logic od_aw_ready;
+  logic od_w_ready;
+  logic od_b_valid;
+  logic od_b_error;
+  logic od_rd_ready;
+  logic od_rd_beat;
+  logic od_rd_error;
+  logic [AXI_DATA_W-1:0] od_rd_data;
+
+  ubf_formal_output_doppler u_output_doppler (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .open_i             (od_open),
+      .open_doppler_i     (od_open_doppler),
+      .open_angle_i       (od_open_angle),
+      .open_taps_i        (od_open_taps),
+      .open_beats_i       (od_open_beats),
+      .open_base_i        (od_open_base),
+      .open_doppler_base_i(od_open_doppler_base),
+      .command_i          (od_command),
+      .command_ctx_i      (od_command_ctx),
+      .command_header_i   (od_command_header),
+      .command_len_i      (od_command_len),
+      .command_addr_i     (od_command_addr),
+      .beat_i             (od_beat),
+      .aw_ready_i         (od_aw_ready),
+      .w_ready_i          (od_w_ready),
+      .b_valid_i          (od_b_valid),
+      .b_error_i          (od_b_error),
+      .rd_cmd_ready_i     (od_rd_ready),
+      .rd_beat_i          (od_rd_beat),
+      .rd_error_i         (od_rd_error),
+      .rd_data_i          (od_rd_data)
+  );
+
+  logic db_open;
+  logic db_open_doppler;
+  logic [ANGLE_W-1:0] db_open_angle;
+  logic [1:0] db_open_taps;
+  logic [1:0] db_open_beats;
+  logic db_burst;
+  logic [CONTEXT_INDEX_W-1:0] db_burst_ctx;
+  logic db_burst_header;
+  logic [1:0] db_burst_len;
+  logic db_beat;
+  logic db_mark;
+  logic [2:0] db_mark_halfword;
+  logic [CONTEXTS-1:0][2:0] db_counted;
+  logic [CONTEXTS-1:0] db_unmatched;
+  logic [CONTEXTS-1:0][LINE_BEATS_W-1:0] db_history_valid;
+  logic [CONTEXTS-1:0][1:0] db_carried;
+  logic [CONTEXTS-1:0] db_read_error;
+  logic [CONTEXTS-1:0][4:0] db_line_base;
+  logic [AXI_DATA_W-1:0] db_history_data;
+  logic db_w_ready;
+
+  ubf_formal_doppler_beats u_doppler_beats (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .open_i         (db_open),
+      .open_doppler_i (db_open_doppler),
+      .open_angle_i   (db_open_angle),
+      .open_taps_i    (db_open_taps),
+      .open_beats_i   (db_open_beats),
+      .burst_i        (db_burst),
+      .burst_ctx_i    (db_burst_ctx),
+      .burst_header_i (db_burst_header),
+      .burst_len_i    (db_burst_len),
+      .beat_i         (db_beat),
+      .mark_i         (db_mark),
+      .mark_halfword_i(db_mark_halfword),
+      .counted_i      (db_counted),
+      .unmatched_i    (db_unmatched),
+      .history_valid_i(db_history_valid),
+      .carried_i      (db_carried),
+      .read_error_i   (db_read_error),
+      .line_base_i    (db_line_base),
+      .history_data_i (db_history_data),
+      .w_ready_i      (db_w_ready)
+  );
+
+  // ---------------------------------------------------------------------------
   // Capture reader and rings
   // ---------------------------------------------------------------------------
 
@@ -369,6 +469,66 @@ module tb_formal_twins;
   function automatic int unsigned compound_range(input int unsigned high, input int unsigned low);
     return low + compound_random() % (high - low + 1);
   endfunction
+
+  logic [31:0] doppler_seed = 32'hBB67_AE85;
+
+  function automatic logic [31:0] doppler_random();
+    doppler_seed ^= doppler_seed << 13;
+    doppler_seed ^= doppler_seed >> 17;
+    doppler_seed ^= doppler_seed << 5;
+    return doppler_seed;
+  endfunction
+
+  function automatic int unsigned doppler_range(input int unsigned high, input int unsigned low);
+    return low + doppler_random() % (high - low + 1);
+  endfunction
+
+  task automatic drive_doppler();
+    // Mostly filtered members, with ensemble indices past T - 1
+    od_open = (doppler_range(3, 0) == 0);
+    od_open_doppler = (doppler_range(3, 0) != 0);
+    od_open_angle = ANGLE_W'(doppler_range(5, 0));
+    od_open_taps = 2'(doppler_random());
+    od_open_beats = 2'(doppler_random());
+    od_open_base = doppler_random();
+    od_open_doppler_base = 20'(doppler_random());
+    od_command = (doppler_range(1, 0) == 0);
+    od_command_ctx = CONTEXT_INDEX_W'(doppler_random());
+    od_command_header = (doppler_range(3, 0) == 0);
+    od_command_len = 2'(doppler_random());
+    od_command_addr = 28'(doppler_random());
+    od_beat = (doppler_range(3, 0) != 0);
+    od_aw_ready = (doppler_range(3, 0) != 0);
+    od_w_ready = (doppler_range(3, 0) != 0);
+    od_b_valid = (doppler_range(2, 0) == 0);
+    od_b_error = (doppler_range(7, 0) == 0);
+    od_rd_ready = (doppler_range(3, 0) != 0);
+    od_rd_beat = (doppler_range(3, 0) != 0);
+    od_rd_error = (doppler_range(31, 0) == 0);
+    od_rd_data = {doppler_random(), doppler_random(), doppler_random(), doppler_random()};
+    db_open = (doppler_range(3, 0) == 0);
+    db_open_doppler = (doppler_range(3, 0) != 0);
+    db_open_angle = ANGLE_W'(doppler_range(5, 0));
+    db_open_taps = 2'(doppler_random());
+    db_open_beats = 2'(doppler_random());
+    db_burst = (doppler_range(1, 0) == 0);
+    db_burst_ctx = CONTEXT_INDEX_W'(doppler_random());
+    db_burst_header = (doppler_range(3, 0) == 0);
+    db_burst_len = 2'(doppler_random());
+    db_beat = (doppler_range(3, 0) != 0);
+    db_mark = (doppler_range(15, 0) == 0);
+    db_mark_halfword = 3'(doppler_random());
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      db_counted[ctx] = 3'(doppler_random());
+      db_unmatched[ctx] = 1'(doppler_random());
+      db_history_valid[ctx] = LINE_BEATS_W'(doppler_random());
+      db_carried[ctx] = 2'(doppler_random());
+      db_read_error[ctx] = 1'(doppler_random());
+      db_line_base[ctx] = 5'(doppler_random());
+    end
+    db_history_data = {doppler_random(), doppler_random(), doppler_random(), doppler_random()};
+    db_w_ready = (doppler_range(3, 0) != 0);
+  endtask
 
   task automatic drive();
     strobe_seen = ($urandom_range(99, 0) < 5);
@@ -570,6 +730,11 @@ module tb_formal_twins;
   int unsigned compound_held_reads = 0;
   int unsigned compound_history_reads[5] = '{default: 0};
   int unsigned compound_history_held = 0;
+  int unsigned doppler_copies = 0;
+  int unsigned doppler_pair_responses = 0;
+  int unsigned doppler_pair_errors = 0;
+  int unsigned doppler_marks_both = 0;
+  int unsigned doppler_marked_headers = 0;
   int unsigned state_reads = 0;
   int unsigned idle_passes = 0;
   int unsigned loads_written = 0;
@@ -595,6 +760,15 @@ module tb_formal_twins;
       if (u_compound.read_taken && u_compound.held_q[u_compound.read_tag.ctx] &&
           !u_compound.read_filtered) begin
         compound_held_reads++;
+      end
+      if (u_output_doppler.aw_taken && u_output_doppler.aw_expect.copy) doppler_copies++;
+      if (u_output_doppler.line_resp_valid && u_output_doppler.b_expect.copy) begin
+        doppler_pair_responses++;
+        if (u_output_doppler.line_resp.error) doppler_pair_errors++;
+      end
+      if (u_doppler_beats.w_marked && u_doppler_beats.w_copy_place && u_doppler_beats.mark_pair_q) begin
+        doppler_marks_both++;
+        if (u_doppler_beats.expect_header_q[u_doppler_beats.mark_expect_q]) doppler_marked_headers++;
       end
       if (u_compound.read_taken && u_compound.read_filtered) begin
         compound_history_reads[u_compound.line_ctx[u_compound.read_tag.ctx].settings.wall_taps]++;
@@ -642,11 +816,13 @@ module tb_formal_twins;
   initial begin
     void'($urandom(Seed));
     drive();
+    drive_doppler();
     repeat (Cycles) begin
       @(negedge clk);
       cycle++;
       rst_n = (cycle % ResetEvery) > 3;
       drive();
+      drive_doppler();
     end
 
     $display("windows with a step: %0d, valid taps: %0d, watched taps: %0d, shadow moves: %0d",
@@ -664,6 +840,10 @@ module tb_formal_twins;
         "history reads at T = 2, 3, 4: %0d, %0d, %0d, of them after a hold on a history slot: %0d, history terms counted by the record: %0d",
         compound_history_reads[2], compound_history_reads[3], compound_history_reads[4],
         compound_history_held, u_compound.history_counted);
+    $display(
+        "Doppler copies on AW: %0d, pair responses: %0d (%0d with an error), marked beats in both blocks: %0d (%0d headers)",
+        doppler_copies, doppler_pair_responses, doppler_pair_errors, doppler_marks_both,
+        doppler_marked_headers);
     $display("delay state reads of the watched pair: %0d, idle passes: %0d, loads: %0d",
              state_reads, idle_passes, loads_written);
     $display("capture reads: %0d, grants at a lag of 20 or more: %0d, ends: %0d, with OVERFLOW: %0d",
@@ -679,6 +859,8 @@ module tb_formal_twins;
         u_compound.gap_refused < 2 || compound_history_reads[2] < 20 ||
         compound_history_reads[3] < 20 || compound_history_reads[4] < 20 ||
         compound_history_held < 10 || u_compound.history_counted < 10 ||
+        doppler_copies < 200 || doppler_pair_responses < 100 || doppler_pair_errors < 10 ||
+        doppler_marks_both < 5 || doppler_marked_headers < 1 ||
         state_reads < 1000 ||
         idle_passes < 200 || loads_written < 300 || capture_reads < 300 ||
         capture_late_grants < 3 || capture_ends < 15 || capture_overflows < 3 ||

@@ -29,6 +29,8 @@ dv/formal/ubf_formal_beam_geometry.sv
 dv/formal/ubf_formal_sample_buffer.sv
 dv/formal/ubf_formal_regs.sv
 dv/formal/ubf_formal_compound.sv
+dv/formal/ubf_formal_output_doppler.sv
+dv/formal/ubf_formal_doppler_beats.sv
 dv/formal/ubf_formal_delay_state.sv
 dv/formal/ubf_formal_capture_ring.sv
 dv/formal/ubf_formal_capture_writer.sv

@@ -25,12 +25,16 @@ module ubf_formal_output_doppler
     input logic [                1:0] command_len_i,
     input logic [     AXI_ADDR_W-1:4] command_addr_i,
     input logic                       beat_i,
-    input logic                       beat_last_i,
     // Free AXI side
     input logic                       aw_ready_i,
     input logic                       w_ready_i,
     input logic                       b_valid_i,
-    input logic                       b_error_i
+    input logic                       b_error_i,
+    // Free read side, for the twin only
+    input logic                       rd_cmd_ready_i,
+    input logic                       rd_beat_i,
+    input logic                       rd_error_i,
+    input logic [     AXI_DATA_W-1:0] rd_data_i
 );
 
   localparam ubf_cfg_t Cfg = UBF_PROOF;
@@ -77,6 +81,12 @@ module ubf_formal_output_doppler
   ubf_wr_resp_t wr_resp;
   ubf_events_t events;
   logic busy;
+  logic [CONTEXTS-1:0][LINE_BEATS_W-1:0] sums_ready;
+  logic [CONTEXTS-1:0] sums_done;
+  logic rd_cmd_valid;
+  ubf_rd_cmd_t rd_cmd;
+  logic rd_data_valid;
+  ubf_rd_data_t rd_data;
 
   ubf_compound #(
       .Cfg        (Cfg),
@@ -87,8 +97,8 @@ module ubf_formal_output_doppler
       .line_ctx_i     (line_ctx),
       .line_open_i    (line_open),
       .line_end_i     (line_end),
-      .sums_ready_o   (),
-      .sums_done_o    (),
+      .sums_ready_o   (sums_ready),
+      .sums_done_o    (sums_done),
       .wr_cmd_valid_i (line_cmd_valid),
       .wr_cmd_ready_o (line_cmd_ready),
       .wr_cmd_i       (line_cmd),
@@ -105,14 +115,26 @@ module ubf_formal_output_doppler
       .wr_data_o      (wr_data),
       .wr_resp_valid_i(wr_resp_valid),
       .wr_resp_i      (wr_resp),
-      .rd_cmd_valid_o (),
-      .rd_cmd_ready_i (1'b1),
-      .rd_cmd_o       (),
-      .rd_data_valid_i(1'b0),
-      .rd_data_i      ('0),
+      .rd_cmd_valid_o (rd_cmd_valid),
+      .rd_cmd_ready_i (rd_cmd_ready_i),
+      .rd_cmd_o       (rd_cmd),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i      (rd_data),
       .events_o       (events),
       .busy_o         (busy)
   );
+
+  function automatic logic [CONTEXT_INDEX_W-1:0] tag_ctx(input logic [WR_TAG_W-1:0] tag);
+    tag_t fields;
+    fields = tag_t'(tag);
+    return fields.ctx;
+  endfunction
+
+  function automatic logic tag_header(input logic [WR_TAG_W-1:0] tag);
+    tag_t fields;
+    fields = tag_t'(tag);
+    return fields.header;
+  endfunction
 
   // Reset in the first cycle only
   logic started_q = 1'b0;
@@ -255,7 +277,16 @@ module ubf_formal_output_doppler
         !data_open[command_ctx_i] &&
         !(line_cmd_valid && in_tag.ctx == command_ctx_i)) :
        (!data_closed_q[command_ctx_i] && sent_after <= 4'(beats_q[command_ctx_i]) &&
-        {1'b0, command_addr[11:4]} + 9'(command_len_i) + 9'd1 <= 9'd256));
+        {1'b0, command_addr[11:4]} + 9'(command_len_i) + 9'd1 <= 9'd256))
+`ifndef FORMAL
+      // In the twin the reader runs, so a filtered member's bursts wait for
+      // their history and its header for all its reads, as in the writer.
+      // The proof cuts the reader, and its bursts and header may go at any
+      // time.
+      && (!filtered[command_ctx_i] || (command_header_i ? sums_done[command_ctx_i] :
+          {1'b0, sums_ready[command_ctx_i]} >= LINE_BEATS_W'(sent_after)))
+`endif
+      ;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,20 +383,97 @@ module ubf_formal_output_doppler
   end
 
   // ---------------------------------------------------------------------------
-  // Writer beats: any beats, zero, as the writer's beat sender gives them.
-  // They only time the write path here.
+  // Writer beats: zero, in the order of the commands the engine has taken,
+  // with last on the last beat of each burst. They only time the write path
+  // here.
   // ---------------------------------------------------------------------------
+
+  logic [BurstQueueDepth-1:0][1:0] burst_len_q;
+  logic [BurstQueueW-1:0] burst_head_q;
+  logic [BurstQueueW-1:0] burst_tail_q;
+  logic [BurstQueueW:0] bursts_q;
+  logic [1:0] burst_beat_q;
+  logic beat_load;
+  logic beat_presented;
+  logic beat_burst_last;
+
+  assign beat_load = !line_data_valid || line_data_ready;
+  assign beat_presented = beat_load && beat_i && bursts_q != '0;
+  assign beat_burst_last = burst_beat_q == burst_len_q[burst_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_data_valid <= 1'b0;
       line_data <= '0;
-    end else if (!line_data_valid || line_data_ready) begin
-      line_data_valid <= beat_i;
-      line_data.data <= '0;
-      line_data.last <= beat_last_i;
+      burst_head_q <= '0;
+      burst_tail_q <= '0;
+      bursts_q <= '0;
+      burst_beat_q <= '0;
+    end else begin
+      if (command_taken) burst_tail_q <= burst_tail_q + 1'b1;
+      if (beat_presented) begin
+        burst_beat_q <= beat_burst_last ? '0 : burst_beat_q + 1'b1;
+        if (beat_burst_last) burst_head_q <= burst_head_q + 1'b1;
+      end
+      bursts_q <= bursts_q + (BurstQueueW + 1)'(command_taken) -
+          (BurstQueueW + 1)'(beat_presented && beat_burst_last);
+      if (beat_load) begin
+        line_data_valid <= beat_presented;
+        line_data.data <= '0;
+        line_data.last <= beat_burst_last;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (command_taken) burst_len_q[burst_tail_q] <= line_cmd.len[1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read side, in the twin only: R in order, one burst length per read
+  // ---------------------------------------------------------------------------
+
+`ifdef FORMAL
+  assign rd_data_valid = 1'b0;
+  assign rd_data = '0;
+`else
+  logic [15:0][3:0] read_len_q;
+  logic [3:0] read_head_q;
+  logic [3:0] read_tail_q;
+  logic [4:0] reads_q;
+  logic [3:0] read_beat_q;
+  logic read_taken;
+  logic read_burst_done;
+
+  assign read_taken = rd_cmd_valid && rd_cmd_ready_i;
+  assign rd_data_valid = rd_beat_i && reads_q != '0;
+  assign read_burst_done = rd_data_valid && read_beat_q == read_len_q[read_head_q];
+
+  always_comb begin
+    rd_data = '0;
+    rd_data.data = rd_data_i;
+    rd_data.error = rd_error_i;
+    rd_data.last = read_burst_done;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_head_q <= '0;
+      read_tail_q <= '0;
+      reads_q <= '0;
+      read_beat_q <= '0;
+    end else begin
+      if (read_taken) read_tail_q <= read_tail_q + 1'b1;
+      if (read_burst_done) read_head_q <= read_head_q + 1'b1;
+      reads_q <= reads_q + 5'(read_taken) - 5'(read_burst_done);
+      if (rd_data_valid) read_beat_q <= read_burst_done ? '0 : read_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_taken) read_len_q[read_tail_q] <= rd_cmd.len;
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // AXI side, as output_axi_write.sby proves the AXI master: each command is
@@ -401,7 +509,22 @@ module ubf_formal_output_doppler
   end
   assign aw_expect = expect_q[aw_ptr_q];
   assign b_expect = expect_q[b_ptr_q];
+`ifdef FORMAL
+  // The proof also lets B come before the burst's last W beat, which only
+  // widens the environment, and keeps the beat path out of its cone
   assign b_legal = b_ptr_q != aw_ptr_q;
+`else
+  // The twin answers a burst once its AW has been taken and its last W beat
+  // has gone, as AXI requires
+  logic [ExpectW-1:0] w_ptr_q;
+
+  assign b_legal = b_ptr_q != aw_ptr_q && b_ptr_q != w_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_ptr_q <= '0;
+    else if (wr_data_valid && w_ready_i && wr_data.last) w_ptr_q <= w_ptr_q + 1'b1;
+  end
+`endif
 
   always_comb begin
     wr_resp_valid = b_valid_i && b_legal;
@@ -469,7 +592,7 @@ module ubf_formal_output_doppler
       if (2'(entry) < command_count && expected.copy &&
           queued.addr != copy_address(entry == 0 ? last_aw_addr_q :
               u_dut.u_command_queue.storage_q[u_dut.u_command_queue.read_pointer_q].addr,
-              tag_t'(expected.tag).ctx)) begin
+              tag_ctx(expected.tag))) begin
         commands_linked = 1'b0;
       end
     end
@@ -480,7 +603,7 @@ module ubf_formal_output_doppler
         copy_entry.addr != copy_address(command_count == '0 ? last_aw_addr_q :
             u_dut.u_command_queue.storage_q[u_dut.u_command_queue.read_pointer_q +
                                             1'(command_count - 1'b1)].addr,
-            tag_t'(copy_expect_entry.tag).ctx))) begin
+            tag_ctx(copy_expect_entry.tag)))) begin
       commands_linked = 1'b0;
     end
   end
@@ -564,10 +687,10 @@ module ubf_formal_output_doppler
       if (header_taken_q[ctx] && !(live_q[ctx] && header_sent_q[ctx] && !pending_open[ctx] &&
           !(line_cmd_valid && in_tag.ctx == CONTEXT_INDEX_W'(ctx)) &&
           ((header_in_window[ctx] && !expect_q[header_pos_q[ctx]].copy &&
-            tag_t'(expect_q[header_pos_q[ctx]].tag).header &&
-            tag_t'(expect_q[header_pos_q[ctx]].tag).ctx == CONTEXT_INDEX_W'(ctx)) ||
+            tag_header(expect_q[header_pos_q[ctx]].tag) &&
+            tag_ctx(expect_q[header_pos_q[ctx]].tag) == CONTEXT_INDEX_W'(ctx)) ||
            (u_dut.u_doppler.response_copy_q && header_pos_q[ctx] == b_ptr_q - 1'b1 &&
-            tag_t'(b_expect.tag).ctx == CONTEXT_INDEX_W'(ctx) && tag_t'(b_expect.tag).header)))) begin
+            tag_ctx(b_expect.tag) == CONTEXT_INDEX_W'(ctx) && tag_header(b_expect.tag))))) begin
         contexts_linked = 1'b0;
       end
       if (!live_q[ctx] && header_sent_q[ctx]) begin
@@ -591,7 +714,7 @@ module ubf_formal_output_doppler
           wr_cmd.tag == aw_expect.tag && wr_cmd.len == aw_expect.len));
       copy_in_filtered_block :
       assert (!aw_taken || !aw_expect.copy || wr_cmd.addr == copy_address(last_aw_addr_q,
-          tag_t'(aw_expect.tag).ctx));
+          tag_ctx(aw_expect.tag)));
 
 `endif
 `ifndef OD_AW_ONLY
@@ -613,9 +736,43 @@ module ubf_formal_output_doppler
     end
   end
 
+`ifndef FORMAL
+  aw_in_order_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && aw_taken |-> aw_ptr_q != expect_tail_q && wr_cmd.tag == aw_expect.tag &&
+      wr_cmd.len == aw_expect.len);
+
+  copy_in_filtered_block_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && aw_taken && aw_expect.copy |->
+      wr_cmd.addr == copy_address(last_aw_addr_q, tag_ctx(aw_expect.tag)));
+
+  response_of_command_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q |-> line_resp_valid == (wr_resp_valid && !(b_expect.pair && !b_expect.copy)));
+
+  response_tag_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && line_resp_valid |-> line_resp.tag == b_expect.tag);
+
+  response_error_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && line_resp_valid |->
+      line_resp.error == (b_error_i || (b_expect.copy && raw_error_q)));
+
+  commands_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> commands_linked);
+
+  expect_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> expect_linked);
+
+  contexts_link_sva :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> contexts_linked);
+`endif
+
   // A filtered member's header answered after both of its B responses
   pair_header_answered :
   cover property (@(posedge clk) disable iff (!rst_n)
-      line_resp_valid && b_expect.copy && tag_t'(b_expect.tag).header);
+      line_resp_valid && b_expect.copy && tag_header(b_expect.tag));
 
 endmodule
