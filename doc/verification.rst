@@ -1507,43 +1507,66 @@ formal-sim`` runs the concurrent SVA twins of the proofs in Verilator. Both
 are part of ``make check``. The Formal proofs specification gives each
 harness, its mode and its results.
 
-==========================  ============================================================
-Proof                       Property
-==========================  ============================================================
-``beam_geometry.sby``       Every channel-beam pair is served exactly once per step.
-``sample_buffer.sby``       A valid tap lies inside the ring, and the RAM is written and
-                            read as the window rule needs.
-``sample_buffer_data.sby``  A valid tap returns the sample written for its frame.
-``regs.sby``                The shadow set changes only at an acceptance with a commit
-                            pending.
-``shadow_commit.sby``       SHADOW_COMMIT is pending exactly while a commit write is
-                            outstanding.
-``channel_sum.sby``         No accumulator of the channel sum can overflow.
-``output_path.sby``         No output word is lost or duplicated under backpressure
-                            (bounded).
-``output_packer.sby``       Every output sample lands once in the beat and halfword of its
-                            place.
-``output_fifo.sby``         The output FIFO returns every beat once, in order and
-                            unchanged.
-``output_writer.sby``       The writer never reads an empty FIFO and passes the marked
-                            beat on once.
-``output_axi_write.sby``    The AXI master sends every beat on W once and in order, never
-                            ahead of its burst's AW, and answers every command in order
-                            with its tag.
-``compound_order.sby``      No compounding read passes a write of an earlier line to its
-                            slot.
-``delay_state.sby``         The delay state read for a slot is its write-back of one
-                            period earlier or its load.
-``delay_idle.sby``          A delay pass without a step or a load keeps the state.
-``capture_ring.sby``        Every capture read finds a whole block of written samples in
-                            its lane's ring, and the reader begins and stops blocks by the
-                            overflow rule.
-``capture_writer.sby``      Every capture beat granted leaves the writer once and in order,
-                            its commands stay inside the line, and the header counts the
-                            blocks and beats passed.
-``capture_marker.sby``      A capture header is issued only after the last data response
-                            of its line and carries the final OVERFLOW and WRITE_ERROR.
-==========================  ============================================================
+============================  ============================================================
+Proof                         Property
+============================  ============================================================
+``beam_geometry.sby``         Every channel-beam pair is served exactly once per step.
+``sample_buffer.sby``         A valid tap lies inside the ring, and the RAM is written and
+                              read as the window rule needs.
+``sample_buffer_data.sby``    A valid tap returns the sample written for its frame.
+``regs.sby``                  The shadow set changes only at an acceptance with a commit
+                              pending.
+``shadow_commit.sby``         SHADOW_COMMIT is pending exactly while a commit write is
+                              outstanding.
+``channel_sum.sby``           No accumulator of the channel sum can overflow.
+``output_path.sby``           No output word is lost or duplicated under backpressure
+                              (bounded).
+``output_packer.sby``         Every output sample lands once in the beat and halfword of its
+                              place.
+``output_fifo.sby``           The output FIFO returns every beat once, in order and
+                              unchanged.
+``output_writer.sby``         The writer never reads an empty FIFO and passes the marked
+                              beat on once, with Doppler members and accumulating lines
+                              held for the reader's sums.
+``output_axi_write.sby``      The AXI master sends every beat on W once and in order, never
+                              ahead of its burst's AW, and answers every command in order
+                              with its tag.
+``compound_order.sby``        No compounding read passes a write of an earlier line to its
+                              slot, and no history read of a filtered Doppler member passes
+                              a write of an earlier line to any of its history slots.
+``compound_cover.sby``        History reads happen for T = 2 and 3, and reads and history
+                              reads after a hold (cover).
+``compound_cover_taps4.sby``  A history read happens for T = 4 (cover).
+``output_doppler.sby``        The compounding engine sends a filtered member's commands
+                              twice, raw and copied to the filtered block, and every other
+                              command once, in order, and answers each command once, a pair
+                              only with its second B response and both errors ORed.
+``doppler_beats.sby``         Every beat of the engine's Doppler path leaves on W once in its
+                              raw burst and, for a filtered member, once in place in its copy
+                              (bounded).
+``delay_state.sby``           The delay state read for a slot is its write-back of one
+                              period earlier or its load.
+``delay_idle.sby``            A delay pass without a step or a load keeps the state.
+``capture_ring.sby``          Every capture read finds a whole block of written samples in
+                              its lane's ring, and the reader begins and stops blocks by the
+                              overflow rule.
+``capture_writer.sby``        Every capture beat granted leaves the writer once and in order,
+                              its commands stay inside the line, and the header counts the
+                              blocks and beats passed.
+``capture_marker.sby``        A capture header is issued only after the last data response
+                              of its line and carries the final OVERFLOW and WRITE_ERROR.
+============================  ============================================================
+
+The proofs of the Doppler ensemble were timed one at a time with sby, pinned
+to cores 0 and 1 (``taskset -c 0,1``) while other proofs ran on the other
+cores: @VERIF_TIMES@ Each passed within its limit. ``doppler_beats.sby`` is
+bounded at @DB_D@ cycles from reset, enough for a marked data beat of a
+filtered member to leave in both blocks at each T (cover runs of the same
+harness reach that at step 20 for T = 2 and 21 for T = 3 and 4) but not for
+a whole line of several bursts. The others are unbounded (k-induction of
+depth 2), and the two cover runs reach all their covers. ``make formal-sim``
+runs the twins of all their properties. The Formal proofs specification gives
+the harnesses and what each proof leaves out.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, one changed
 RTL line, to a copy of the tree and runs the unit test that the row names,

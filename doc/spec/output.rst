@@ -995,19 +995,23 @@ The peak of 483 beats is below the bound of 641 in the section Sizing case.
 The SymbiYosys proof ``dv/formal/compound_order.sby`` runs ``ubf_compound``
 of the proof build, with its record and reader, against a free writer and a
 free AXI side that keep the writer's order (data and headers in line order, a
-header after its line's responses and, for an accumulating line, after
-``sums_done_o``, a data burst within ``sums_ready_o``). Line slots are one bit
-wide, so two slots are shared by four contexts. The harness sets
-``RecordSlots`` to 4, a record of two words that covers its one-bit slots and
-keeps the sweep after reset to two cycles instead of 512. The property is
-that no read command leaves for a line while an earlier line of its slot is
-open, that is, has a write queued or outstanding or its header unanswered,
-and that reads leave only for accumulating lines. Data never steers a read, so the proof holds the data at
+header after its line's responses and, for a line that reads, after
+``sums_done_o``, a data burst within ``sums_ready_o``). Lines are plain,
+accumulating or Doppler members with T = 2 to 4, on free line slots. The
+harness sets ``RecordSlots`` to 4, a record of two words that keeps the sweep
+after reset to two cycles instead of 512. The properties are that no read
+command leaves for a line while an earlier line of its slot is open, that
+is, has a write queued or outstanding or its header unanswered, that no
+history read of a filtered member leaves while an earlier line on any of its
+history slots is open, and that reads leave only for accumulating lines and
+filtered members. ``output_doppler.sby`` and ``doppler_beats.sby`` prove the
+copies and pair responses of filtered members and, bounded, their beats. Data never steers a read, so the proof holds the data at
 zero. It is a k-induction of depth 2 with ``frame_gap`` driven freely, and the
 Formal proofs specification, section Results, gives its run time. The record
 lookup adds two cycles before a line's read can leave. The same properties
 run as concurrent assertions with random data in ``make formal-sim``, which
-counts 271 reads, 211 of them after a hold.
+counts 992 reads, 519 of them after a hold, and 357 history reads, 271 of
+them after a hold on a history slot.
 The proof does not cover the record itself. In ``make formal-sim`` the
 harness also keeps a shadow of the run rule, with runs that never wrap, and
 checks the outcome of every lookup against it whatever the scrub has done to

@@ -475,12 +475,18 @@ module ubf_formal_doppler_beats
       raw_marks_q == 2'd1 && copy_marks_q == 2'(mark_pair_q));
 `endif
 
-  // The marked beat of a filtered member on W in both blocks, for each T
+  // The marked data beat of a filtered member on W in both blocks, through
+  // the wall filter, for each T, and a marked header in both blocks
   for (genvar taps = 2; taps <= 4; taps++) begin : g_cover
     marked_pair_delivered :
     cover property (@(posedge clk) disable iff (!rst_n)
         mark_given_q && mark_pair_q && copy_marks_q == 2'd1 &&
+        !expect_header_q[mark_expect_q] &&
         line_ctx[expect_ctx_q[mark_expect_q]].settings.wall_taps == WALL_TAPS_W'(taps));
   end
+
+  marked_header_delivered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mark_given_q && mark_pair_q && copy_marks_q == 2'd1 && expect_header_q[mark_expect_q]);
 
 endmodule
