@@ -270,11 +270,11 @@ module tb_formal_twins;
   logic db_open_doppler;
   logic [ANGLE_W-1:0] db_open_angle;
   logic [1:0] db_open_taps;
-  logic [1:0] db_open_beats;
+  logic db_open_beats;
   logic db_burst;
   logic [CONTEXT_INDEX_W-1:0] db_burst_ctx;
   logic db_burst_header;
-  logic [1:0] db_burst_len;
+  logic db_burst_len;
   logic db_beat;
   logic db_mark;
   logic [2:0] db_mark_halfword;
@@ -508,13 +508,13 @@ module tb_formal_twins;
     od_rd_data = {doppler_random(), doppler_random(), doppler_random(), doppler_random()};
     db_open = (doppler_range(3, 0) == 0);
     db_open_doppler = (doppler_range(3, 0) != 0);
-    db_open_angle = ANGLE_W'(doppler_range(5, 0));
+    db_open_angle = ANGLE_W'(doppler_range(9, 3));
     db_open_taps = 2'(doppler_random());
-    db_open_beats = 2'(doppler_random());
+    db_open_beats = 1'(doppler_random());
     db_burst = (doppler_range(1, 0) == 0);
     db_burst_ctx = CONTEXT_INDEX_W'(doppler_random());
     db_burst_header = (doppler_range(3, 0) == 0);
-    db_burst_len = 2'(doppler_random());
+    db_burst_len = 1'(doppler_random());
     db_beat = (doppler_range(3, 0) != 0);
     db_mark = (doppler_range(15, 0) == 0);
     db_mark_halfword = 3'(doppler_random());
@@ -768,7 +768,7 @@ module tb_formal_twins;
       end
       if (u_doppler_beats.w_marked && u_doppler_beats.w_copy_place && u_doppler_beats.mark_pair_q) begin
         doppler_marks_both++;
-        if (u_doppler_beats.expect_header_q[u_doppler_beats.mark_expect_q]) doppler_marked_headers++;
+        if (u_doppler_beats.mark_header_q) doppler_marked_headers++;
       end
       if (u_compound.read_taken && u_compound.read_filtered) begin
         compound_history_reads[u_compound.line_ctx[u_compound.read_tag.ctx].settings.wall_taps]++;

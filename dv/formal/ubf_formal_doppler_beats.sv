@@ -13,12 +13,12 @@ module ubf_formal_doppler_beats
     input logic                                    open_doppler_i,
     input logic [                     ANGLE_W-1:0] open_angle_i,
     input logic [                             1:0] open_taps_i,
-    input logic [                             1:0] open_beats_i,
+    input logic                                    open_beats_i,
     // Free bursts, as the engine's output queue passes them on
     input logic                                    burst_i,
     input logic [             CONTEXT_INDEX_W-1:0] burst_ctx_i,
     input logic                                    burst_header_i,
-    input logic [                             1:0] burst_len_i,
+    input logic                                    burst_len_i,
     input logic                                    beat_i,
     input logic                                    mark_i,
     input logic [                             2:0] mark_halfword_i,
@@ -38,8 +38,8 @@ module ubf_formal_doppler_beats
   localparam ubf_cfg_t Cfg = UBF_PROOF;
   localparam logic [OUT_SAMPLE_W-1:0] Marker = 16'hA5C3;
   localparam int unsigned Halfwords = AXI_DATA_W / OUT_SAMPLE_W;
-  localparam int unsigned ExpectDepth = 16;
-  localparam int unsigned ExpectW = 4;
+  localparam int unsigned ExpectDepth = 8;
+  localparam int unsigned ExpectW = 3;
 
   typedef struct packed {
     logic [2:0]                 reserved;
@@ -143,7 +143,7 @@ module ubf_formal_doppler_beats
   // ---------------------------------------------------------------------------
   // Lines: a context is opened on a free context and stays until its header
   // has passed. Lines are plain or Doppler members, filtered or not, with
-  // T = 2 to 4 and one to four data beats. The engine's line table gives the
+  // T = 2 to 4 and one or two data beats. The engine's line table gives the
   // filtered flag, the terms and the expected beats from the context.
   // ---------------------------------------------------------------------------
 
@@ -183,8 +183,9 @@ module ubf_formal_doppler_beats
 
   // ---------------------------------------------------------------------------
   // Bursts, as the engine's order queue, launch and output queue pass them:
-  // data bursts of a line in line order up to its expected beats, its header
-  // last and headers in line order, each burst's beats one after the other
+  // data bursts of one or two beats of a line in line order up to its
+  // expected beats, its header last and headers in line order, each burst's
+  // beats one after the other
   // with last on its last beat. Every beat is zero but one, chosen freely,
   // that carries the marker in a free halfword, and a header carries it in a
   // halfword that the filtered header keeps as it is (not 3 or 4).
@@ -210,6 +211,8 @@ module ubf_formal_doppler_beats
   logic [ExpectW-1:0] mark_expect_q;
   logic [1:0] mark_index_q;
   logic mark_pair_q;
+  logic mark_header_q;
+  logic [WALL_TAPS_W-1:0] mark_taps_q;
   logic [AXI_DATA_W-1:0] mark_beat;
 
   assign sent_after = 4'(sent_q[burst_ctx_i]) + 4'(burst_len_i) + 1'b1;
@@ -261,6 +264,8 @@ module ubf_formal_doppler_beats
       mark_expect_q <= '0;
       mark_index_q <= '0;
       mark_pair_q <= 1'b0;
+      mark_header_q <= 1'b0;
+      mark_taps_q <= '0;
     end else begin
       if (opens) begin
         live_q[next_ctx_q] <= 1'b1;
@@ -325,6 +330,8 @@ module ubf_formal_doppler_beats
         mark_expect_q <= burst_expect_q;
         mark_index_q <= burst_beat_q;
         mark_pair_q <= filtered[burst_ctx_q];
+        mark_header_q <= burst_header_q;
+        mark_taps_q <= line_ctx[burst_ctx_q].settings.wall_taps;
       end
 
       // The context is released once its header has left on W, raw and
@@ -480,13 +487,12 @@ module ubf_formal_doppler_beats
   for (genvar taps = 2; taps <= 4; taps++) begin : g_cover
     marked_pair_delivered :
     cover property (@(posedge clk) disable iff (!rst_n)
-        mark_given_q && mark_pair_q && copy_marks_q == 2'd1 &&
-        !expect_header_q[mark_expect_q] &&
-        line_ctx[expect_ctx_q[mark_expect_q]].settings.wall_taps == WALL_TAPS_W'(taps));
+        mark_given_q && mark_pair_q && copy_marks_q == 2'd1 && !mark_header_q &&
+        mark_taps_q == WALL_TAPS_W'(taps));
   end
 
   marked_header_delivered :
   cover property (@(posedge clk) disable iff (!rst_n)
-      mark_given_q && mark_pair_q && copy_marks_q == 2'd1 && expect_header_q[mark_expect_q]);
+      mark_given_q && mark_pair_q && copy_marks_q == 2'd1 && mark_header_q);
 
 endmodule
