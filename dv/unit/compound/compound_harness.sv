@@ -1229,6 +1229,11 @@ module compound_harness
       end
     end
     if (line.context_value.doppler) doppler_lines++;
+    if (line.context_value.doppler && line.context_value.line_slot >= 520 &&
+        line.context_value.line_slot < 536) begin
+      if (line.context_value.angle != 0) period_release_step = cycle - period_last_release;
+      period_last_release = cycle;
+    end
     if (line.filtered) begin
       check_filtered(line, own_valid, {expected_word[3], expected_word[2], expected_word[1],
                                        expected_word[0]});
@@ -2365,11 +2370,14 @@ module compound_harness
 
   // The smallest firing period of the Interface specification, section
   // Doppler ensemble: T = 2, N = 64 at decimation 4, 2 us latencies and the
-  // smallest W + L, one ensemble of 8 members without interleaving. Each
-  // firing must find a free line context when it is accepted, W + L before
-  // its first sample, and no sample may be lost.
+  // smallest W + L, one ensemble of 16 members, the longest, without
+  // interleaving. Each firing must find a free line context when it is
+  // accepted, W + L before its first sample, and no sample may be lost.
   int doppler_period = 263;
   int context_full = 0;
+  int period_busy_most = 0;
+  int period_release_step = 0;
+  int period_last_release = 0;
 
   task automatic phase_doppler_period();
     localparam int unsigned WaitPeriods = 71;
@@ -2383,9 +2391,10 @@ module compound_harness
     void'($value$plusargs("doppler_period=%d", doppler_period));
     @(negedge clk);
     start = cycle;
-    for (int member = 0; member < 8; member++) begin
+    for (int member = 0; member < 16; member++) begin
       line_t line;
       while (cycle < start + member * doppler_period * int'(SLOTS)) @(negedge clk);
+      if (open_count() > period_busy_most) period_busy_most = open_count();
       if (open_count() == CONTEXTS) begin
         context_full++;
         fail($sformatf("member %0d finds no free line context at a period of %0d", member,
@@ -2398,6 +2407,8 @@ module compound_harness
     end
     frame_number++;
     wait_idle("doppler period");
+    $display("[%s] Doppler period %0d: at most %0d contexts busy at an acceptance, %0d cycles between the last two releases",
+             Name, doppler_period, period_busy_most, period_release_step);
   endtask
 
   // ---------------------------------------------------------------------------
