@@ -158,7 +158,6 @@ module ubf_compound
   logic copy_waits_next;
   logic response_valid;
   ubf_wr_resp_t response;
-  logic raw_error;
   logic ensemble_sequence;
   logic doppler_busy;
 
@@ -236,7 +235,6 @@ module ubf_compound
       .line_end_i          (line_end_i),
       .resp_valid_i        (response_valid),
       .resp_i              (response),
-      .raw_error_i         (raw_error),
       .open_o              (open_q),
       .opens_o             (context_opens),
       .releases_o          (context_releases),
@@ -629,7 +627,6 @@ module ubf_compound
       .beat_header_i      (output_head.header),
       .resp_valid_o       (response_valid),
       .resp_o             (response),
-      .raw_error_o        (raw_error),
       .wr_data_valid_o    (wr_data_valid_o),
       .wr_data_ready_i    (wr_data_ready_i),
       .wr_data_o          (wr_data_o),

@@ -56,7 +56,6 @@ module ubf_compound_doppler
     // Responses for the write path, one for each pair
     output logic                                                  resp_valid_o,
     output ubf_wr_resp_t                                          resp_o,
-    output logic                                                  raw_error_o,
     // To the AXI master
     output logic                                                  wr_data_valid_o,
     input  logic                                                  wr_data_ready_i,
@@ -470,8 +469,9 @@ module ubf_compound_doppler
   end
 
   // The two responses of a pair come one after the other, raw first, as
-  // their commands did. Only the second goes on, with both errors. The raw
-  // header's own error goes to the slot record.
+  // their commands did. Only the second goes on, with both errors, so a
+  // failed filtered header takes the member out of the slot record as a
+  // failed raw header does.
   assign response_tag  = tag_t'(wr_resp_i.tag);
   assign response_pair = filtered_i[response_tag.ctx];
 
@@ -488,7 +488,6 @@ module ubf_compound_doppler
   assign resp_valid_o = wr_resp_valid_i && (!response_pair || response_copy_q);
   assign resp_o.tag = wr_resp_i.tag;
   assign resp_o.error = wr_resp_i.error || (response_pair && response_error_q);
-  assign raw_error_o = response_pair ? response_error_q : wr_resp_i.error;
 
   assign ensemble_sequence_o = derive && derived_header[FlagsLow+FlagEnsembleSequence];
   assign busy_o = beat_valid_q || copy_valid_q || copy_owed_q || copy_out_q || !jobs_empty ||

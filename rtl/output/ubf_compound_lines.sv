@@ -23,13 +23,10 @@ module ubf_compound_lines
     input  ubf_line_ctx_t  [   CONTEXTS-1:0]                   line_ctx_i,
     input  ubf_line_open_t                                     line_open_i,
     input  ubf_line_end_t                                      line_end_i,
-    // Responses as the writer sees them, and the raw header's own error.
-    // Only the tag of a response is looked at here.
+    // Responses as the writer sees them, one for the two headers of a
+    // filtered member with their errors ORed
     input  logic                                               resp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ubf_wr_resp_t                                       resp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                               raw_error_i,
     // Line table
     output logic           [   CONTEXTS-1:0]                   open_o,
     output logic           [   CONTEXTS-1:0]                   opens_o,
@@ -95,7 +92,7 @@ module ubf_compound_lines
       context_releases[ctx] = resp_valid_i && response_tag.header &&
           response_tag.ctx == CONTEXT_INDEX_W'(ctx);
       context_ends[ctx] = line_end_i.valid && line_end_i.ctx == CONTEXT_INDEX_W'(ctx);
-      header_failures[ctx] = context_releases[ctx] && raw_error_i;
+      header_failures[ctx] = context_releases[ctx] && resp_i.error;
       live = open_q[ctx] && !context_releases[ctx];
       same_slot[ctx] = live && line_ctx_i[ctx].line_slot == open_slot;
       read_slot[ctx] = open_filtered ? 1'b0 : same_slot[ctx];

@@ -663,9 +663,8 @@ module compound_harness
             filtered_write_errors++;
           end
           if (burst.error && !burst.header) open_lines[burst.ctx].got_write_error = 1'b1;
-          if (burst.error && burst.header && !filtered_burst) begin
-            open_lines[burst.ctx].header_failed = 1'b1;
-          end
+          // Either header of a filtered member fails the pair's one response
+          if (burst.error && burst.header) open_lines[burst.ctx].header_failed = 1'b1;
           if (burst.error) write_errors_sent++;
           last_aw_valid = !filtered_burst;
           last_aw_ctx = burst.ctx;
@@ -2266,14 +2265,15 @@ module compound_harness
 
     // T = 2: member 2's raw header fails, member 3 takes nothing from it.
     // Member 4's first filtered burst and member 5's filtered header fail,
-    // and member 5 carries member 4's WRITE_ERROR.
+    // member 5 carries member 4's WRITE_ERROR, and member 6 takes nothing
+    // from member 5, whose failed filtered header took it out of the record.
     slot = 460;
     for (int member = 0; member < 7; member++) begin
       value = doppler_firing(slot + member, frame_number, member, 2, 2, 50, CoefCanceller);
       line = make_line(value);
       line.allow_overflow = 1;
       line.header_error = member == 2;
-      line.expect_ensemble = member == 3;
+      line.expect_ensemble = member == 3 || member == 6;
       line.filtered_data_error = member == 4;
       line.filtered_header_error = member == 5;
       send_line(line, doppler_gap(2), 0);
