@@ -663,9 +663,8 @@ module compound_harness
             filtered_write_errors++;
           end
           if (burst.error && !burst.header) open_lines[burst.ctx].got_write_error = 1'b1;
-          if (burst.error && burst.header && !filtered_burst) begin
-            open_lines[burst.ctx].header_failed = 1'b1;
-          end
+          // Either header of a filtered member fails the pair's one response
+          if (burst.error && burst.header) open_lines[burst.ctx].header_failed = 1'b1;
           if (burst.error) write_errors_sent++;
           last_aw_valid = !filtered_burst;
           last_aw_ctx = burst.ctx;
@@ -1229,6 +1228,11 @@ module compound_harness
       end
     end
     if (line.context_value.doppler) doppler_lines++;
+    if (line.context_value.doppler && line.context_value.line_slot >= 520 &&
+        line.context_value.line_slot < 536) begin
+      if (line.context_value.angle != 0) period_release_step = cycle - period_last_release;
+      period_last_release = cycle;
+    end
     if (line.filtered) begin
       check_filtered(line, own_valid, {expected_word[3], expected_word[2], expected_word[1],
                                        expected_word[0]});
@@ -2261,14 +2265,15 @@ module compound_harness
 
     // T = 2: member 2's raw header fails, member 3 takes nothing from it.
     // Member 4's first filtered burst and member 5's filtered header fail,
-    // and member 5 carries member 4's WRITE_ERROR.
+    // member 5 carries member 4's WRITE_ERROR, and member 6 takes nothing
+    // from member 5, whose failed filtered header took it out of the record.
     slot = 460;
     for (int member = 0; member < 7; member++) begin
       value = doppler_firing(slot + member, frame_number, member, 2, 2, 50, CoefCanceller);
       line = make_line(value);
       line.allow_overflow = 1;
       line.header_error = member == 2;
-      line.expect_ensemble = member == 3;
+      line.expect_ensemble = member == 3 || member == 6;
       line.filtered_data_error = member == 4;
       line.filtered_header_error = member == 5;
       send_line(line, doppler_gap(2), 0);
@@ -2365,11 +2370,14 @@ module compound_harness
 
   // The smallest firing period of the Interface specification, section
   // Doppler ensemble: T = 2, N = 64 at decimation 4, 2 us latencies and the
-  // smallest W + L, one ensemble of 8 members without interleaving. Each
-  // firing must find a free line context when it is accepted, W + L before
-  // its first sample, and no sample may be lost.
+  // smallest W + L, one ensemble of 16 members, the longest, without
+  // interleaving. Each firing must find a free line context when it is
+  // accepted, W + L before its first sample, and no sample may be lost.
   int doppler_period = 263;
   int context_full = 0;
+  int period_busy_most = 0;
+  int period_release_step = 0;
+  int period_last_release = 0;
 
   task automatic phase_doppler_period();
     localparam int unsigned WaitPeriods = 71;
@@ -2383,9 +2391,10 @@ module compound_harness
     void'($value$plusargs("doppler_period=%d", doppler_period));
     @(negedge clk);
     start = cycle;
-    for (int member = 0; member < 8; member++) begin
+    for (int member = 0; member < 16; member++) begin
       line_t line;
       while (cycle < start + member * doppler_period * int'(SLOTS)) @(negedge clk);
+      if (open_count() > period_busy_most) period_busy_most = open_count();
       if (open_count() == CONTEXTS) begin
         context_full++;
         fail($sformatf("member %0d finds no free line context at a period of %0d", member,
@@ -2398,6 +2407,8 @@ module compound_harness
     end
     frame_number++;
     wait_idle("doppler period");
+    $display("[%s] Doppler period %0d: at most %0d contexts busy at an acceptance, %0d cycles between the last two releases",
+             Name, doppler_period, period_busy_most, period_release_step);
   endtask
 
   // ---------------------------------------------------------------------------
