@@ -111,7 +111,6 @@ module ubf_formal_doppler_beats
       .beat_header_i      (beat_header),
       .resp_valid_o       (),
       .resp_o             (),
-      .raw_error_o        (),
       .wr_data_valid_o    (wr_data_valid),
       .wr_data_ready_i    (w_ready_i),
       .wr_data_o          (wr_data),
