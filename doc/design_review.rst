@@ -26,10 +26,10 @@ is a row of ``dv/top/tests.txt`` and runs with ``make top``, a unit test is a
 folder of ``dv/unit`` and runs with ``make unit``, and a proof is a
 ``dv/formal/*.sby`` file and runs with ``make formal``. A cover point is a
 cover property of ``dv/top/tb_cover.sv``, which ``make coverage`` requires to
-be hit. Every test named here passes on main, but for rows R25 to R29. These
-name the tests of the Doppler ensemble, and the Verification plan, section
-Doppler coverage, gives how they ran. Rows R13, R15 and R27 name synthesis
-runs, whose results are stated in the rows.
+be hit. Every test named here passes on main. The Verification plan, section
+Doppler coverage, gives how the tests of rows R25 to R29 ran. Rows R13 and
+R15 name synthesis runs, whose results are stated in the rows, and row R27
+the whole-design run of the Synthesis document.
 
 .. list-table::
    :header-rows: 1
@@ -484,10 +484,8 @@ runs, whose results are stated in the rows.
        cells, and the lane's delay engine, apodization and interpolator are
        trimmed to their shares.
      - ``make synth SYNTH_BUILD=large`` within the 900,000 cells of the
-       requirements. The whole-build figure of the Synthesis document,
-       section Whole design, is of the RTL before the Doppler feature, and
-       the feature's units were measured with ``make synth-unit`` (Synthesis,
-       section Units). Top-level tests ``doppler_rate_t4``,
+       requirements (Synthesis, section Whole design, which gives the
+       feature's cells against its budget). Top-level tests ``doppler_rate_t4``,
        ``doppler_rate_t2`` and ``doppler_rate_t4_small`` (the rate at 4T
        cycles a beat with 2 us latencies and a 2,048-cycle stall, no lost
        sample) and ``doppler_descriptor_errors`` (decimation 1 and 2
@@ -508,10 +506,10 @@ runs, whose results are stated in the rows.
        cycle watchdog); unit test ``compound`` (load phase, which checks
        that every group reads the same beats of each history line); cover
        points ``c_doppler_history_not_readable`` and
-       ``c_doppler_history_no_room`` of ``make coverage``. The
-       compounding-order proof ``compound_order.sby`` is not extended to
-       history reads: its harness has no Doppler member and asserts that the
-       history side stays idle.
+       ``c_doppler_history_no_room`` of ``make coverage``; the
+       compounding-order proof ``compound_order.sby``, whose lines may be
+       Doppler members with T = 2 to 4, with its cover runs
+       ``compound_cover.sby`` and ``compound_cover_taps4.sby``.
    * - R29
      - T = 2, E = 8, N = 64, the smallest W + L, a firing every 3.4 us at
        2 us latencies. Each member waits for the previous member's data

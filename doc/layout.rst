@@ -164,14 +164,21 @@ on:
 =========  =====================================================================
 RTL        Runs
 =========  =====================================================================
-present    The RTL of main as it stands: raw channel capture with the
-           registered capture grant, the narrower sequencer boundary with the
-           window stream in the register block, and the trimmed delay engine,
-           apodization and interpolator. Two router threads and the hold
+present    The RTL of main as it stands, with the Doppler ensemble, or for a
+           unit whose files the Doppler ensemble left unchanged, the RTL of
+           release 1.0: raw channel capture with the registered capture
+           grant, the narrower sequencer boundary with the window stream in
+           the register block, and the trimmed delay engine, apodization and
+           interpolator. Two router threads and the hold
            margin, up to five runs at a time beside test runs and a
            whole-design synthesis, at a load average of 7 to 24 on eight
            cores. The register block, the delay initialization and the beam
-           geometry ran one to three at a time beside test runs and proofs
+           geometry ran one to three at a time beside test runs and proofs,
+           and the wall filter alone beside test runs
+release    The RTL of release 1.0 for the register block, the sequencer and
+           the output writer, whose files the Doppler ensemble changed since.
+           They ran as the present runs of release 1.0 above, and the text
+           below calls that RTL present where it speaks of them
 capture    The RTL with the raw channel capture reader and the capture changes
            in the lane, the output writer, the compounding engine and the AXI
            master. Two router threads (``PNR_JOBS=2``) and the hold margin,
@@ -201,8 +208,9 @@ contexts), and the reader uses none of them. The present RTL also changes
 three units of the earlier RTL: the register block, which now holds the
 window stream (20,455 cells, against 18,468), and the delay initialization
 and the beam geometry, whose context ports are narrower with the same cells.
-All three were laid out again on the present RTL, and their rows are those
-runs.
+All three were laid out again on the RTL of release 1.0, and their rows
+are those runs. The register block's row is marked release, because the
+Doppler ensemble changed it since.
 
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
@@ -217,15 +225,20 @@ Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup
 ``ubf_iq_demod``            earlier  30,156  6       66.8      61.0     876.8     27.2     0    0         pass
 ``ubf_lane``                present  9,759   6       92.8      56.9     774.6     24.6     0    0         pass
 ``ubf_lane_fanout_group``   present  1,996   0       943.1     67.1     1,129.2   45.5     0    0         pass
-``ubf_output_writer``       present  13,635  12      232.0     73.6      904.8     22.5     0    0         pass
-``ubf_register_block``      present  20,455  0       348.0     66.1     865.6     29.4     0    0         pass
-``ubf_sequencer``           present  13,608  4       333.1     51.5     701.1     28.5     0    0         pass
+``ubf_output_writer``       release  13,635  12      232.0     73.6      904.8     22.5     0    0         pass
+``ubf_register_block``      release  20,455  0       348.0     66.1     865.6     29.4     0    0         pass
+``ubf_sequencer``           release  13,608  4       333.1     51.5     701.1     28.5     0    0         pass
 ``ubf_timebase``            earlier  164     0       1,004.6   73.1     1,184.6   38.2     0    0         pass
+``ubf_wall_filter``         present  2,525   0       342.7     66.9     1,057.9   30.5     0    0         pass
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 
 Slack is in picoseconds. Every unit of ``PNR_UNITS`` meets every pass
-criterion at both corners, every one on the present RTL or on an earlier RTL
-of its unchanged files. No unit has a timing exception of its own.
+criterion at both corners, and every one but three on the present RTL or on
+an earlier RTL of its unchanged files. The register block, the sequencer and
+the output writer passed on the RTL of release 1.0 and have changed with the
+Doppler ensemble since (the Doppler registers, its acceptance checks and the
+DOPPLER header bit), and they were not laid out again. No unit has a timing
+exception of its own.
 The worst setup paths at WC of the tightest units are internal: the delay
 initialization's step from ``result_step`` to ``channel_step_q`` (+46.4 ps,
 +61.4 ps on the earlier RTL), the IQ demodulator's filter product from
@@ -327,10 +340,11 @@ Unit                        RTL      Synth+fp  Place  CTS  Grt  Drt  Finish  Tot
 ``ubf_iq_demod``            earlier  6         13     3    31   58   4       115    9.8
 ``ubf_lane``                present  3         3      1    5    19   1       32     4.2
 ``ubf_lane_fanout_group``   present  1         1      1    2    20   2       26     3.2
-``ubf_output_writer``       present  2         7      1    5    44   2       61     8.1
-``ubf_register_block``      present  1         2      1    6    31   1       43     6.7
-``ubf_sequencer``           present  1         13     1    6    45   4       71     13.0
+``ubf_output_writer``       release  2         7      1    5    44   2       61     8.1
+``ubf_register_block``      release  1         2      1    6    31   1       43     6.7
+``ubf_sequencer``           release  1         13     1    6    45   4       71     13.0
 ``ubf_timebase``            earlier  1         1      0    1    1    1       5      0.9
+``ubf_wall_filter``         present  0         1      0    1    5    0       8      1.7
 ==========================  =======  ========  =====  ===  ===  ===  ======  =====  =======
 
 Detailed routing takes most of every run, and its memory sets how many runs
@@ -764,7 +778,7 @@ second descriptor is written while the first line runs.
 Results
 ~~~~~~~
 
-The last ``make gls``, on the present RTL, gave these results:
+The last ``make gls``, on the RTL of release 1.0, gave these results:
 
 =======================================  ==================================================  ======================
 Figure                                   Result                                              Target

@@ -11,8 +11,8 @@ PYTHON ?= python3
 # Placement and routing, one unit at a time: make pnr, or make pnr-unit UNIT=name
 # ---------------------------------------------------------------------------
 
-PNR_UNITS ?= ubf_capture ubf_lane ubf_channel_sum ubf_axi_master ubf_compound ubf_output_writer ubf_beam_geometry \
-	ubf_register_block ubf_delay_init ubf_sequencer ubf_ingress ubf_iq_demod ubf_timebase \
+PNR_UNITS ?= ubf_capture ubf_lane ubf_channel_sum ubf_axi_master ubf_compound ubf_wall_filter \
+	ubf_output_writer ubf_beam_geometry ubf_register_block ubf_delay_init ubf_sequencer ubf_ingress ubf_iq_demod ubf_timebase \
 	ubf_lane_fanout_group
 PNR_JOBS ?= 2
 PNR_WORK := $(abspath $(BUILD))/pnr

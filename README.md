@@ -132,6 +132,19 @@ model (Layout).
   of whole blocks written before the rings would overwrite a block. Capture
   lines use INCR bursts of up to 256 beats, with up to 16 write bursts
   outstanding (Interface specification, section Raw channel capture).
+- The Doppler ensemble with its wall filter: a descriptor bit marks a Doppler
+  firing, whose angle index is its ensemble index e. It beamforms like any IQ
+  firing and writes its line to its slot with e and a Doppler flag in the
+  header. From e = T - 1 on, the compounding engine also writes a filtered
+  line block at DOPPLER_BASE: the FIR of T = 2, 3 or 4 signed 16-bit
+  coefficients across the ensemble's lines at the slots before it, which it
+  reads back from memory in lockstep, rounded once and saturated, with its
+  own header. A history term counts only when the slot record and the stored
+  header agree that it is the ensemble's member, and otherwise the filtered
+  line is flagged ENSEMBLE_SEQUENCE. The descriptor bit HOLD_COMMIT keeps a
+  pending SHADOW_COMMIT for the start of a frame, and an applied commit starts
+  a new run of the slot record (Interface specification, section Doppler
+  ensemble).
 - The firing sequencer with 1,024 descriptors, step pacing, a programmable
   range step, firing contexts, shadow settings with SHADOW_COMMIT, and every
   error of the Interface specification.
@@ -152,8 +165,10 @@ model (Layout).
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Capture rate, all 128 channels of the large build, 2 us write latency | every channel at the full rate (7.2 GB/s), no lost sample | 7,227.7 MB/s over the capture's data bursts, every sample equal to the model's | `make top TEST=capture_rate CONFIG=large CASE=capture_rate PLUSARGS="+test=capture +wr_latency=1200"` |
 | Capture with a 2,048-cycle stall every 480 periods | no lost sample | no lost sample, lag of at most 220 samples behind the newest frame | `make top TEST=capture_stalls CONFIG=large CASE=capture_stalls PLUSARGS=+test=capture` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 812,442, with 424 RAM macros, with raw channel capture (893,811 before the trimmed lane and the narrower sequencer boundary) | `make synth SYNTH_BUILD=large` |
-| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +125.7 ps, small build +122.0 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
+| Doppler, eight beams of IQ at decimation 4, T = 4, a filtered block for every line, 2 us write and read latency, a 2,048-cycle stall | 600 MB/s written and 900 MB/s read, no lost sample | 596.0 MB/s written and 901.8 MB/s read per stepping period, no lost sample, every filtered beat equal to the model's | `make top TEST=doppler_rate_t4 CONFIG=large CASE=doppler_rate_t4 PLUSARGS="+test=doppler_timing +bit_exact +wr_latency=1200 +rd_latency=1200 +max_cycles=250000"` |
+| Zero-sum wall filter [1, -2, 1] over eight members, filtered against raw power in the blocks written | a stationary scatterer cancelled, a moving one passed | stationary point -63.6 dB, moving point +6.0 dB | `make top TEST=doppler_zero_sum CONFIG=large CASE=doppler_zero_sum PLUSARGS="+test=compound +bit_exact +max_cycles=250000"` |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 820,277, with 427 RAM macros, with raw channel capture and the Doppler ensemble (812,442 before the Doppler ensemble) | `make synth SYNTH_BUILD=large` |
+| Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +127.6 ps, small build +125.8 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (3,300 of 3,325), 99.8 % of branches (1,529 of 1,532), 57 of 57 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 53 rows (10 of them, m48 to m58 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary and the lane trims changed): 50 killed, 3 proved equivalent with eqy, none waived, in one `make mutants` run | `make mutants` |
 | Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of the 14 units pass, every one on the present RTL or on an earlier RTL of its unchanged files | `make pnr` |
@@ -162,10 +177,13 @@ model (Layout).
 Layouts of `make pnr` (`make pnr-unit UNIT=<module>` for each unit, slack in
 ps, every unit with 0 DRC violations and 0 unrouted nets). The RTL column
 says whether a unit was laid out on the RTL of main as it stands (present),
-on the RTL with raw channel capture before the registered capture grant,
+on the RTL of release 1.0 for a unit that the Doppler ensemble changed
+since (release), on the RTL with raw channel capture before the registered
+capture grant,
 the narrower sequencer boundary and the lane trims (capture), or on the RTL
 before raw channel capture (earlier). A unit marked capture or earlier has
-had no change to its own files since its run. The Layout document, section
+had no change to its own files since its run, but for the compounding
+engine (Known issues). The Layout document, section
 Results, gives every run in full:
 
 | Unit | RTL | Cells | Macros | Setup WC / BC | Hold WC / BC | Result |
@@ -180,10 +198,11 @@ Results, gives every run in full:
 | `ubf_iq_demod` | earlier | 30,156 | 6 | +66.8 / +876.8 | +61.0 / +27.2 | pass |
 | `ubf_lane` | present | 9,759 | 6 | +92.8 / +774.6 | +56.9 / +24.6 | pass |
 | `ubf_lane_fanout_group` | present | 1,996 | 0 | +943.1 / +1,129.2 | +67.1 / +45.5 | pass |
-| `ubf_output_writer` | present | 13,635 | 12 | +232.0 / +904.8 | +73.6 / +22.5 | pass |
-| `ubf_register_block` | present | 20,455 | 0 | +348.0 / +865.6 | +66.1 / +29.4 | pass |
-| `ubf_sequencer` | present | 13,608 | 4 | +333.1 / +701.1 | +51.5 / +28.5 | pass |
+| `ubf_output_writer` | release | 13,635 | 12 | +232.0 / +904.8 | +73.6 / +22.5 | pass |
+| `ubf_register_block` | release | 20,455 | 0 | +348.0 / +865.6 | +66.1 / +29.4 | pass |
+| `ubf_sequencer` | release | 13,608 | 4 | +333.1 / +701.1 | +51.5 / +28.5 | pass |
 | `ubf_timebase` | earlier | 164 | 0 | +1,004.6 / +1,184.6 | +73.1 / +38.2 | pass |
+| `ubf_wall_filter` | present | 2,525 | 0 | +342.7 / +1,057.9 | +66.9 / +30.5 | pass |
 
 The proofs of `make formal` run on the proof build (4 channels, 2 beams,
 sixteen slots). Proved without a bound: each channel-beam pair is served
@@ -213,25 +232,36 @@ time.
 
 ## Release
 
-Main is release 1.0. It has every feature of the sections above, raw channel
-capture among them, each tested at the top level against the reference
-model, and no known data corruption or hang. Every unit of `make pnr` passes
-on the RTL that ships (Measured results), the whole design meets its cell
-target and the clock before placement, and the proof-build netlist passes
+Release 1.0 is the commit of main titled "Give the layouts of the register
+block, the delay initialization and the beam geometry on the present RTL and
+call main release 1.0". It has every feature of the sections above but the
+Doppler ensemble, raw channel capture among them, each tested at the top
+level against the reference model, and no known data corruption or hang.
+Every unit of `make pnr` passed on its RTL, the whole design met its cell
+target and the clock before placement, and the proof-build netlist passed
 `make gls`. The faults found in the design before raw channel capture, the
 AXI master holding WVALID until AWREADY, STATE.IDLE set while a short line
 was still in the datapath, and a compounded line whose last beat kept an
 older angle's sum in its padding, are fixed, and each has the test that
 found it (`axi_master`, `idle_short_line`, `compound_mixed_lengths_small`).
-The figures of Measured results each name the make target that measured
-them, and every missed target and partial check is listed under Known
-issues. The later features of the requirements other than raw channel
-capture (synthetic transmit aperture, row-column and matrix sub-apertures,
-the Doppler ensemble with its wall filter, coherence-factor weighting) are
-not in this release.
+
+Main adds the Doppler ensemble to that release and is not a release itself,
+because the feature is not closed: its mutant rows are not drawn, and the
+compounding engine with the Doppler path has no layout on the present RTL
+(Known issues). The other later features of the requirements (synthetic
+transmit aperture, row-column and matrix sub-apertures, coherence-factor
+weighting) are not built.
 
 ## Known issues
 
+- The Doppler ensemble is not closed. Its lines have no mutant rows yet. The
+  register block, the sequencer and the output writer, which it changed,
+  were not laid out again, and `make gls` was not run on its RTL. Its cells
+  in `make synth SYNTH_BUILD=large` are 7,835 more than the run before it,
+  against its budget of about 7,000, though the build stays 79,723 cells
+  within its target (Synthesis, section Whole design). The filtered block of
+  a Doppler beat is proved on W only up to the bound of `doppler_beats`
+  (Formal proofs).
 - `ubf_lane_fanout` (21,393 cells, the registers that carry the frame and the
   lane settings to the 64 lanes) is not laid out. As a block of its own its
   21,146 ports need a die perimeter of 2,030 um against the 386 um of its
