@@ -103,23 +103,24 @@ synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``:
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    820,277          427     +127.6            0           about 4 min, two threads
-Small    345,979          166     +125.8            0           about 3 min, two threads
+Large    825,941          427     +77.4             0           about 4 min, two threads
+Small    348,407          166     +159.7            0           about 3 min, two threads
 =======  ===============  ======  ================  ==========  ==============================
 
-Both rows are of main with the Doppler ensemble. The large build is 79,723
+Both rows are of main with the Doppler ensemble. The large build is 74,059
 cells below its target of 900,000. Against the run before the feature
-(812,442, below) it is 7,835 cells larger, against the feature's budget of
-about 7,000. In the large build the compounding engine now has 21,116 cells
-in its five modules and the RAM wrapper's glue, the wall filter 2,626, the
-sequencer 11,357 and the register file 18,467. The filtered-burst buffer is
-three ``fakeregfile_32x46`` side by side (the three macros that the build
-gained), so its two bursts cost no flip-flops. The worst path of both
-builds is still the lane's pair state read into ``pair_next_q``, and the
-compounding engine's worst is inside its reader, from ``term_address_q`` to
-``burst_cap_q`` (+270.6 ps small). An earlier run of the large build on the
-Doppler RTL before the reader's address and header checks were shared gave
-825,992 cells (+77.4 ps, on the same lane path).
+(812,442, below) it is 13,499 cells larger, against the feature's budget of
+about 7,000, and 768 of those are the lane's run-to-run spread (9,777 cells
+against 9,765, in each of the 64 lanes). In the large build the compounding
+engine has 21,065 cells in its five modules and the glue of its RAM
+wrappers, the wall filter 2,626, the sequencer 11,357 (9,816 before) and the
+register file 18,467. The filtered-burst buffer is three
+``fakeregfile_32x46`` side by side (the three macros that the build gained),
+so its two bursts cost no flip-flops. The worst path of the large build is
+still the lane's pair state read into ``pair_next_q`` (+77.4 ps, +159.7 ps in
+the small build), and the compounding engine's worst is inside its reader,
+from ``term_address_q`` to ``burst_cap_q`` (+265.0 ps). The small build is
+12,247 cells larger than its run before the feature.
 
 The runs before the Doppler ensemble gave these figures:
 
