@@ -1582,7 +1582,7 @@ Proof                         Property
 The proofs of the Doppler ensemble were timed one at a time with sby, pinned
 to cores 0 and 1 (``taskset -c 0,1``) while other proofs ran on the other
 cores: @VERIF_TIMES@ Each passed within its limit. ``doppler_beats.sby`` is
-bounded at @DB_D@ cycles from reset, enough for a marked data beat of a
+bounded at 22 cycles from reset, enough for a marked data beat of a
 filtered member to leave in both blocks at each T (cover runs of the same
 harness reach that at step 20 for T = 2 and 21 for T = 3 and 4) but not for
 a whole line of several bursts. The others are unbounded (k-induction of

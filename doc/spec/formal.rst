@@ -403,9 +403,9 @@ The twin found one fault of the RTL that the proof cannot see, because the
 proof cuts the read buffer room. A group of history bursts of a T = 4 member
 needs room for 3 x 15 beats in the proof build's read buffer of 32 beats, and
 the reader's room limit wraps to 51, so the group is issued and overruns the
-buffer (unit assertion ``burst_beats_settled``). It is written up in the
-cases file of the Doppler work. Until it is fixed, the twin keeps T = 4
-members at 10 data beats or fewer, and the stimulus says so where it does.
+buffer (unit assertion ``burst_beats_settled``). It is listed among the
+known issues of the README. Until it is fixed, the twin keeps T = 4 members
+at 10 data beats or fewer, and the stimulus says so where it does.
 
 Output path
 -----------
@@ -687,7 +687,7 @@ Assertion                      Meaning
                                in all for a plain line).
 =============================  ===============================================================
 
-The bound is @DB_D@ cycles from reset. Cover runs of the same harness
+The bound is 22 cycles from reset. Cover runs of the same harness
 (``marked_pair_delivered``) reach a marked data beat of a filtered member on
 W in both blocks at step 20 for T = 2 and step 21 for T = 3 and 4, so the
 bound takes one such beat through the wall filter and into its copy for
@@ -1229,7 +1229,7 @@ concurrent SVA forms run in Verilator.
    * - Every beat of the Doppler path leaves on W once in its raw burst and, for a filtered
        member, once in place in its copy
      - ``ubf_formal_doppler_beats`` (``doppler_beats.sby``, smtbmc bitwuzla)
-     - bounded, @DB_D@ cycles, limit 3,600 s
+     - bounded, 22 cycles, limit 3,600 s
      - @T_DB@
      - ``w_in_order_sva``, ``marker_caused_sva``, ``marker_in_place_sva``,
        ``marker_once_sva``, ``marker_delivered_sva`` (``make formal-sim``)

@@ -643,10 +643,9 @@ module tb_formal_twins;
     open_taps = 2'(compound_random());
     open_commit = (compound_range(31, 0) == 0);
     open_stride = compound_random();
-    // History group larger than the proof build's read buffer passes the room
-    // check (/work/runs/cases_doppler.md): a T = 4 member of 11 or more data
-    // beats overruns the 32-beat read buffer, so the twin keeps them at 10
-    // until the reader is fixed
+    // A T = 4 member of 11 or more data beats overruns the proof build's
+    // 32-beat read buffer (a known issue of the reader), so the twin keeps
+    // them at 10 until the reader caps its history groups
     if (open_doppler && (open_taps == 2'd0 || open_taps == 2'd3)) open_beats = open_beats % 6'd10;
     end_line = ($urandom_range(15, 0) == 0);
     end_ctx = CONTEXT_INDEX_W'($urandom);

@@ -225,8 +225,16 @@ capture beats and long bursts. Capture beats pass the output writer once
 and in order inside their line, and its header counts them and carries the
 final OVERFLOW and WRITE_ERROR, issued only after every data response of the
 line (`capture_writer` and `capture_marker`, k-induction, for lines of
-capture only). In both runs of `bash .ci/run` on the present tree all 17
-proofs passed.
+capture only). For the Doppler ensemble, a history read of a filtered member never
+passes a write of an earlier line to any of its history slots
+(`compound_order`, now with Doppler members of T = 2 to 4, and cover runs
+that reach history reads at each T), and the compounding engine sends a
+filtered member's commands twice, raw and then copied into the filtered
+block, and every other command once, in order, and answers each command
+once, a pair only with its second B response and both errors ORed
+(`output_doppler`, k-induction). Every beat of the Doppler path leaves on W
+once in its raw burst and once in place in its copy, proved for 22 cycles
+from reset (`doppler_beats`). PROOFRUNS
 The document Formal proofs lists every proof with its mode, depth and run
 time.
 
@@ -262,6 +270,13 @@ weighting) are not built.
   within its target (Synthesis, section Whole design). The filtered block of
   a Doppler beat is proved on W only up to the bound of `doppler_beats`
   (Formal proofs).
+- In the proof build, whose read buffer holds 32 beats, the compounding
+  reader can issue a lockstep group of history reads larger than the buffer:
+  a T = 4 member with 11 or more data beats reserves three bursts of up to 15
+  beats, and the room check wraps. The shipped builds have 256-beat buffers
+  and are not affected. The proofs' simulation twin keeps T = 4 members at
+  10 data beats or fewer until the reader caps a group's bursts to the
+  buffer.
 - `ubf_lane_fanout` (21,393 cells, the registers that carry the frame and the
   lane settings to the 64 lanes) is not laid out. As a block of its own its
   21,146 ports need a die perimeter of 2,030 um against the 386 um of its
