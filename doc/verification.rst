@@ -1559,11 +1559,15 @@ Proof                         Property
 
 The proofs of the Doppler ensemble were timed one at a time with sby, pinned
 to cores 0 and 1 (``taskset -c 0,1``) while other proofs ran on the other
-cores: @VERIF_TIMES@ Each passed within its limit. ``doppler_beats.sby`` is
-bounded at @DB_D@ cycles from reset, enough for a marked data beat of a
-filtered member to leave in both blocks at each T (cover runs of the same
-harness reach that at step 20 for T = 2 and 21 for T = 3 and 4) but not for
-a whole line of several bursts. The others are unbounded (k-induction of
+cores (load average 7 to 10, and 36 at the end of the last run):
+``compound_order.sby`` 73 s, ``compound_cover.sby`` 205 s,
+``compound_cover_taps4.sby`` 36 s, ``output_writer.sby`` 9.5 s,
+``output_doppler.sby`` 69 s and ``doppler_beats.sby`` 1,056 s. Each passed
+within its limit. ``doppler_beats.sby`` is
+bounded at 21 cycles from reset, enough for a marked header of a filtered
+member to leave in both blocks at any T (step 9 in a cover run of the same
+harness) and a marked data beat at T = 2 (step 20), but not a filtered data
+beat at T = 3 or 4 nor a whole line of several bursts. The others are unbounded (k-induction of
 depth 2), and the two cover runs reach all their covers. ``make formal-sim``
 runs the twins of all their properties. The Formal proofs specification gives
 the harnesses and what each proof leaves out.

@@ -687,15 +687,21 @@ Assertion                      Meaning
                                in all for a plain line).
 =============================  ===============================================================
 
-The bound is @DB_D@ cycles from reset. Cover runs of the same harness
-(``marked_pair_delivered``) reach a marked data beat of a filtered member on
-W in both blocks at step 20 for T = 2 and step 21 for T = 3 and 4, so the
-bound takes one such beat through the wall filter and into its copy for
-every T, but not a whole line of several bursts, and not two lines' bursts in
-flight at once. A marked header reaches both blocks at step 9. @DB_TIME@ An
-induction of this harness would need helpers that place every beat of the
-beat register, the filter, the store and the copy in the W order, which were
-not written.
+The bound is 21 cycles from reset (steps 0 to 20), and lines and bursts are
+kept to one or two beats, which is all that the bound lets through the
+filter. A cover run of the same harness reaches a marked header of a filtered
+member on W in both blocks at step 9 (``marked_header_delivered``), for any
+T, and a marked data beat that passed the wall filter in both blocks at step
+20 for T = 2 (``marked_pair_delivered``). For T = 3 and 4 the filter needs 12
+and 16 cycles a beat, and the cover run did not reach a data beat in both
+blocks within 24 steps. So the bound takes one T = 2 data beat through the
+filter into its copy and the headers and raw beats of every T, but no
+filtered data beat of T = 3 or 4, no whole line of several bursts and not two
+lines' bursts in flight at once. Alone on cores 0 and 1 the run took 1,056 s, of which 983 s were CPU time, while other jobs kept the machine busy (load average 36 at its end). Most of the time goes into the
+last steps: step 19 began after 4 minutes and step 20 after 8, and a bound of
+22 cycles had not finished after 25 minutes. An induction of this harness
+would need helpers that place every beat of the beat register, the filter,
+the store and the copy in the W order, which were not written.
 
 As a check that these proofs can fail, a copy of ``ubf_compound_doppler``
 that passes the raw B response of a pair on to the writer as well was run
@@ -1159,7 +1165,7 @@ concurrent SVA forms run in Verilator.
        members and the reader's sums
      - ``ubf_formal_output_writer`` (``output_writer.sby``, smtbmc yices)
      - proved, k-induction 2, limit 1,800 s
-     - @T_OW@ (190 s, 273 s before Doppler members)
+     - 9.5 s alone, @MF_OW@ (190 s, 273 s before Doppler members)
      - none
    * - The AXI master sends every beat on W once, in order and never ahead of its AW, and answers
        every command in order
@@ -1202,7 +1208,7 @@ concurrent SVA forms run in Verilator.
        read of a filtered Doppler member never passes one to any of its history slots
      - ``ubf_formal_compound`` (``compound_order.sby``, smtbmc yices)
      - proved, k-induction 2, limit 1,200 s
-     - @T_CO@ (61 s, 186 s before Doppler members)
+     - 73 s alone, @MF_CO@ (61 s, 186 s before Doppler members)
      - ``read_never_passes_write_sva``, ``history_read_never_passes_write_sva``,
        ``read_only_accumulating_sva``, ``lines_link_sva``, ``read_queue_link_sva``,
        ``read_order_link_sva``, ``runs_link_sva``, ``read_command_link_sva``,
@@ -1210,27 +1216,27 @@ concurrent SVA forms run in Verilator.
    * - History reads happen for T = 2 and 3, and reads and history reads after a hold
      - ``ubf_formal_compound`` (``compound_cover.sby``, smtbmc yices)
      - cover, depth 30, limit 1,200 s
-     - @T_CC@
+     - 205 s alone, @MF_CC@
      - the twin's counts of history reads for each T and after a hold
    * - A history read happens for T = 4
      - ``ubf_formal_compound`` (``compound_cover_taps4.sby``, smtbmc yices)
      - cover, depth 40, limit 1,200 s
-     - @T_C4@
+     - 36 s alone, @MF_C4@
      - the twin's count of history reads at T = 4
    * - The engine sends a filtered member's commands twice (raw, then the copy in the filtered
        block) and every other command once, in order, and answers each command once, a pair
        only with its second B response and both errors ORed
      - ``ubf_formal_output_doppler`` (``output_doppler.sby``, smtbmc bitwuzla)
      - proved, k-induction 2, limit 1,800 s
-     - @T_OD@
+     - 69 s alone, @MF_OD@
      - ``aw_in_order_sva``, ``copy_in_filtered_block_sva``, ``response_of_command_sva``,
        ``response_tag_sva``, ``response_error_sva``, ``commands_link_sva``,
        ``expect_link_sva``, ``contexts_link_sva`` (``make formal-sim``)
    * - Every beat of the Doppler path leaves on W once in its raw burst and, for a filtered
        member, once in place in its copy
      - ``ubf_formal_doppler_beats`` (``doppler_beats.sby``, smtbmc bitwuzla)
-     - bounded, @DB_D@ cycles, limit 3,600 s
-     - @T_DB@
+     - bounded, 21 cycles, limit 3,600 s
+     - 1,056 s alone, @MF_DB@
      - ``w_in_order_sva``, ``marker_caused_sva``, ``marker_in_place_sva``,
        ``marker_once_sva``, ``marker_delivered_sva`` (``make formal-sim``)
    * - Every capture beat granted leaves the writer once and in order, inside its line, and
@@ -1250,6 +1256,15 @@ concurrent SVA forms run in Verilator.
      - 258 s
      - ``capture_header_after_responses_sva``, ``capture_header_status_sva``
        (``make formal-sim``)
+
+The rows of the Doppler ensemble (the compounding order proof and its two
+cover runs, the writer proof with Doppler members, and the two proofs of the
+engine's Doppler path) come from sby runs pinned to cores 0 and 1
+(``taskset -c 0,1``), one after the other, while other work ran on the other
+cores (load average 7 to 10, and 36 at the end of the last, bounded, run).
+Their second figure comes from one ``make formal BUILD=build_df
+FORMAL_JOBS=1`` run of every proof, pinned to cores 2 and 3 while the last of
+those sby runs and other jobs ran beside it: @MF_SUMMARY@
 
 The whole ``make formal`` run took 8 minutes 32 s of wall-clock time on the
 two cores. Run alone one after another, the proofs take 7 minutes 32 s, of which
@@ -1305,8 +1320,8 @@ capture beats on W and 1,450 capture headers (232 with WRITE_ERROR and 168
 without a block), with 968 cycles of a request held for FIFO room, 314
 capture bursts cut at a 4 KB boundary and 421 grants that arrived after the
 request had fallen at a stop. On the Doppler path it checked 1,743 copies on
-AW, 1,724 pair responses (409 with an error) and 8 marked beats that left in
-both blocks, one of them a header. The marked beat is given once between
+AW, 1,724 pair responses (409 with an error) and 11 marked beats that left in
+both blocks, two of them headers. The marked beat is given once between
 resets, which keeps that last count small.
 
 As a check that the capture writer's twins can fail, two broken copies of

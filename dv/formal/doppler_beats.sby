@@ -1,7 +1,7 @@
 # Output path, compounding engine's Doppler path: every beat on W once in its raw burst and, for a filtered member, once in its copy, in place (bounded)
 [options]
 mode bmc
-depth 22
+depth 21
 timeout 3600
 
 [engines]
