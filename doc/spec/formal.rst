@@ -417,7 +417,9 @@ piece is a k-induction of depth 2 with smtbmc and yices. A piece assumes of
 its inputs only what a neighbouring piece is proved to deliver, so the four
 proofs compose into one for the whole path, without a bound. The bounded
 proof of the whole path, ``output_path.sby``, is kept as well and is
-described at the end of this section.
+described at the end of this section. Two more proofs cover the compounding
+engine between the writer and the AXI master for Doppler members, whose
+bursts it sends twice (section Compounding engine with Doppler members).
 
 All four harnesses use the data of the bounded proof. One sample, or one
 beat, carries the marker 0xA5C3 in one halfword, and everything else is zero.
@@ -1165,7 +1167,7 @@ concurrent SVA forms run in Verilator.
        members and the reader's sums
      - ``ubf_formal_output_writer`` (``output_writer.sby``, smtbmc yices)
      - proved, k-induction 2, limit 1,800 s
-     - 9.5 s alone, @MF_OW@ (190 s, 273 s before Doppler members)
+     - 9.5 s alone, 10 s (190 s, 273 s before Doppler members)
      - none
    * - The AXI master sends every beat on W once, in order and never ahead of its AW, and answers
        every command in order
@@ -1208,7 +1210,7 @@ concurrent SVA forms run in Verilator.
        read of a filtered Doppler member never passes one to any of its history slots
      - ``ubf_formal_compound`` (``compound_order.sby``, smtbmc yices)
      - proved, k-induction 2, limit 1,200 s
-     - 73 s alone, @MF_CO@ (61 s, 186 s before Doppler members)
+     - 73 s alone, 70 s (61 s, 186 s before Doppler members)
      - ``read_never_passes_write_sva``, ``history_read_never_passes_write_sva``,
        ``read_only_accumulating_sva``, ``lines_link_sva``, ``read_queue_link_sva``,
        ``read_order_link_sva``, ``runs_link_sva``, ``read_command_link_sva``,
@@ -1216,19 +1218,19 @@ concurrent SVA forms run in Verilator.
    * - History reads happen for T = 2 and 3, and reads and history reads after a hold
      - ``ubf_formal_compound`` (``compound_cover.sby``, smtbmc yices)
      - cover, depth 30, limit 1,200 s
-     - 205 s alone, @MF_CC@
+     - 205 s alone, 227 s
      - the twin's counts of history reads for each T and after a hold
    * - A history read happens for T = 4
      - ``ubf_formal_compound`` (``compound_cover_taps4.sby``, smtbmc yices)
      - cover, depth 40, limit 1,200 s
-     - 36 s alone, @MF_C4@
+     - 36 s alone, 41 s
      - the twin's count of history reads at T = 4
    * - The engine sends a filtered member's commands twice (raw, then the copy in the filtered
        block) and every other command once, in order, and answers each command once, a pair
        only with its second B response and both errors ORed
      - ``ubf_formal_output_doppler`` (``output_doppler.sby``, smtbmc bitwuzla)
      - proved, k-induction 2, limit 1,800 s
-     - 69 s alone, @MF_OD@
+     - 69 s alone, 74 s
      - ``aw_in_order_sva``, ``copy_in_filtered_block_sva``, ``response_of_command_sva``,
        ``response_tag_sva``, ``response_error_sva``, ``commands_link_sva``,
        ``expect_link_sva``, ``contexts_link_sva`` (``make formal-sim``)
@@ -1236,7 +1238,7 @@ concurrent SVA forms run in Verilator.
        member, once in place in its copy
      - ``ubf_formal_doppler_beats`` (``doppler_beats.sby``, smtbmc bitwuzla)
      - bounded, 21 cycles, limit 3,600 s
-     - 1,056 s alone, @MF_DB@
+     - 1,056 s alone, 1,009 s
      - ``w_in_order_sva``, ``marker_caused_sva``, ``marker_in_place_sva``,
        ``marker_once_sva``, ``marker_delivered_sva`` (``make formal-sim``)
    * - Every capture beat granted leaves the writer once and in order, inside its line, and
@@ -1264,7 +1266,9 @@ engine's Doppler path) come from sby runs pinned to cores 0 and 1
 cores (load average 7 to 10, and 36 at the end of the last, bounded, run).
 Their second figure comes from one ``make formal BUILD=build_df
 FORMAL_JOBS=1`` run of every proof, pinned to cores 2 and 3 while the last of
-those sby runs and other jobs ran beside it: @MF_SUMMARY@
+those sby runs and other jobs ran beside it: all 21 proofs passed, in 35 minutes 15 s of wall-clock time at
+a load average of 31 to 55 on 8 cores. The bounded ``doppler_beats.sby`` took
+1,009 s of that and the bounded ``output_path.sby`` 63 s.
 
 The whole ``make formal`` run took 8 minutes 32 s of wall-clock time on the
 two cores. Run alone one after another, the proofs take 7 minutes 32 s, of which
