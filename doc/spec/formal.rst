@@ -655,8 +655,9 @@ been taken, before its last W beat, this keeps the beat path out of the
 induction. Every cut and the early B widen the environment, so the proof
 holds for the design. Accumulating lines are left out, because their commands
 and responses take the path of a plain line. With yices the induction had not
-finished after 13 minutes, and with bitwuzla it closes in about a minute. A
-scoreboard of 32 entries, first tried, had not closed with yices either.
+finished in any of four forms tried (scoreboards of 32 and 16 entries, with
+and without ``memory_map`` and the beat ready cut), each stopped after 8 to 15
+minutes, and with bitwuzla the present form closes in about a minute.
 
 ``doppler_beats.sby`` checks the beats, bounded from reset. The harness
 ``ubf_formal_doppler_beats`` drives ``ubf_compound_doppler`` as the engine's
