@@ -395,8 +395,8 @@ cycle 9 with the helpers left out. With the Doppler members, a copy of
 ``ubf_compound_lines`` that holds a filtered member only for the line on slot
 s - 1 (its other history slots never set a hazard bit) was run through the
 present harness: the induction fails on ``lines_link``, and so does a bounded
-run from reset (smtbmc yices) at step 6, when the member opens with an
-earlier line on slot s - 2 still open. Both broken copies were kept outside
+run from reset (smtbmc yices) at step 6, when such a member opens with an
+earlier line on slot s - 2 or s - 3 still open. Both broken copies were kept outside
 the repository.
 
 The twin found one fault of the RTL that the proof cannot see, because the
