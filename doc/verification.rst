@@ -923,10 +923,23 @@ are set per test in its row. Every test runs on the large build except
      - The same ensembles over a moving scene (a quarter cycle per member),
        which the model holds above 0 dB of the raw lines.
      - Doppler ensemble
+   * - ``doppler_zero_sum``
+     - The zero-sum canceller [1, -2, 1] over eight members and two points on
+       the beams' axis, one still at depth 70 and one 36 samples deeper that
+       moves a quarter turn per member. Over the filtered blocks in memory,
+       the still point's band (outputs 0 to 13) must be at most -30 dB of the
+       raw lines and the moving point's band (outputs 16 to 39) at least 0 dB.
+       The testbench prints both figures (-63.6 dB and 6.0 dB).
+     - Doppler ensemble
    * - ``doppler_interleaved``
      - Ensembles A and B of eight members fired A0, B0, A1, B1, ..., T = 3,
        still tissue in front of moving blood, with 1,200 cycles of write and
        read latency. Every filtered line is clean.
+     - Doppler ensemble
+   * - ``doppler_interleaved_late_response``
+     - ``doppler_interleaved`` with 3,000 cycles of write latency and 100 of
+       read latency, so the header of A_e enters the compounding engine after
+       the first filtered data beat of B_e.
      - Doppler ensemble
    * - ``doppler_commit_interleaved``
      - The example of the Interface specification, section Settings across
@@ -1111,7 +1124,13 @@ with an error response, ``SKIP <beat>`` for a beat whose raw or filtered burst
 failed, and ``END``. STATUS is compared with ENSEMBLE_SEQUENCE (bit 11)
 included. The model prints the filtered-to-raw power over all filtered lines
 into the test log (``doppler: still scene cancelled to ...``), and the case
-generator refuses a still case above -30 dB or a moving case below 0 dB.
+generator refuses a still case above -30 dB or a moving case below 0 dB. The
+testbench prints the same figure for each filtered block as memory holds it
+(``... dB against the raw line``). A case with ``regions.txt`` (``REGION
+<name> <first output> <last output> <max|min> <limit dB>``) also has the
+testbench sum the filtered and raw power of those outputs, every beam, over
+all filtered blocks in memory, print the figure and fail it outside its
+limit, as ``doppler_zero_sum`` does for its still and moving points.
 
 Doppler timing and errors
 -------------------------
@@ -1177,18 +1196,21 @@ it does not:
   from before the reset, so the result does not depend on which member the
   reset cut.
 
-The specification leaves three outcomes open, and the cases take these:
+Three outcomes follow from rules of the specification that no sentence puts
+together, and the cases take them so:
 
 * An error response on the filtered header write alone makes the output
-  writer's one response for the pair an error, so the slot record forgets the
-  member as after any header write error (section Compounding), and the next
-  T - 1 filtered lines do not count it. The filtered header is not compared,
-  and the raw header has no flag.
+  writer's one response for the pair an error (the flags of the two B
+  responses are ORed), so the slot record forgets the member as after any
+  header write error (section Compounding), and the next T - 1 filtered lines
+  do not count it. The filtered header is not compared, and the raw header has
+  no flag.
 * A history header read with an error response sets READ_ERROR and not
   ENSEMBLE_SEQUENCE, as a compounding header read error sets READ_ERROR and
-  not ANGLE_SEQUENCE.
-* An error on a filtered data burst sets WRITE_ERROR in the raw header too,
-  so the next members, which count that raw line, carry WRITE_ERROR into their
+  not ANGLE_SEQUENCE. This one the specification leaves open.
+* An error on a filtered data burst sets WRITE_ERROR in the raw header too
+  (an error on a data burst of either block sets it in both headers), so the
+  next members, which count that raw line, carry WRITE_ERROR into their
   filtered headers although the raw data are whole.
 
 Compounding and test pattern
@@ -1592,7 +1614,7 @@ The table has 53 rows. Rows m01 to m33 were drawn across all units, and 29 of
 them remain. Row m26 left the table when the beam geometry's context port was
 renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
 the line of the row, which read ``lane_ctx_i.beam_spacing``. Rows m34 to m43, five control and five data rows, were drawn from the lines
-that raw channel capture added or changed since release 1.0, and rows m44 to
+that raw channel capture added or changed, and rows m44 to
 m47, two control and two data rows, from the capture reader alone, which the
 first capture draw reached only once:
 
@@ -1970,6 +1992,47 @@ condition true.
    * - ``c_compound_read_held``
      - Compounding read held behind a write to the same line slot
      - ``u_compound.hazard_q``, ``u_compound.u_reader`` read queue
+   * - ``c_doppler_taps_2``, ``_3``, ``_4``
+     - A filtered header formed at T = 2, 3 and 4
+     - ``u_compound.u_doppler.derive``, ``line_ctx``
+   * - ``c_ensemble_sequence_record``
+     - A history header returns without a read error, and the slot record,
+       or a failed header write of the history line still in flight, rules
+       the term out
+     - ``u_compound.u_reader``, ``rd_data``
+   * - ``c_ensemble_sequence_header``
+     - A history header returns without a read error and is not member
+       e - j of the line's frame (DOPPLER clear, CAPTURE set, or another
+       frame or index)
+     - ``u_compound.u_reader``, ``rd_data``, ``line_ctx``
+   * - ``c_ensemble_sequence_short``
+     - A filtered header formed over a counted history line with fewer valid
+       beats than the line
+     - ``u_compound.u_doppler``
+   * - ``c_ensemble_sequence_commit``
+     - A history header that is member e - j of the line's frame, ruled out
+       by the record because the line's run was started inside the frame by
+       an applied SHADOW_COMMIT. The record's scrub soon empties the entries
+       of the run before, so the stored header shows that the member was
+       there.
+     - ``u_compound.u_record``, ``u_compound.u_reader``, ``rd_data``
+   * - ``c_doppler_history_not_readable``
+     - A filtered member's history reads held because a write of an earlier
+       line to one of its slots has no B response yet
+     - ``u_compound.hazard_q``, ``u_compound.u_reader`` read queue
+   * - ``c_doppler_history_no_room``
+     - A group of history bursts of a member with T = 3 or 4 held until the
+       read buffer has room for all of them
+     - ``u_compound.u_reader.buffer_room``
+   * - ``c_doppler_store_full``
+     - Both slots of the filtered-burst buffer in use: a burst's copy still
+       owed while the next burst has a filtered beat stored, so the write
+       path holds
+     - ``u_compound.u_doppler``
+   * - ``c_doppler_response_raw_error``, ``c_doppler_response_copy_error``
+     - Merged response of a raw and filtered pair with only the raw, and only
+       the filtered, B response in error
+     - ``u_compound.u_doppler``
    * - ``c_fifo_full``
      - Output FIFO full
      - ``u_output_writer.fifo_full``
@@ -2038,6 +2101,141 @@ one arm of the single-port RAM wrapper and an OUTPUT_MODE write without byte
 0 in ``ubf_regs``. The rounding of a window weight to the largest lane
 weight, listed in the earlier runs in ``ubf_sequencer``, has moved to
 ``ubf_window_stream``, where the report lists no unhit line or branch.
+
+Doppler coverage
+~~~~~~~~~~~~~~~~
+
+In the six-core run of ``bash .ci/run`` on main with the Doppler ensemble,
+every one of the 171 tests passed (the 42 Doppler rows among them), and
+``make coverage`` passed with 99.3 % of lines (3,791 of 3,816), 99.8 % of
+branches (1,720 of 1,723) and 69 of 69 cover points. The paragraphs below
+describe the first coverage run of the Doppler rows, before the fixes of the
+filtered header write error and of the register map test.
+
+The Doppler rows were first run alone with ``BUILD=build_cv TEST_JOBS=2
+scripts/run_tests.sh top doppler`` (40 rows, 39 passed). The cover points
+were then rebuilt with the commit point in its present form, and every unit
+test and every row of ``dv/top/tests.txt`` (148 rows then) was run with
+``scripts/run_tests.sh all`` on two jobs, followed by ``make coverage``. That
+run passed 166 of 169 tests. Three failed:
+
+* ``doppler_filtered_header_write_error``: member 4's filtered header lacks
+  ENSEMBLE_SEQUENCE (word 2 reads ``0x00408400`` where the model gives
+  ``0x00408440``), although the filtered header write of member 3 had DECERR.
+* ``register_map`` and ``register_map_small``: IRQ_ENABLE reads ``0xAF0``
+  where the test expects ``0x2F0``. The test expects bit 11 to read as zero,
+  and the Register specification now gives IRQ_ENABLE bits [11:0].
+
+``make coverage`` therefore failed, because the three failed rows left no
+data. Over the data of the other 165 tests its figures are these:
+
+==========================  ==============  ===============================
+Figure                      Target          Measured
+==========================  ==============  ===============================
+Lines of ``rtl/``           90 %            99.3 % (3,792 of 3,817)
+Branches of ``rtl/``        90 %            99.8 % (1,722 of 1,725)
+Cover points hit            all             69 of 69
+==========================  ==============  ===============================
+
+Every line and branch of ``ubf_compound.sv``, ``ubf_compound_doppler.sv``,
+``ubf_compound_lines.sv``, ``ubf_compound_reader.sv``,
+``ubf_compound_record.sv``, ``ubf_output_writer.sv`` and
+``ubf_wall_filter.sv`` was hit. ``doppler_interleaved_late_response`` was
+added after that run and was run on its own on the same binary, and it
+passed.
+
+Every Doppler cover point was hit. The counts are those of the whole-suite
+run, and only Doppler rows hit these points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 54 14
+
+   * - Cover point
+     - Rows that hit it (count)
+     - Hit
+   * - ``c_doppler_taps_2``
+     - ``doppler_e8_t2_*`` and ``doppler_e16_t2_*``, ``doppler_compound_between``,
+       ``doppler_descriptor_errors``, ``doppler_filtered_write_error``,
+       ``doppler_overflow_history``, ``doppler_period_short``,
+       ``doppler_period_smallest``, ``doppler_rate_t2``, ``doppler_reset``,
+       ``doppler_saturating`` (98)
+     - yes
+   * - ``c_doppler_taps_3``
+     - ``doppler_e8_t3_*`` and ``doppler_e16_t3_*``, ``doppler_interleaved``,
+       ``doppler_commit_interleaved``, ``doppler_commit_held``,
+       ``doppler_capture_between``, ``doppler_member_skipped``,
+       ``doppler_context_full``, ``doppler_write_error_history``,
+       ``doppler_history_read_error``, ``doppler_history_header_read_error``,
+       ``doppler_small`` (113)
+     - yes
+   * - ``c_doppler_taps_4``
+     - ``doppler_e8_t4_*`` and ``doppler_e16_t4_*``, ``doppler_back_to_back_t4``,
+       ``doppler_rate_t4``, ``doppler_rate_t4_small``, ``random_doppler_small``,
+       ``random_doppler_interleaved_small`` (73)
+     - yes
+   * - ``c_ensemble_sequence_record``
+     - ``doppler_commit_interleaved`` (6), ``doppler_member_skipped``,
+       ``doppler_context_full``, ``doppler_capture_between``,
+       ``doppler_compound_between``, ``doppler_period_short``,
+       ``doppler_reset`` and both random Doppler rows (23 in all)
+     - yes
+   * - ``c_ensemble_sequence_header``
+     - The same rows but ``doppler_commit_interleaved`` and ``doppler_reset``
+       (15)
+     - yes
+   * - ``c_ensemble_sequence_short``
+     - ``doppler_overflow_history`` (1)
+     - yes
+   * - ``c_ensemble_sequence_commit``
+     - ``doppler_commit_interleaved`` (6, the terms of B2, B3, A3 and A4),
+       ``doppler_reset`` (1), ``random_doppler_small`` (1)
+     - yes
+   * - ``c_doppler_history_not_readable``
+     - ``doppler_back_to_back_t4``, ``doppler_context_full``,
+       ``doppler_overflow_history``, ``doppler_period_short`` and the three
+       rate rows (52,593 cycles)
+     - yes
+   * - ``c_doppler_history_no_room``
+     - ``doppler_back_to_back_t4``, ``doppler_rate_t4``,
+       ``doppler_rate_t4_small`` (135,737 cycles)
+     - yes
+   * - ``c_doppler_store_full``
+     - ``doppler_interleaved``, ``doppler_overflow_history``,
+       ``doppler_period_smallest``, ``doppler_rate_t2``,
+       ``doppler_context_full``, ``random_doppler_small`` (1,021 cycles)
+     - yes
+   * - ``c_doppler_response_raw_error``
+     - ``doppler_write_error_history`` (1)
+     - yes
+   * - ``c_doppler_response_copy_error``
+     - ``doppler_filtered_write_error`` (1). ``doppler_filtered_header_write_error``
+       is meant to hit it as well, but it fails before it writes its data.
+     - yes
+
+Over the Doppler rows alone, a few new lines of the Doppler files stay unhit.
+The whole suite hits each of them, as listed:
+
+* ``ubf_compound_doppler.sv``, the zeroing of the padding halfwords in a
+  filtered line's last beat. No Doppler row has a filtered line whose last
+  beat is partial. The random rows ``random_2`` and ``random_4`` and the unit
+  test ``compound`` hit it.
+* ``ubf_compound_doppler.sv``, the arm in which a filtered header comes
+  after a data beat of another filtered line. The unit test ``compound`` and
+  the new row ``doppler_interleaved_late_response`` hit it.
+* ``ubf_compound_lines.sv``, the failed header of a line in flight on the
+  same slot or on a history slot (``predecessor_failed_q`` and
+  ``history_failed_q``), and ``ubf_compound_record.sv``, the clear of a
+  failed header's record entry. Only the unit test ``compound`` hits them.
+  ``doppler_filtered_header_write_error`` is meant to reach the history
+  failure and the clear at the top level.
+* ``ubf_compound_lines.sv``, a second open of the newest line's slot and
+  the padding of an RF line. A Doppler member is never RF, and the
+  compounding and RF rows hit both.
+* ``ubf_wall_filter.sv``, a filtered beat held at the output. The engine
+  ties the filter's ready high, so only the unit test ``wall_filter``, which
+  holds its output, reaches this arm. It is not excluded, because it is
+  reachable there.
 
 Model self-check
 ----------------

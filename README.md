@@ -169,7 +169,7 @@ model (Layout).
 | Zero-sum wall filter [1, -2, 1] over eight members, filtered against raw power in the blocks written | a stationary scatterer cancelled, a moving one passed | stationary point -63.6 dB, moving point +6.0 dB | `make top TEST=doppler_zero_sum CONFIG=large CASE=doppler_zero_sum PLUSARGS="+test=compound +bit_exact +max_cycles=250000"` |
 | Standard cells of the large build, without RAM macros | at most 900,000 | 825,941, with 427 RAM macros, with raw channel capture and the Doppler ensemble (812,442 before the Doppler ensemble) | `make synth SYNTH_BUILD=large` |
 | Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +77.4 ps, small build +159.7 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
-| Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.2 % of lines (3,300 of 3,325), 99.8 % of branches (1,529 of 1,532), 57 of 57 cover points | `make coverage` |
+| Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.3 % of lines (3,791 of 3,816), 99.8 % of branches (1,720 of 1,723), 69 of 69 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 53 rows (10 of them, m48 to m58 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary and the lane trims changed): 50 killed, 3 proved equivalent with eqy, none waived, in one `make mutants` run | `make mutants` |
 | Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of the 14 units pass, every one on the present RTL or on an earlier RTL of its unchanged files | `make pnr` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
