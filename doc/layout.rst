@@ -174,7 +174,8 @@ present    The RTL of main as it stands, with the Doppler ensemble, or for a
            whole-design synthesis, at a load average of 7 to 24 on eight
            cores. The register block, the delay initialization and the beam
            geometry ran one to three at a time beside test runs and proofs,
-           and the wall filter alone beside test runs
+           and the wall filter and the compounding engine with the Doppler
+           path one at a time beside two CI runs
 release    The RTL of release 1.0 for the register block, the sequencer and
            the output writer, whose files the Doppler ensemble changed since.
            They ran as the present runs of release 1.0 above, and the text
@@ -219,7 +220,7 @@ Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup
 ``ubf_beam_geometry``       present  14,190  0       106.9     63.5     799.2     30.5     0    0         pass
 ``ubf_capture``             present  2,402   0       468.9     63.6     949.6     27.9     0    0         pass
 ``ubf_channel_sum``         earlier  7,025   0       478.1     57.0     1,126.0   24.4     0    0         pass
-``ubf_compound``            capture  12,821  8       138.9     69.8     860.8     26.6     0    0         pass
+``ubf_compound``            present  23,718  11      185.1     68.4     795.9     30.1     0    0         pass
 ``ubf_delay_init``          present  20,935  0       46.4      59.1     893.5     25.8     0    0         pass
 ``ubf_ingress``             earlier  24,855  10      136.1     62.6     753.2     27.9     0    0         pass
 ``ubf_iq_demod``            earlier  30,156  6       66.8      61.0     876.8     27.2     0    0         pass
@@ -258,7 +259,12 @@ path at WC still runs from the port ``capture_grant_i`` to ``end_q``
 queue, from ``read_pointer_q`` to ``count_q`` (+449.9 ps). The compounding
 engine's worst runs from its read order queue
 (``u_reader/u_read_order.read_pointer_q``) to the address of one of the RAM
-macros of its read buffer (+138.9 ps, against +221.8 ps on the earlier RTL).
+macros of its read buffer (+185.1 ps with the Doppler path, +138.9 ps on
+the capture RTL and +221.8 ps on the earlier RTL). With the Doppler path the
+engine has 23,718 cells and eleven macros, the three ``fakeregfile_32x46``
+of the filtered-burst buffer among them, and it takes 9.1 GB in detailed
+routing. A first run on the same RTL was stopped in detailed routing to give
+its memory to the CI runs beside it.
 
 On the capture RTL the output writer's first run stopped in clock-tree
 synthesis with DPL-0036, because the legalizer found no site for one clock
@@ -334,7 +340,7 @@ Unit                        RTL      Synth+fp  Place  CTS  Grt  Drt  Finish  Tot
 ``ubf_beam_geometry``       present  1         2      1    3    13   1       20     4.8
 ``ubf_capture``             present  1         1      1    1    7    1       11     2.0
 ``ubf_channel_sum``         earlier  3         9      3    12   42   2       70     3.3
-``ubf_compound``            capture  1         4      2    9    37   2       55     5.8
+``ubf_compound``            present  1         3      1    5    33   1       45     9.1
 ``ubf_delay_init``          present  1         2      1    8    26   1       39     7.1
 ``ubf_ingress``             earlier  10        17     3    17   91   6       143    10.5
 ``ubf_iq_demod``            earlier  6         13     3    31   58   4       115    9.8

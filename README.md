@@ -172,7 +172,7 @@ model (Layout).
 | Worst setup slack at 1,667 ps, WC corner, data pins, before placement | no negative slack | large build +77.4 ps, small build +159.7 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.3 % of lines (3,791 of 3,816), 99.8 % of branches (1,720 of 1,723), 69 of 69 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 53 rows (10 of them, m48 to m58 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary and the lane trims changed): 50 killed, 3 proved equivalent with eqy, none waived, in one `make mutants` run | `make mutants` |
-| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 14 of the 14 units pass, every one on the present RTL or on an earlier RTL of its unchanged files | `make pnr` |
+| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 15 of the 15 units pass, 12 of them on the present RTL or on an earlier RTL of their unchanged files; the register block, the sequencer and the output writer pass on the RTL of release 1.0 and changed with the Doppler ensemble since (Known issues) | `make pnr` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 Layouts of `make pnr` (`make pnr-unit UNIT=<module>` for each unit, slack in
@@ -183,8 +183,7 @@ since (release), on the RTL with raw channel capture before the registered
 capture grant,
 the narrower sequencer boundary and the lane trims (capture), or on the RTL
 before raw channel capture (earlier). A unit marked capture or earlier has
-had no change to its own files since its run, but for the compounding
-engine (Known issues). The Layout document, section
+had no change to its own files since its run. The Layout document, section
 Results, gives every run in full:
 
 | Unit | RTL | Cells | Macros | Setup WC / BC | Hold WC / BC | Result |
@@ -193,7 +192,7 @@ Results, gives every run in full:
 | `ubf_beam_geometry` | present | 14,190 | 0 | +106.9 / +799.2 | +63.5 / +30.5 | pass |
 | `ubf_capture` | present | 2,402 | 0 | +468.9 / +949.6 | +63.6 / +27.9 | pass |
 | `ubf_channel_sum` | earlier | 7,025 | 0 | +478.1 / +1,126.0 | +57.0 / +24.4 | pass |
-| `ubf_compound` | capture | 12,821 | 8 | +138.9 / +860.8 | +69.8 / +26.6 | pass |
+| `ubf_compound` | present | 23,718 | 11 | +185.1 / +795.9 | +68.4 / +30.1 | pass |
 | `ubf_delay_init` | present | 20,935 | 0 | +46.4 / +893.5 | +59.1 / +25.8 | pass |
 | `ubf_ingress` | earlier | 24,855 | 10 | +136.1 / +753.2 | +62.6 / +27.9 | pass |
 | `ubf_iq_demod` | earlier | 30,156 | 6 | +66.8 / +876.8 | +61.0 / +27.2 | pass |
@@ -235,7 +234,10 @@ block, and every other command once, in order, and answers each command
 once, a pair only with its second B response and both errors ORed
 (`output_doppler`, k-induction). Every beat of the Doppler path leaves on W
 once in its raw burst and once in place in its copy, proved for 22 cycles
-from reset (`doppler_beats`). PROOFRUNS
+from reset (`doppler_beats`). In both runs of `bash .ci/run` on the present
+tree all 21 proofs passed, and the longest, `doppler_beats`, took 1,516 s in
+the six-core run and 1,365 s in the two-core run, against its limit of
+3,600 s.
 The document Formal proofs lists every proof with its mode, depth and run
 time.
 
@@ -255,9 +257,8 @@ older angle's sum in its padding, are fixed, and each has the test that
 found it (`axi_master`, `idle_short_line`, `compound_mixed_lengths_small`).
 
 Main adds the Doppler ensemble to that release and is not a release itself,
-because the feature is not closed: its mutant rows are not drawn, and the
-compounding engine with the Doppler path has no layout on the present RTL
-(Known issues). The other later features of the requirements (synthetic
+because the feature is not closed: its mutant rows are not drawn, and three
+units that it changed were not laid out again (Known issues). The other later features of the requirements (synthetic
 transmit aperture, row-column and matrix sub-apertures, coherence-factor
 weighting) are not built.
 
