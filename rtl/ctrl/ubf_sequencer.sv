@@ -158,7 +158,8 @@ module ubf_sequencer
       capture_index3_q <= '0;
       last_index3_q <= '0;
     end else begin
-      seen_in_period_q <= !slot15 && (seen_in_period_q || trigger_i);
+      // A trigger before the timebase runs is in no period, so it marks none
+      seen_in_period_q <= time_i.running && !slot15 && (seen_in_period_q || trigger_i);
 
       trigger0_q.valid <= trigger_i;
       trigger0_q.index <= trigger_index_i;
