@@ -1,10 +1,11 @@
 // APB4 slave that carries one register access at a time from pclk into the clk domain.
 //
-// The pclk side captures the access, flips req_phase and holds PREADY low until the
-// core side flips ack_phase to match. The phase bits and the held access belong to
-// the core reset domain (rst_n brought into pclk), so a presetn reset alone leaves the
-// handshake in step and the core finishes whatever it has started. The bridge learns
-// of a core reset through its own reset synchronizer and answers PSLVERR meanwhile.
+// The pclk side captures the access, flips req_phase one edge later and holds PREADY
+// low until the core side flips ack_phase to match. The phase bits and the held access
+// belong to the core reset domain (rst_n brought into pclk), so a presetn reset alone
+// leaves the handshake in step and the core finishes whatever it has started. The
+// bridge learns of a core reset through its own reset synchronizer and answers PSLVERR
+// meanwhile.
 // The held answer is not reset, so an answer already crossing when rst_n falls still
 // carries the data and error the core gave.
 module ubf_apb_bridge
@@ -68,6 +69,7 @@ module ubf_apb_bridge
   apb_state_e apb_state_d;
   logic [SettleW-1:0] settle_q;
   logic start;
+  logic start_q;
   logic respond;
   logic respond_error;
   logic pready_q;
@@ -161,12 +163,14 @@ module ubf_apb_bridge
     if (!presetn) begin
       apb_state_q <= ApbSettle;
       settle_q <= SettleCycles;
+      start_q <= 1'b0;
       expect_phase_q <= 1'b0;
       pready_q <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q <= '0;
     end else begin
       apb_state_q <= apb_state_d;
+      start_q <= start;
       expect_phase_q <= expect_phase_d;
       if (settle_q != '0) settle_q <= settle_q - 1'b1;
       pready_q  <= respond;
@@ -175,10 +179,14 @@ module ubf_apb_bridge
     end
   end
 
-  // Request phase, reset only with the core
+  // Request phase, reset only with the core. It flips on the registered start, one
+  // edge after the access is held. presetn clears start and start_q asynchronously, so
+  // if it falls at the edge that holds the access, the access can be torn, but start_q
+  // is cleared and no request leaves. If it falls at the next edge, the access is
+  // already whole and only this one bit decides whether it goes.
   always_ff @(posedge pclk or negedge link_rst_n) begin
     if (!link_rst_n) req_phase_q <= 1'b0;
-    else if (start) req_phase_q <= !req_phase_q;
+    else if (start_q) req_phase_q <= !req_phase_q;
   end
 
   // Held access, stable while a request is open
