@@ -242,6 +242,7 @@ timing:
 	test -f $$netlist || { echo "timing: no netlist in $(SYNTH_WORK), run make synth first"; exit 1; }; \
 	libs=$$($(SYNTH_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://'); \
 	LIB_FILES="$$libs" NETLIST=$$netlist DESIGN_NAME=ubf_top_$(SYNTH_BUILD) SDC_FILE=$(abspath syn/constraint.sdc) \
+		UBF_APB_CROSSING_TCL=$(abspath syn/apb_crossing.tcl) \
 		nice sta -no_splash -exit syn/timing.tcl > $(SYNTH_WORK)/timing.log 2>&1; \
 	grep -E "^(tns|worst slack|Error)" $(SYNTH_WORK)/timing.log; \
 	grep -q "^worst slack" $(SYNTH_WORK)/timing.log && ! grep -q "^Error" $(SYNTH_WORK)/timing.log && \
@@ -264,7 +265,8 @@ synth-unit:
 		echo "read_sdc $(abspath syn/unit_constraint.sdc)"; \
 		echo "report_checks -path_delay max -group_path_count 5"; \
 		echo "report_worst_slack -max"; \
-	} | DESIGN_NAME=$(UNIT) sta -no_splash > $(UNIT_WORK)/$(UNIT)_sta.log 2>&1; \
+	} | DESIGN_NAME=$(UNIT) UBF_APB_CROSSING_TCL=$(abspath syn/apb_crossing.tcl) sta -no_splash \
+		> $(UNIT_WORK)/$(UNIT)_sta.log 2>&1; \
 	grep -E "^(worst slack|Error)" $(UNIT_WORK)/$(UNIT)_sta.log; \
 	grep -q "^worst slack" $(UNIT_WORK)/$(UNIT)_sta.log && ! grep -q "^Error" $(UNIT_WORK)/$(UNIT)_sta.log
 # What drives each output of a unit and the delay of each port inside it, on the
@@ -275,6 +277,7 @@ ports-unit:
 	test -f $$netlist || { echo "ports-unit: no netlist, run make synth-unit UNIT=$(UNIT) first"; exit 1; }; \
 	libs=$$($(UNIT_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://'); \
 	LIB_FILES="$$libs" NETLIST=$$netlist DESIGN_NAME=$(UNIT) SDC_FILE=$(abspath syn/unit_constraint.sdc) \
+		UBF_APB_CROSSING_TCL=$(abspath syn/apb_crossing.tcl) \
 		nice sta -no_splash -exit scripts/unit_ports.tcl > $(UNIT_WORK)/$(UNIT)_ports.log 2>&1; \
 	sed -n '/^Outputs: /,/^Ports: end/p' $(UNIT_WORK)/$(UNIT)_ports.log; \
 	grep "^Error" $(UNIT_WORK)/$(UNIT)_ports.log; \

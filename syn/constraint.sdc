@@ -2,13 +2,13 @@
 current_design $::env(DESIGN_NAME)
 
 set clk_period 1667
-set pclk_period 10000
+# The APB clock may have any ratio to clk up to 600 MHz, so it is timed at that rate
+set pclk_period 1667
 
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-# The APB side reaches the core only through synchronizers
-set_clock_groups -asynchronous -group {clk} -group {pclk}
+source $::env(UBF_APB_CROSSING_TCL)
 
 set apb_inputs [get_ports {apb_req_i* presetn}]
 set apb_outputs [get_ports {apb_resp_o*}]

@@ -18,6 +18,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Clock crossings of the APB bridge, sourced by the constraint files
+export UBF_APB_CROSSING_TCL = $(UBF_ROOT)/syn/apb_crossing.tcl
+
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40

@@ -2,7 +2,8 @@
 current_design $::env(DESIGN_NAME)
 
 set clk_period 1667
-set pclk_period 10000
+# The APB clock may have any ratio to clk up to 600 MHz, so it is timed at that rate
+set pclk_period 1667
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -12,11 +13,11 @@ set_input_delay -min [expr $clk_period * 0.05] -clock clk $unit_inputs
 set_output_delay -max [expr $clk_period * 0.2] -clock clk [all_outputs]
 set_output_delay -min [expr $clk_period * 0.05] -clock clk [all_outputs]
 
-# Only the APB bridge has the pclk side, and it reaches clk through synchronizers.
-# These delays replace the clk ones set above on the same ports.
+# Only the APB bridge has the pclk side. These delays replace the clk ones set above on
+# the same ports.
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
-  set_clock_groups -asynchronous -group {clk} -group {pclk}
+  source $::env(UBF_APB_CROSSING_TCL)
   set apb_inputs [get_ports {apb_req_i* presetn}]
   set apb_outputs [get_ports {apb_resp_o*}]
   set_input_delay -max [expr $pclk_period * 0.2] -clock pclk $apb_inputs

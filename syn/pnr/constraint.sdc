@@ -36,10 +36,7 @@ set_output_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $clk_r
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-  # Exception: clk and pclk are asynchronous. Only the bridge's stored access
-  # and its phase bits cross, the phase bits through ubf_sync, and the access
-  # is held stable while its request is open.
-  set_clock_groups -asynchronous -group {clk} -group {pclk}
+  source $::env(UBF_APB_CROSSING_TCL)
 
   set pclk_reference [unit_reference_pin pclk]
   set apb_inputs [get_ports {apb_req_i* presetn}]
