@@ -234,8 +234,9 @@ filtered member's commands twice, raw and then copied into the filtered
 block, and every other command once, in order, and answers each command
 once, a pair only with its second B response and both errors ORed
 (`output_doppler`, k-induction). Every beat of the Doppler path leaves on W
-once in its raw burst and once in place in its copy, proved for 22 cycles
-from reset (`doppler_beats`). In both runs of `bash .ci/run` on the present
+once in its raw burst and once in place in its copy, proved only for 21
+cycles from reset (`doppler_beats`), a bound that leaves out part of the
+path (Known issues). In both runs of `bash .ci/run` on the present
 tree all 21 proofs passed, and the longest, `doppler_beats`, took 1,516 s in
 the six-core run and 1,365 s in the two-core run, against its limit of
 3,600 s.
@@ -270,9 +271,13 @@ weighting) are not built.
   were not laid out again, and `make gls` was not run on its RTL. Its cells
   in `make synth SYNTH_BUILD=large` are 13,499 more than the run before it,
   against its budget of about 7,000, though the build stays 74,059 cells
-  within its target (Synthesis, section Whole design). The filtered block of
-  a Doppler beat is proved on W only up to the bound of `doppler_beats`
-  (Formal proofs).
+  within its target (Synthesis, section Whole design).
+- The Doppler beat proof (`doppler_beats`) is bounded at 21 cycles from
+  reset. Within that bound it takes one T = 2 filtered data beat through
+  the wall filter into its copy and the headers and raw beats of every T. It
+  takes no filtered data beat of T = 3 or 4, no line of several bursts and
+  never two lines' bursts in flight at once, so these rest on simulation
+  alone (Formal proofs).
 - In the proof build, whose read buffer holds 32 beats, the compounding
   reader can issue a lockstep group of history reads larger than the buffer:
   a T = 4 member with 11 or more data beats reserves three bursts of up to 15
