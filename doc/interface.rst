@@ -46,9 +46,9 @@ Ports
 Port                   Dir    Type or width               Description
 =====================  =====  ==========================  ==================================================
 ``clk``                in     1                           Core clock, 600 MHz, 16 times the sample rate
-``rst_n``              in     1                           Core reset, active low, asynchronous assertion
+``rst_n``              in     1                           Core reset, active low, asynchronous assertion, synchronous release
 ``pclk``               in     1                           APB clock, asynchronous to ``clk``
-``presetn``            in     1                           APB reset, active low, asynchronous assertion
+``presetn``            in     1                           APB reset, active low, asynchronous assertion, synchronous release
 ``apb_req_i``          in     ``apb_req_t``               APB4 request (16-bit address, 32-bit data, PSTRB)
 ``apb_resp_o``         out    ``apb_resp_t``              APB4 response (PREADY, PRDATA, PSLVERR)
 ``axi_req_o``          out    ``axi_req_t``               AXI4 master request channels (AW, W, B ready, AR, R ready)
@@ -67,10 +67,13 @@ responses return in order.
 Clocks and resets
 -----------------
 
-Each domain has its own active-low asynchronous reset, released synchronously
-inside the block. The register file and all datapath state live in the ``clk``
-domain. The APB side forwards one access at a time across a request and
-acknowledge handshake and holds PREADY low until the core side answers.
+Each domain has its own active-low reset. A reset is asserted asynchronously
+and must be released synchronously to its own clock (``rst_n`` to ``clk``,
+``presetn`` to ``pclk``), for example by the chip's reset synchronizer of
+that domain. The first rising edge of ``clk`` with ``rst_n`` high is a normal
+cycle. The register file and all datapath state live in the ``clk`` domain.
+The APB side forwards one access at a time across a request and acknowledge
+handshake and holds PREADY low until the core side answers.
 
 ``rst_n`` alone
    The datapath returns to idle, every register returns to its reset value,

@@ -164,7 +164,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
 
   // Release rst_n just after a strobe group, so the first strobe the ingress
-  // sees after its reset synchronizer is the next group's.
+  // sees after the reset is the next group's.
   task automatic release_core_reset();
     if (u_afe.running) begin
       while (u_afe.phase_in_period(cycle + 1) != u_afe.max_skew + 1) @(posedge clk);
