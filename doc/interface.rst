@@ -439,10 +439,10 @@ accumulating, and is not visible to software. Lines reach the engine in
 firing order, and a run is a stretch of consecutive lines of one frame. A
 line starts a new run when its frame number differs from that of the line
 before it, when the frame number has advanced 65,536 times or more since
-the line before it was accepted, or when its acceptance applied a
-SHADOW_COMMIT. Every angle of a frame formed under one set of settings is
-therefore in one run. The record also holds whether the line was a Doppler
-member.
+the line before it was accepted, that line's own frame-end advance included,
+or when its acceptance applied a SHADOW_COMMIT. Every angle of a frame formed
+under one set of settings is therefore in one run. The record also holds
+whether the line was a Doppler member.
 
 .. list-table::
    :header-rows: 1

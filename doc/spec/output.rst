@@ -571,9 +571,10 @@ for 6.5 s and the transmit controller goes on firing at 10 kHz with
 before the gap would stay current, and an angle whose previous angle was lost
 after the gap would continue the block that the same slot's previous angle
 left before it. The sequencer therefore counts the frame advances between two
-accepted firings and sets ``frame_gap`` on a firing that follows 65,536 or
-more of them (Sequencer specification, section Frame number). Every accepted
-firing reaches the engine as one line, in firing order, so the advances
+accepted firings, the first one's own advance included, and sets
+``frame_gap`` on a firing that follows 65,536 or more of them (Sequencer
+specification, section Frame number). Every accepted firing reaches the
+engine as one line, in firing order, so the advances
 between two lookups are exactly those between their two firings, and a
 lookup with ``frame_gap`` clear and the same frame number as the one before
 is always of the same frame. Two assertions tie the bit to the run:

@@ -186,11 +186,12 @@ count has reached 65,536 gets ``frame_gap`` set in its line context. Its frame
 number may then equal that of the previous accepted firing even though the
 two belong to different frames, and the compounding engine starts a new run
 on it (Output path specification, section Runs and the scrub). For example,
-with ``frame_end`` on every descriptor, 65,536 triggers while ENABLE is clear
-bring the frame number back to its old value and set ``frame_gap`` on the
-next accepted firing, while 65,535 of them leave it clear. Two accepted
-firings of one frame have no advance between them, so only the first accepted
-firing of a frame can have ``frame_gap`` set. The count is reset by ``rst_n``
+with ``frame_end`` on every descriptor, an accepted firing makes the first
+advance itself, and 65,535 triggers ignored after it while ENABLE is clear
+bring the frame number back to that firing's own. So 65,535 of them set
+``frame_gap`` on the next accepted firing, while 65,534 leave it clear. Two
+accepted firings of one frame have no advance between them, so only the first
+accepted firing of a frame can have ``frame_gap`` set. The count is reset by ``rst_n``
 together with the frame number.
 
 Timing of an accepted firing
