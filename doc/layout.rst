@@ -112,12 +112,11 @@ Reference of the port delays        the clock pin of the first flip-flop of the 
 Clocks                              propagated after clock-tree synthesis
 ==================================  ===========================================================
 
-The Register specification allows any ratio between ``pclk`` and ``clk`` and
-names no APB frequency, so the APB side is timed at the core clock. That
-bounds every APB clock up to 600 MHz. Input and output delays are 20 % and 5 %
-of the period. A port then stands for a register in the neighbouring unit
-with 80 % of the cycle left inside this one, and the minimum delay keeps a
-hold check on every port.
+The APB side is timed at 600 MHz, the largest ``pclk`` of the Register
+specification (section APB bridge), which is also the core clock. Input and
+output delays are 20 % and 5 % of the period. A port then stands for a
+register in the neighbouring unit with 80 % of the cycle left inside this
+one, and the minimum delay keeps a hold check on every port.
 
 The port delays are counted from the clock as it arrives at one flip-flop of
 the unit (``-reference_pin``), not from the ideal clock edge. The register

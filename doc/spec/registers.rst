@@ -27,8 +27,8 @@ while a request is open. The answer data are held in the core until the next
 access, so they are stable when the acknowledge arrives.
 
 An access costs two clk synchronizer stages, the register file's answer and
-three pclk synchronizer stages, roughly ten cycles at equal clocks. The two
-clocks can have any ratio.
+three pclk synchronizer stages, roughly ten cycles at equal clocks. ``pclk``
+runs at up to 600 MHz, at any ratio to ``clk``.
 
 PSTRB is honoured for writes. PPROT is ignored, and so are address bits 1:0,
 so every access is a whole 32-bit word with byte strobes.
