@@ -16,9 +16,10 @@ word below as C macros.
 APB bridge
 ----------
 
-An APB transfer is taken in its setup phase. The bridge stores the address,
-direction, write data and strobes, flips a request phase bit and keeps PREADY
-low. The core side sees the flip through a two-stage synchronizer, hands the
+An APB transfer is taken in its setup phase. At the edge that samples it, the
+bridge stores the address, direction, write data and strobes, and one
+``pclk`` edge later it flips a request phase bit. PREADY stays low meanwhile.
+The core side sees the flip through a two-stage synchronizer, hands the
 access to the register file, and flips its acknowledge phase bit when the
 register file answers. The acknowledge comes back through a three-stage
 synchronizer, and PREADY rises for one cycle with PRDATA and PSLVERR. The
@@ -26,9 +27,10 @@ stored access is the only data that crosses to the core, and it does not change
 while a request is open. The answer data are held in the core until the next
 access, so they are stable when the acknowledge arrives.
 
-An access costs two clk synchronizer stages, the register file's answer and
-three pclk synchronizer stages, roughly ten cycles at equal clocks. ``pclk``
-runs at up to 600 MHz, at any ratio to ``clk``.
+An access costs the ``pclk`` edge that flips the request phase, two ``clk``
+synchronizer stages, the register file's answer and three ``pclk``
+synchronizer stages, roughly eleven cycles at equal clocks. ``pclk`` runs at
+up to 600 MHz, at any ratio to ``clk``.
 
 PSTRB is honoured for writes. PPROT is ignored, and so are address bits 1:0,
 so every access is a whole 32-bit word with byte strobes.
@@ -60,8 +62,9 @@ sequencer answers it.
 Resets
 ~~~~~~
 
-The request phase bit and the stored access are reset only by the core reset,
-brought into ``pclk`` by a reset synchronizer. The APB state machine and the
+The request phase bit is reset only by the core reset, brought into ``pclk``
+by a reset synchronizer, and the stored access has no reset. The APB state
+machine, the registered start that flips the request phase and the
 acknowledge synchronizer are reset by ``presetn``. So a reset of the APB side
 alone never breaks the pairing of request and acknowledge, and the core always
 finishes an access it has started. The bridge knows that the core is in reset
@@ -77,6 +80,12 @@ domain, and not with the request phase. The request phase is only compared in
 idle, to decide whether a new access may start. An access that starts in the
 two edges before the bridge sees the core reset waits and ends with PSLVERR
 like any other open access.
+
+A ``presetn`` that falls at the edge that stores an access can leave the
+stored access torn, but it clears the registered start, so no request leaves
+and nothing happens in the core. One that falls at the next edge finds the
+stored access whole, and the request phase either flips and the core performs
+the whole access, or it does not flip and nothing happens.
 
 An acknowledge that the core gave just before ``rst_n`` fell may still reach
 the APB side before the reset does. The access then completes normally, so
