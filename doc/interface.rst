@@ -831,7 +831,9 @@ count. A counted history line's OVERFLOW and WRITE_ERROR flags are carried
 into the filtered header, because its damage reaches the filtered line. A
 read with an error response makes the term zero in the beats it brought
 (every beat when it is the header read) and sets READ_ERROR, with the address
-capture of section Errors.
+capture of section Errors. READ_ERROR_FIRING gives the member that reads the
+history line. A history header read with an error response sets READ_ERROR
+and not ENSEMBLE_SEQUENCE.
 
 ENSEMBLE_SEQUENCE is set in STATUS once for each filtered line that has it in
 its header.
@@ -851,7 +853,7 @@ Taps (word 1 bits 28:26)                   T
 OVERFLOW, WRITE_ERROR                      Own flag, ORed with those of the counted history lines
 READ_ERROR                                 A history read of this line had an error response
 SATURATED                                  A filtered halfword was clipped
-ENSEMBLE_SEQUENCE (word 2 bit 6)           A history term did not count or was shorter than the line
+ENSEMBLE_SEQUENCE (word 2 bit 6)           A history term did not count, other than by a header read error, or was shorter than the line
 =========================================  ==========================================================
 
 The raw header of a Doppler member has DOPPLER (word 1 bit 30) set, FILTERED,

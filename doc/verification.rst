@@ -1196,7 +1196,7 @@ it does not:
   from before the reset, so the result does not depend on which member the
   reset cut.
 
-Three outcomes follow from rules of the specification that no sentence puts
+Two outcomes follow from rules of the specification that no sentence puts
 together, and the cases take them so:
 
 * An error response on the filtered header write alone makes the output
@@ -1205,9 +1205,6 @@ together, and the cases take them so:
   header write error (section Compounding), and the next T - 1 filtered lines
   do not count it. The filtered header is not compared, and the raw header has
   no flag.
-* A history header read with an error response sets READ_ERROR and not
-  ENSEMBLE_SEQUENCE, as a compounding header read error sets READ_ERROR and
-  not ANGLE_SEQUENCE. This one the specification leaves open.
 * An error on a filtered data burst sets WRITE_ERROR in the raw header too
   (an error on a data burst of either block sets it in both headers), so the
   next members, which count that raw line, carry WRITE_ERROR into their
