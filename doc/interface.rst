@@ -337,7 +337,7 @@ Word  Bits      Field
 2     0         OVERFLOW: the output FIFO was full and the rest of the line was dropped
 2     1         WRITE_ERROR: a data burst of the line had an error response
 2     2         READ_ERROR: a compounding read of the line had an error response
-2     3         WINDOW_ERROR: a pair with nonzero weight read outside the ring window
+2     3         WINDOW_ERROR: a pair with nonzero weight read outside the ring window, at any depth of the line, also one dropped by an overflow
 2     4         ANGLE_SEQUENCE: the partial line was not the previous angle of the frame
 2     5         SATURATED: a compounded sum or a filtered halfword saturated
 2     6         ENSEMBLE_SEQUENCE: a history term of a filtered block did not count

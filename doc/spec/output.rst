@@ -287,7 +287,8 @@ FILTERED, taps          Zero from the writer, as in every raw header. The compou
 Line slot, n0, N        ``line_ctx_i[ctx]`` (line_slot, start_depth, sample_count)
 OVERFLOW                Set when a beat of the line was dropped
 WRITE_ERROR             Set when any data burst of the line had SLVERR or DECERR
-WINDOW_ERROR            OR of ``window_error`` over the line's samples (set on its last depth)
+WINDOW_ERROR            OR of ``window_error`` over every depth of the line, also those whose
+                        beats an overflow dropped (set on its last depth)
 Compounding flags       Zero from the writer, ENSEMBLE_SEQUENCE among them. ``ubf_compound``
                         merges the stored header of an accumulating line into the header beat
                         on its way to AXI
