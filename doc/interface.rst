@@ -393,7 +393,9 @@ Trigger against the line contexts
    one cycle ahead of the handshake because its outcome is decided four
    cycles after it, and the context counts as free for decisions from cycle 3
    on. The rule is the same for plain and accumulating lines and for a header
-   answered with SLVERR or DECERR.
+   answered with SLVERR or DECERR. For a Doppler member with a filtered block,
+   cycle 0 is the B handshake of the filtered header, the later of its two
+   header responses.
 
 Compounding read against a write of the same line slot
    A line is never read while a write to its line slot from an earlier

@@ -42,8 +42,10 @@ A line moves through the writer like this:
    error. ``ubf_axi_master`` registers the response, ``ubf_compound`` passes
    it straight through and the writer registers the release, so
    ``ctx_release_o`` is high two cycles after the header's B handshake on
-   AXI, for plain and accumulating lines alike. The Interface specification,
-   section Where requests meet, gives the resulting rule for a trigger.
+   AXI, for plain and accumulating lines alike, and after that of the
+   filtered header for a Doppler member with a filtered block. The Interface
+   specification, section Where requests meet, gives the resulting rule for a
+   trigger.
 
 Nothing before the writer can stall, so the writer never pushes back on its
 input. AXI backpressure is absorbed by the output FIFO, and when the FIFO is
