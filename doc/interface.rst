@@ -307,12 +307,13 @@ Line block in memory
 --------------------
 
 Each accepted firing writes one block at ``OUTPUT_BASE + line_slot *
-OUTPUT_STRIDE``. Both registers must be multiples of 16 bytes, and the stride
-must hold the header beat and every data beat of the line. Data beats follow
-the header from byte 16. For each output depth, the beams are stored together,
-beam 0 first, with 32 bits per beam in IQ mode (I in bits 15:0, Q in bits
-31:16) and 16 bits per beam in RF mode, packed little-endian into 128-bit
-beats. A final partial beat is padded with zeros.
+OUTPUT_STRIDE`` modulo 2^32. Both registers must be multiples of 16 bytes, and
+the stride must hold the header beat and every data beat of the line. A line
+block must not run past address 2^32. Data beats follow the header from byte
+16. For each output depth, the beams are stored together, beam 0 first, with
+32 bits per beam in IQ mode (I in bits 15:0, Q in bits 31:16) and 16 bits per
+beam in RF mode, packed little-endian into 128-bit beats. A final partial beat
+is padded with zeros.
 
 For example, a large-build line in IQ mode has two beats per output depth
 (eight beams of 32 bits), and in RF mode one. A small-build line in RF mode

@@ -321,9 +321,6 @@ weighting) are not built.
   a commit pending through a CONTEXT_FULL skip, and metastability in the APB
   bridge. The unit tests of the registers and the sequencer run most of these
   (Verification plan).
-- The Interface specification gives the block address modulo 2^32 but not
-  what the beats of a block that runs past 2^32 do. The testbench rejects
-  such writes, and no test places a block there.
 - Raw channel capture: the capture writer proofs cover lines of capture
   only, with a zero stride. The order against a beamformed line ahead, the
   `last` flags on W and the position of a header among later lines' beats are
