@@ -46,9 +46,9 @@ Ports
 Port                   Dir    Type or width               Description
 =====================  =====  ==========================  ==================================================
 ``clk``                in     1                           Core clock, 600 MHz, 16 times the sample rate
-``rst_n``              in     1                           Core reset, active low, asynchronous assertion
+``rst_n``              in     1                           Core reset, active low, asynchronous assertion, synchronous release
 ``pclk``               in     1                           APB clock, asynchronous to ``clk``
-``presetn``            in     1                           APB reset, active low, asynchronous assertion
+``presetn``            in     1                           APB reset, active low, asynchronous assertion, synchronous release
 ``apb_req_i``          in     ``apb_req_t``               APB4 request (16-bit address, 32-bit data, PSTRB)
 ``apb_resp_o``         out    ``apb_resp_t``              APB4 response (PREADY, PRDATA, PSLVERR)
 ``axi_req_o``          out    ``axi_req_t``               AXI4 master request channels (AW, W, B ready, AR, R ready)
@@ -67,10 +67,13 @@ responses return in order.
 Clocks and resets
 -----------------
 
-Each domain has its own active-low asynchronous reset, released synchronously
-inside the block. The register file and all datapath state live in the ``clk``
-domain. The APB side forwards one access at a time across a request and
-acknowledge handshake and holds PREADY low until the core side answers.
+Each domain has its own active-low reset. A reset is asserted asynchronously
+and must be released synchronously to its own clock (``rst_n`` to ``clk``,
+``presetn`` to ``pclk``), for example by the chip's reset synchronizer of
+that domain. The first rising edge of ``clk`` with ``rst_n`` high is a normal
+cycle. The register file and all datapath state live in the ``clk`` domain.
+The APB side forwards one access at a time across a request and acknowledge
+handshake and holds PREADY low until the core side answers.
 
 ``rst_n`` alone
    The datapath returns to idle, every register returns to its reset value,
@@ -304,12 +307,13 @@ Line block in memory
 --------------------
 
 Each accepted firing writes one block at ``OUTPUT_BASE + line_slot *
-OUTPUT_STRIDE``. Both registers must be multiples of 16 bytes, and the stride
-must hold the header beat and every data beat of the line. Data beats follow
-the header from byte 16. For each output depth, the beams are stored together,
-beam 0 first, with 32 bits per beam in IQ mode (I in bits 15:0, Q in bits
-31:16) and 16 bits per beam in RF mode, packed little-endian into 128-bit
-beats. A final partial beat is padded with zeros.
+OUTPUT_STRIDE`` modulo 2^32. Both registers must be multiples of 16 bytes, and
+the stride must hold the header beat and every data beat of the line. A line
+block must not run past address 2^32. Data beats follow the header from byte
+16. For each output depth, the beams are stored together, beam 0 first, with
+32 bits per beam in IQ mode (I in bits 15:0, Q in bits 31:16) and 16 bits per
+beam in RF mode, packed little-endian into 128-bit beats. A final partial beat
+is padded with zeros.
 
 For example, a large-build line in IQ mode has two beats per output depth
 (eight beams of 32 bits), and in RF mode one. A small-build line in RF mode
@@ -334,7 +338,7 @@ Word  Bits      Field
 2     0         OVERFLOW: the output FIFO was full and the rest of the line was dropped
 2     1         WRITE_ERROR: a data burst of the line had an error response
 2     2         READ_ERROR: a compounding read of the line had an error response
-2     3         WINDOW_ERROR: a pair with nonzero weight read outside the ring window
+2     3         WINDOW_ERROR: a pair with nonzero weight read outside the ring window, at any depth of the line, also one dropped by an overflow
 2     4         ANGLE_SEQUENCE: the partial line was not the previous angle of the frame
 2     5         SATURATED: a compounded sum or a filtered halfword saturated
 2     6         ENSEMBLE_SEQUENCE: a history term of a filtered block did not count
@@ -390,7 +394,9 @@ Trigger against the line contexts
    one cycle ahead of the handshake because its outcome is decided four
    cycles after it, and the context counts as free for decisions from cycle 3
    on. The rule is the same for plain and accumulating lines and for a header
-   answered with SLVERR or DECERR.
+   answered with SLVERR or DECERR. For a Doppler member with a filtered block,
+   cycle 0 is the B handshake of the filtered header, the later of its two
+   header responses.
 
 Compounding read against a write of the same line slot
    A line is never read while a write to its line slot from an earlier
@@ -436,10 +442,10 @@ accumulating, and is not visible to software. Lines reach the engine in
 firing order, and a run is a stretch of consecutive lines of one frame. A
 line starts a new run when its frame number differs from that of the line
 before it, when the frame number has advanced 65,536 times or more since
-the line before it was accepted, or when its acceptance applied a
-SHADOW_COMMIT. Every angle of a frame formed under one set of settings is
-therefore in one run. The record also holds whether the line was a Doppler
-member.
+the line before it was accepted, that line's own frame-end advance included,
+or when its acceptance applied a SHADOW_COMMIT. Every angle of a frame formed
+under one set of settings is therefore in one run. The record also holds
+whether the line was a Doppler member.
 
 .. list-table::
    :header-rows: 1
@@ -828,7 +834,9 @@ count. A counted history line's OVERFLOW and WRITE_ERROR flags are carried
 into the filtered header, because its damage reaches the filtered line. A
 read with an error response makes the term zero in the beats it brought
 (every beat when it is the header read) and sets READ_ERROR, with the address
-capture of section Errors.
+capture of section Errors. READ_ERROR_FIRING gives the member that reads the
+history line. A history header read with an error response sets READ_ERROR
+and not ENSEMBLE_SEQUENCE.
 
 ENSEMBLE_SEQUENCE is set in STATUS once for each filtered line that has it in
 its header.
@@ -848,7 +856,7 @@ Taps (word 1 bits 28:26)                   T
 OVERFLOW, WRITE_ERROR                      Own flag, ORed with those of the counted history lines
 READ_ERROR                                 A history read of this line had an error response
 SATURATED                                  A filtered halfword was clipped
-ENSEMBLE_SEQUENCE (word 2 bit 6)           A history term did not count or was shorter than the line
+ENSEMBLE_SEQUENCE (word 2 bit 6)           A history term did not count, other than by a header read error, or was shorter than the line
 =========================================  ==========================================================
 
 The raw header of a Doppler member has DOPPLER (word 1 bit 30) set, FILTERED,

@@ -42,8 +42,10 @@ A line moves through the writer like this:
    error. ``ubf_axi_master`` registers the response, ``ubf_compound`` passes
    it straight through and the writer registers the release, so
    ``ctx_release_o`` is high two cycles after the header's B handshake on
-   AXI, for plain and accumulating lines alike. The Interface specification,
-   section Where requests meet, gives the resulting rule for a trigger.
+   AXI, for plain and accumulating lines alike, and after that of the
+   filtered header for a Doppler member with a filtered block. The Interface
+   specification, section Where requests meet, gives the resulting rule for a
+   trigger.
 
 Nothing before the writer can stall, so the writer never pushes back on its
 input. AXI backpressure is absorbed by the output FIFO, and when the FIFO is
@@ -287,7 +289,8 @@ FILTERED, taps          Zero from the writer, as in every raw header. The compou
 Line slot, n0, N        ``line_ctx_i[ctx]`` (line_slot, start_depth, sample_count)
 OVERFLOW                Set when a beat of the line was dropped
 WRITE_ERROR             Set when any data burst of the line had SLVERR or DECERR
-WINDOW_ERROR            OR of ``window_error`` over the line's samples (set on its last depth)
+WINDOW_ERROR            OR of ``window_error`` over every depth of the line, also those whose
+                        beats an overflow dropped (set on its last depth)
 Compounding flags       Zero from the writer, ENSEMBLE_SEQUENCE among them. ``ubf_compound``
                         merges the stored header of an accumulating line into the header beat
                         on its way to AXI
@@ -571,9 +574,10 @@ for 6.5 s and the transmit controller goes on firing at 10 kHz with
 before the gap would stay current, and an angle whose previous angle was lost
 after the gap would continue the block that the same slot's previous angle
 left before it. The sequencer therefore counts the frame advances between two
-accepted firings and sets ``frame_gap`` on a firing that follows 65,536 or
-more of them (Sequencer specification, section Frame number). Every accepted
-firing reaches the engine as one line, in firing order, so the advances
+accepted firings, the first one's own advance included, and sets
+``frame_gap`` on a firing that follows 65,536 or more of them (Sequencer
+specification, section Frame number). Every accepted firing reaches the
+engine as one line, in firing order, so the advances
 between two lookups are exactly those between their two firings, and a
 lookup with ``frame_gap`` clear and the same frame number as the one before
 is always of the same frame. Two assertions tie the bit to the run:
