@@ -1457,6 +1457,11 @@ test in full.
    * - ``apb_bridge``
      - Clock crossing of the register access at random clock ratios, with each
        reset alone in the middle of an access and the first access after it.
+       ``presetn`` also falls at the start edge of an access and at each of
+       the four edges after it, and every flop that the edge loads outside the
+       ``presetn`` domain is then forced to its old or new value at random, as
+       a fall inside its setup and hold window can leave it. The core must see
+       nothing or the whole access, and the next access must complete.
    * - ``regs``
      - Register map and PSLVERR, strobes, STATUS and interrupt, counters, error
        capture, SHADOW_COMMIT and the descriptor path, on the large and proof

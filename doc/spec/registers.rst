@@ -392,13 +392,21 @@ them to addresses that answer PSLVERR), twelve ``presetn`` resets and twelve
 fixed ratio it then cuts 32 reads and writes with ``rst_n``, as many with the
 request phase going to 0 as to 1. Half of them are cut at set times after the
 core answered, across the acknowledge crossing, and half at a random point
-while the core takes 1 to 21 cycles to answer. It checks every read against a
-reference memory, that a write cut off by a reset is found whole or not at all,
-that the core sees the APB accesses in order with none duplicated, that an
-access cut by ``rst_n`` before the core answered ends with PSLVERR and one
-answered before it ends with PSLVERR or that answer, PSLVERR during and right
-after a core reset, and an access in the first cycle after each reset ends.
-About 3,700 accesses are checked.
+while the core takes 1 to 21 cycles to answer. Last, at each of five fixed
+ratios, it lets ``presetn`` fall in 100 reads and writes, 20 at the start edge
+and 20 at each of the four edges after it, each following an access of the other
+direction that differs in every field. The flops that the edge loads outside the
+``presetn`` domain (the held access and the request phase) are then forced to
+their old or new value at random, as a fall inside their setup and hold window
+can leave them. It checks every read against a reference memory, that a write
+cut off by a reset is found whole or not at all, that the core sees the APB
+accesses in order with none duplicated, that an access cut by ``rst_n`` before
+the core answered ends with PSLVERR and one answered before it ends with PSLVERR
+or that answer, PSLVERR during and right after a core reset, and an access in
+the first cycle after each reset ends. Of an access cut by ``presetn`` at an
+edge, the core must perform exactly the whole access if the request phase
+flipped and nothing otherwise, and the handshake must be back in step for the
+next access. About 4,700 accesses are checked.
 
 ``tb_regs`` runs the large and the proof build side by side. It checks ID and
 CONFIG, every RW register with random data and strobes, the read-only

@@ -405,6 +405,190 @@ module tb_apb_bridge;
   endtask
 
   // ---------------------------------------------------------------------------
+  // presetn inside the setup and hold window of a pclk edge
+  // ---------------------------------------------------------------------------
+
+  // When presetn falls just before a pclk edge, the enables of the flops outside the
+  // presetn domain change inside their setup and hold window, so each of them keeps its
+  // old value or takes the new one on its own. We let presetn fall 1 ps after the edge,
+  // once the RTL has loaded the new values, and force each of these flops to its old or
+  // new value at random. A released variable keeps the forced value until its next load.
+  typedef struct {
+    logic [APB_ADDR_W-1:0] addr;
+    logic write;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0] strb;
+    logic phase;
+  } held_t;
+
+  localparam int unsigned HeldFlops = 5;
+  localparam string HeldNames[HeldFlops] = '{
+      "hold_addr_q",
+      "hold_write_q",
+      "hold_wdata_q",
+      "hold_strb_q",
+      "req_phase_q"
+  };
+
+  logic [APB_ADDR_W-1:0] pick_addr;
+  logic pick_write;
+  logic [APB_DATA_W-1:0] pick_wdata;
+  logic [3:0] pick_strb;
+  logic pick_phase;
+  int unsigned window_trials = 0;
+  int unsigned window_performed = 0;
+
+  function automatic held_t sample_held();
+    held_t held;
+    held.addr  = u_dut.hold_addr_q;
+    held.write = u_dut.hold_write_q;
+    held.wdata = u_dut.hold_wdata_q;
+    held.strb  = u_dut.hold_strb_q;
+    held.phase = u_dut.req_phase_q;
+    return held;
+  endfunction
+
+  function automatic bit same_access(input access_t a, input access_t b);
+    return a.write == b.write && a.addr == b.addr && a.wdata == b.wdata && a.strb == b.strb;
+  endfunction
+
+  function automatic string describe(input access_t access);
+    return $sformatf("write %0d addr %h data %h strb %h", access.write, access.addr, access.wdata,
+                     access.strb);
+  endfunction
+
+  // presetn falls at a given edge of an access, counted from the start edge (0). The
+  // access before it has the other direction and differs in every field.
+  task automatic presetn_at_edge(input int unsigned cut_edge, input bit write);
+    access_t previous;
+    access_t issued;
+    held_t old_held;
+    held_t new_held;
+    logic [HeldFlops-1:0] take_new;
+    logic [HeldFlops-1:0] differs;
+    apb_resp_t response;
+    bit phase_before;
+    bit request_left;
+    string picks = "";
+    string cut_case;
+    int unsigned word = $urandom_range(0, Words - 1);
+
+    previous = '{!write, 16'(4 * word), $urandom(), write ? 4'h0 : 4'($urandom_range(1, 15))};
+    issued = '{
+        write,
+        16'(4 * ((word + $urandom_range(1, Words - 1)) % Words)),
+        ~previous.wdata,
+        write ? 4'($urandom_range(1, 15)) : 4'h0
+    };
+    checked_access(previous.write, previous.addr, previous.wdata, previous.strb, 1'b0);
+    check_order();
+    repeat ($urandom_range(0, 2)) @(posedge pclk);
+    @(posedge pclk);
+    #1;
+    phase_before = u_dut.req_phase_q;
+
+    // Setup phase
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = issued.write;
+    apb_req.paddr = issued.addr;
+    apb_req.pwdata = issued.wdata;
+    apb_req.pstrb = issued.strb;
+
+    // Edges up to the cut
+    for (int unsigned edge_index = 0;; edge_index++) begin
+      @(negedge pclk);
+      old_held = sample_held();
+      response = apb_resp;
+      if (edge_index == 0 && !u_dut.start) fail("bridge does not start at the start edge");
+      @(posedge pclk);
+      #1;
+      if (edge_index == cut_edge) break;
+      if (edge_index == 0) begin
+        apb_req.penable = 1'b1;
+      end else if (apb_req.psel && response.pready) begin
+        if (response.pslverr) fail("access before presetn ended in error");
+        if (!write && response.prdata != expected[issued.addr[7:2]]) begin
+          fail($sformatf(
+               "read %h: %h, expected %h", issued.addr, response.prdata, expected[issued.addr[7:2]]
+               ));
+        end
+        apb_req.psel = 1'b0;
+        apb_req.penable = 1'b0;
+      end
+    end
+
+    // Cut
+    new_held = sample_held();
+    presetn = 1'b0;
+    take_new = HeldFlops'($urandom());
+    pick_addr = take_new[0] ? new_held.addr : old_held.addr;
+    pick_write = take_new[1] ? new_held.write : old_held.write;
+    pick_wdata = take_new[2] ? new_held.wdata : old_held.wdata;
+    pick_strb = take_new[3] ? new_held.strb : old_held.strb;
+    pick_phase = take_new[4] ? new_held.phase : old_held.phase;
+    force u_dut.hold_addr_q = pick_addr;
+    force u_dut.hold_write_q = pick_write;
+    force u_dut.hold_wdata_q = pick_wdata;
+    force u_dut.hold_strb_q = pick_strb;
+    force u_dut.req_phase_q = pick_phase;
+    release u_dut.hold_addr_q;
+    release u_dut.hold_write_q;
+    release u_dut.hold_wdata_q;
+    release u_dut.hold_strb_q;
+    release u_dut.req_phase_q;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+    request_left = pick_phase != phase_before;
+
+    differs[0] = old_held.addr != new_held.addr;
+    differs[1] = old_held.write != new_held.write;
+    differs[2] = old_held.wdata != new_held.wdata;
+    differs[3] = old_held.strb != new_held.strb;
+    differs[4] = old_held.phase != new_held.phase;
+    for (int flop = 0; flop < HeldFlops; flop++) begin
+      if (differs[flop]) picks = {picks, " ", HeldNames[flop], take_new[flop] ? " new" : " old"};
+    end
+    if (picks == "") picks = " none changed";
+    cut_case = $sformatf("presetn at edge %0d, flops:%s", cut_edge, picks);
+
+    repeat ($urandom_range(1, 3)) @(posedge pclk);
+    #1;
+    presetn = 1'b1;
+    wait_quiet();
+    window_trials++;
+
+    // Nothing, or the issued access whole
+    if (received.size() > 1) fail($sformatf("%s. %0d core accesses", cut_case, received.size()));
+    if (received.size() == 1 && !same_access(received[0], issued)) begin
+      fail({
+           cut_case,
+           ". Core access ",
+           describe(received[0]),
+           ", issued ",
+           describe(issued),
+           ", previous ",
+           describe(previous)
+           });
+    end
+    if (request_left != (received.size() == 1)) begin
+      fail($sformatf(
+           "%s. Request left %0d, %0d core accesses", cut_case, request_left, received.size()));
+    end
+    if (received.size() == 1) begin
+      window_performed++;
+      if (write)
+        expected[issued.addr[7:2]] = merge(expected[issued.addr[7:2]], issued.wdata, issued.strb);
+    end
+    received.delete();
+
+    // Next access, with the handshake back in step
+    if (u_dut.req_phase_q != u_dut.ack_seen) fail({cut_case, ". Handshake out of step"});
+    checked_access(1'b0, issued.addr, '0, '0, 1'b0);
+    check_order();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
 
@@ -418,6 +602,8 @@ module tb_apb_bridge;
       '{8, 26},
       '{18, 16}
   };
+
+  int unsigned window_ratios[5][2] = '{'{10, 6}, '{6, 10}, '{46, 4}, '{4, 46}, '{14, 14}};
 
   initial begin
     for (int k = 0; k < Words; k++) begin
@@ -486,6 +672,18 @@ module tb_apb_bridge;
       end
       check_order();
     end
+
+    // presetn at the start edge and at each of the four edges after it
+    foreach (window_ratios[r]) begin
+      pclk_half = window_ratios[r][0];
+      clk_half  = window_ratios[r][1];
+      wait_quiet();
+      $display("presetn at an edge, pclk half period %0d, clk half period %0d", pclk_half,
+               clk_half);
+      for (int k = 0; k < 100; k++) presetn_at_edge(k % 5, (k / 5) % 2 == 1);
+    end
+    $display("presetn at an edge: %0d trials, %0d accesses performed", window_trials,
+             window_performed);
 
     $display("%0d accesses completed, %0d cut off before reaching the core", completed, dropped);
     if (errors == 0) $display("TEST PASSED");
