@@ -135,16 +135,41 @@ nothing. After it, a port's checks carry the skew between the reference
 flip-flop and the register at the port, which the flow's clock-tree skew
 report bounds.
 
-The only timing exception is the clock group:
+The timing exceptions are those of the APB bridge's clock crossings, kept in
+``syn/apb_crossing.tcl`` and sourced by every constraint file that creates
+``pclk`` (here, by the register block's layout and by the whole-design and
+unit timing of the Synthesis document):
 
-=================================================  ===========================================================
-Exception                                          Reason
-=================================================  ===========================================================
-``set_clock_groups -asynchronous clk pclk``        The clocks are unrelated. Only the APB bridge's stored
-                                                   access and its phase bits cross, the phase bits through
-                                                   ``ubf_sync`` and the access held stable while its
-                                                   request is open (Register specification, APB bridge).
-=================================================  ===========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Exception
+     - Reason
+   * - ``set_clock_groups -asynchronous -allow_paths`` of ``clk`` and ``pclk``
+     - The clocks are unrelated. ``-allow_paths`` keeps the paths between
+       them in the analysis, because OpenSTA drops every path between
+       asynchronous groups, the maximum delays below among them. A crossing
+       that no row below names is therefore timed as if the clocks were
+       synchronous, and it shows up as a failing path.
+   * - False path from ``req_phase_q`` and ``ack_phase_q`` to the first
+       stage of their synchronizers
+     - Each phase bit enters a ``ubf_sync`` chain, whose first stage may go
+       metastable.
+   * - False path from ``rst_n`` to the bridge's two reset synchronizers
+     - ``rst_n`` reaches the ``pclk`` side only through ``ubf_reset_sync``.
+   * - Maximum delay of half the ``clk`` period without clock latency, from
+       ``hold_*`` to ``clk`` endpoints, and no hold check
+     - The held access is stable from one ``pclk`` edge before its request
+       phase flips until the flip has passed the two ``clk`` stages of its
+       synchronizer, so the data need only reach ``reg_req_q`` well inside
+       one ``clk`` period.
+   * - Maximum delay of half the ``pclk`` period without clock latency, from
+       ``rsp_rdata_q`` and ``rsp_error_q`` to ``pclk`` endpoints, and no hold
+       check
+     - The held answer changes in the cycle that the acknowledge phase flips
+       and is taken three ``pclk`` stages later, so the same bound holds with
+       room to spare.
 
 Results
 -------

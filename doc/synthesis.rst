@@ -207,7 +207,9 @@ Timing
 ~~~~~~
 
 ``make timing`` reads the netlist with the WC libraries of the flow and the
-macro libraries and applies ``syn/constraint.sdc``. Before placement the
+macro libraries and applies ``syn/constraint.sdc``, with ``clk`` and ``pclk``
+both at 1,667 ps and the APB bridge's crossing exceptions of the Layout
+document (section Constraints). Before placement the
 reset trees are not buffered, so the reset ports are false paths and the
 recovery and removal checks are off, and only data pins are timed. Clocks are
 ideal.
@@ -272,7 +274,7 @@ slack that OpenSTA finds with ``syn/unit_constraint.sdc``:
 Constraint                  Value
 ==========================  ==========================================
 ``clk``                     1,667 ps (600 MHz)
-``pclk``                    10,000 ps, asynchronous to ``clk``
+``pclk``                    1,667 ps, asynchronous to ``clk``
 Input and output delay      20 % of the period (max), 5 % (min)
 ``rst_n``, ``presetn``      not timed
 ==========================  ==========================================
