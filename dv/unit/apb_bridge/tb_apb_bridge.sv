@@ -316,8 +316,11 @@ module tb_apb_bridge;
     checked_access(1'b0, 16'h0010, '0, '0, 1'b1);
     repeat (4) @(posedge pclk);
     #1;
-    checked_access(1'b0, 16'h0014, '0, '0, 1'b0);
+
+    // The cut write may have landed and may be to 0014, so it is resolved before the
+    // checked read.
     if (slverr) resolve(access);
+    checked_access(1'b0, 16'h0014, '0, '0, 1'b0);
   endtask
 
   // rst_n during a read or a write, with the request phase going to 0 or to 1. With
@@ -400,8 +403,8 @@ module tb_apb_bridge;
     checked_access(1'b0, 16'h0010, '0, '0, 1'b1);
     repeat (4) @(posedge pclk);
     #1;
-    checked_access(1'b0, 16'h0014, '0, '0, 1'b0);
     if (write && slverr && !answered) resolve(access);
+    checked_access(1'b0, 16'h0014, '0, '0, 1'b0);
   endtask
 
   // ---------------------------------------------------------------------------
