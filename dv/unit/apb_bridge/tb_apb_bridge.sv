@@ -67,8 +67,13 @@ module tb_apb_bridge;
     logic [3:0] strb;
   } access_t;
 
+  typedef struct {
+    access_t access;
+    time answered;
+  } core_access_t;
+
   logic [31:0] memory[Words];
-  access_t received[$];
+  core_access_t received[$];
   int unsigned latency_q = 0;
   int unsigned max_latency = 5;
   logic busy_q = 1'b0;
@@ -88,7 +93,7 @@ module tb_apb_bridge;
           reg_rsp.ready <= 1'b1;
           reg_rsp.error <= reg_req.addr >= 16'(ErrorBase);
           reg_rsp.rdata <= '0;
-          received.push_back('{reg_req.write, reg_req.addr, reg_req.wdata, reg_req.strb});
+          received.push_back('{'{reg_req.write, reg_req.addr, reg_req.wdata, reg_req.strb}, $time});
           if (reg_req.addr < 16'(ErrorBase)) begin
             if (reg_req.write) begin
               memory[reg_req.addr[7:2]] <=
@@ -120,6 +125,7 @@ module tb_apb_bridge;
   typedef struct {
     access_t access;
     bit may_drop;
+    time issued;
   } sent_t;
 
   logic [31:0] expected[Words];
@@ -168,7 +174,9 @@ module tb_apb_bridge;
     outcome_e outcome;
     bit error_expected;
     error_expected = expect_error_link || addr >= 16'(ErrorBase);
-    if (!expect_error_link) sent.push_back('{'{write, addr, wdata, write ? strb : 4'b0}, 1'b0});
+    if (!expect_error_link) begin
+      sent.push_back('{'{write, addr, wdata, write ? strb : 4'b0}, 1'b0, $time});
+    end
     apb_transfer(write, addr, wdata, strb, rdata, slverr, outcome);
     if (outcome != Completed) fail("access aborted without a reset");
     if (slverr != error_expected) begin
@@ -204,8 +212,8 @@ module tb_apb_bridge;
     if (!access.write || access.addr >= 16'(ErrorBase)) return;
     old_value = expected[access.addr[7:2]];
     new_value = merge(old_value, access.wdata, access.strb);
+    sent.push_back('{'{1'b0, access.addr, 32'h0, 4'b0}, 1'b0, $time});
     apb_transfer(1'b0, access.addr, '0, '0, rdata, slverr, outcome);
-    sent.push_back('{'{1'b0, access.addr, 32'h0, 4'b0}, 1'b0});
     if (slverr || outcome != Completed) fail("read back after reset");
     if (rdata != old_value && rdata != new_value) begin
       fail($sformatf(
@@ -214,25 +222,60 @@ module tb_apb_bridge;
     expected[access.addr[7:2]] = rdata;
   endtask
 
+  // A core access can only be the APB access if it was answered after that access began
+  function automatic bit carried(input sent_t apb, input core_access_t core);
+    return apb.access.write == core.access.write && apb.access.addr == core.access.addr &&
+        (!core.access.write || (apb.access.wdata == core.access.wdata &&
+                                apb.access.strb == core.access.strb)) &&
+        core.answered > apb.issued;
+  endfunction
+
   // Every core access matches the next APB access in order; only cut-off ones may be missing.
+  // A cut-off access can equal a later one, such as a cut read of 0014 that never left and
+  // the checked read of 0014 after the reset, so the first match is not always the right
+  // one. We mark from the back which tails of the two queues still pair up and take a
+  // match only where the rest pairs up too.
   task automatic check_order();
-    while (received.size() > 0) begin
-      if (sent.size() == 0) fail("core access with no APB access");
-      if (sent[0].access.write == received[0].write && sent[0].access.addr == received[0].addr &&
-          (!received[0].write || (sent[0].access.wdata == received[0].wdata &&
-                                  sent[0].access.strb == received[0].strb))) begin
-        void'(sent.pop_front());
-        void'(received.pop_front());
-      end else if (sent[0].may_drop) begin
-        void'(sent.pop_front());
-        dropped++;
-      end else begin
-        fail($sformatf(
-             "core access %h does not match APB access %h", received[0].addr, sent[0].access.addr));
+    int sent_count = sent.size();
+    int core_count = received.size();
+    int width = core_count + 1;
+    int sent_index = 0;
+    int core_index = 0;
+    bit pairs_up[];
+
+    // pairs_up[i * width + j]: sent[i:$] and received[j:$] pair up
+    pairs_up = new[(sent_count + 1) * width];
+    for (int i = sent_count; i >= 0; i--) begin
+      for (int j = core_count; j >= 0; j--) begin
+        if (i == sent_count) pairs_up[i*width+j] = j == core_count;
+        else
+          pairs_up[i*width+j] = (sent[i].may_drop && pairs_up[(i+1)*width+j]) ||
+              (j < core_count && carried(sent[i], received[j]) &&
+               pairs_up[(i+1)*width+j+1]);
       end
     end
-    foreach (sent[k]) if (!sent[k].may_drop) fail("APB access never reached the core");
+
+    // Pair from the front. When no pairing exists, every match is taken, so the report
+    // names the first access out of order.
+    while (core_index < core_count) begin
+      if (sent_index == sent_count) fail("core access with no APB access");
+      if (carried(sent[sent_index], received[core_index]) &&
+          (!pairs_up[0] || pairs_up[(sent_index+1)*width+core_index+1])) begin
+        sent_index++;
+        core_index++;
+      end else if (sent[sent_index].may_drop) begin
+        sent_index++;
+        dropped++;
+      end else begin
+        fail($sformatf("core access %h does not match APB access %h",
+                       received[core_index].access.addr, sent[sent_index].access.addr));
+      end
+    end
+    for (; sent_index < sent_count; sent_index++) begin
+      if (!sent[sent_index].may_drop) fail("APB access never reached the core");
+    end
     sent.delete();
+    received.delete();
   endtask
 
   task automatic wait_quiet();
@@ -249,7 +292,7 @@ module tb_apb_bridge;
     int unsigned delay = 2 * $urandom_range(0, 15 * (clk_half + pclk_half)) + 1;
     cut = 1'b0;
     access = '{1'b1, 16'(4 * $urandom_range(0, Words - 1)), $urandom(), 4'($urandom_range(1, 15))};
-    sent.push_back('{access, 1'b1});
+    sent.push_back('{access, 1'b1, $time});
     fork
       apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
       begin
@@ -344,7 +387,7 @@ module tb_apb_bridge;
     else addr = 16'(4 * $urandom_range(0, Words - 1));
     error_address = addr >= 16'(ErrorBase);
     access = '{write, addr, write ? $urandom() : 32'h0, write ? 4'($urandom_range(1, 15)) : 4'h0};
-    sent.push_back('{access, 1'b1});
+    sent.push_back('{access, 1'b1, $time});
     fork
       apb_transfer(access.write, access.addr, access.wdata, access.strb, rdata, slverr, outcome);
       begin
@@ -563,11 +606,11 @@ module tb_apb_bridge;
 
     // Nothing, or the issued access whole
     if (received.size() > 1) fail($sformatf("%s. %0d core accesses", cut_case, received.size()));
-    if (received.size() == 1 && !same_access(received[0], issued)) begin
+    if (received.size() == 1 && !same_access(received[0].access, issued)) begin
       fail({
            cut_case,
            ". Core access ",
-           describe(received[0]),
+           describe(received[0].access),
            ", issued ",
            describe(issued),
            ", previous ",
