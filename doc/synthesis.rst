@@ -103,24 +103,33 @@ synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``:
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    825,941          427     +77.4             0           about 4 min, two threads
-Small    348,407          166     +159.7            0           about 3 min, two threads
+Large    822,152          427     +126.7            0           about 7 min, two threads, loaded
+Small    347,670          166     +140.6            0           about 24 min, two threads, loaded
 =======  ===============  ======  ================  ==========  ==============================
 
-Both rows are of main with the Doppler ensemble. The large build is 74,059
-cells below its target of 900,000. Against the run before the feature
-(812,442, below) it is 13,499 cells larger, against the feature's budget of
-about 7,000, and 768 of those are the lane's run-to-run spread (9,777 cells
-against 9,765, in each of the 64 lanes). In the large build the compounding
-engine has 21,065 cells in its five modules and the glue of its RAM
-wrappers, the wall filter 2,626, the sequencer 11,357 (9,816 before) and the
-register file 18,467. The filtered-burst buffer is three
-``fakeregfile_32x46`` side by side (the three macros that the build gained),
-so its two bursts cost no flip-flops. The worst path of the large build is
-still the lane's pair state read into ``pair_next_q`` (+77.4 ps, +159.7 ps in
-the small build), and the compounding engine's worst is inside its reader,
-from ``term_address_q`` to ``burst_cap_q`` (+265.0 ps). The small build is
-12,247 cells larger than its run before the feature.
+Both rows are of main as it stands, with the Doppler ensemble, the trigger
+flag that a trigger before the timebase no longer sets (Sequencer
+specification, section Trigger pipeline) and the APB bridge's registered start
+(Register specification, section APB bridge). The large build is 77,848 cells
+below its target of 900,000. The worst path of both builds is the lane's pair
+state read into ``pair_next_q`` (+126.7 ps large, +140.6 ps small). With
+``pclk`` at 1,667 ps the register block's worst path in both builds is the
+held answer of the bridge into ``prdata_q``, +564.7 ps against the crossing's
+maximum delay of 833.5 ps.
+
+The two mends cost nothing that the run-to-run spread hides. The unit runs of
+``make synth-unit``, taken in one sitting on the RTL before and after them,
+give the register block 21,426 and 21,424 cells and the sequencer 15,383 and
+15,330 (section Units). The run with the Doppler ensemble before the mends
+gave 825,941 cells (+77.4 ps) in the large build and 348,407 (+159.7 ps) in
+the small one. In that run the compounding engine had 21,065 cells in its five
+modules and the glue of its RAM wrappers, the wall filter 2,626, the sequencer
+11,357 (9,816 before the Doppler ensemble) and the register file 18,467. The
+filtered-burst buffer is three ``fakeregfile_32x46`` side by side (the three
+macros that the build gained), so its two bursts cost no flip-flops. Against
+the run before the Doppler ensemble (812,442, below) that run was 13,499 cells
+larger, against the feature's budget of about 7,000, and 768 of those are the
+lane's run-to-run spread (9,777 cells against 9,765, in each of the 64 lanes).
 
 The runs before the Doppler ensemble gave these figures:
 
@@ -530,6 +539,21 @@ time limits, so every before and after pair was taken in one sitting.
      - 7,000 for the Doppler feature
      - 389
      - New unit, two Booth multiply-accumulate lanes (section Wall filter)
+   * - ``ubf_sequencer``
+     - 15,383
+     - 15,330
+     - see above
+     - 682
+     - The trigger-in-period flag is cleared while the timebase is not running
+       (674 ps of slack before)
+   * - ``ubf_register_block``
+     - 21,426
+     - 21,424
+     - see above
+     - 480
+     - The bridge's registered start, one flip-flop, and ``pclk`` at 1,667 ps
+       with the crossing exceptions (the slack is on a ``clk`` path in both
+       runs)
 
 The control side of the Doppler ensemble was measured with ``make synth-unit``
 on the integration branch before it and on the changed RTL in one sitting.
