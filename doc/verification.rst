@@ -171,7 +171,9 @@ Register and firing model
 The setup writes and the timed writes are replayed into a live set that starts
 at zero. The outcome of each trigger follows the Sequencer specification: it
 is ignored while ENABLE is clear or while steps of the previous firing remain,
-and skipped when its descriptor fails a check. An accepted trigger copies the
+and skipped when its descriptor fails a check. A trigger before the first
+strobe is ignored as disabled and, being in no period, makes no trigger of
+period 0 an overrun. An accepted trigger copies the
 live set to the shadow set if SHADOW_COMMIT is pending, and takes the shadow
 set as its own. Steps are paced by a 15-bit accumulator that starts at zero in
 period T + W + L. The frame number advances after every trigger whose
@@ -269,8 +271,9 @@ File              Contents
 ``setup.txt``     APB writes before the test, one per line: ``W <addr> <data>`` (hex), ENABLE
                   and SHADOW_COMMIT last
 ``timeline.txt``  Timed actions sorted by period: ``<period> TRIGGER <index> [slot]`` pulses
-                  ``trigger_i`` in that period at the given slot (default 4), and
-                  ``<period> W <addr> <data>`` starts an APB write
+                  ``trigger_i`` in that period at the given slot (default 4), or before the
+                  first strobe for period -1, and ``<period> W <addr> <data>`` starts an APB
+                  write
 ``afe.txt``       ``<channels> <periods>``, then one line per period with every channel's
                   sample as three hex digits
 ``expected.txt``  Per line block: ``BLOCK <firing> <address> <data beats>``, then
@@ -740,6 +743,22 @@ are set per test in its row. Every test runs on the large build except
        is read during a firing and after it. The expected counts, LAST_FIRING,
        STATE.FRAME and lines come from the rules of the Sequencer
        specification, section Outcome.
+     - Trigger pipeline
+   * - ``early_trigger``, ``early_trigger_small``
+     - Three triggers of a valid descriptor (W + L = 71) with ENABLE set come
+       before the first strobe and are ignored as disabled, and one in slot 3
+       of period 0 must be accepted, since they are in no period. The counts
+       are read once it is decided, and the line must match the model.
+     - Trigger pipeline
+   * - ``early_trigger_reset``, ``early_trigger_reset_small``
+     - The same after ``rst_n`` three beats into a burst with the strobes
+       stopped, a trigger in the first cycle after the release and three more
+       after the setup, all before the strobes return.
+     - Trigger pipeline, R3
+   * - ``early_trigger_period_1``, ``early_trigger_period_1_small``,
+       ``trigger_period_0``, ``trigger_period_0_small``
+     - Controls: the same line triggered in period 1 after the three early
+       triggers, and in period 0 with no earlier trigger.
      - Trigger pipeline
    * - ``irq_status``
      - A masked status bit leaves ``irq_o`` low, setting its IRQ_ENABLE bit

@@ -5,10 +5,11 @@ from dataclasses import replace
 import numpy as np
 
 from beamformer import Firing
-from cases import (FIRST_TRIGGER, PROBE, FocusedTransmit, Scatterers, _finish, base_settings,
-                   beam_line, begin, enable, focused_descriptor)
+from cases import (FIRST_TRIGGER, PROBE, Case, FocusedTransmit, Scatterers, _finish,
+                   base_settings, beam_line, begin, enable, fit_lag, focused_descriptor)
 from coverage_cases import RegisterCase
 from formats import CTRL_ENABLE, CTRL_SHADOW_COMMIT, REG_CTRL, REG_OUTPUT_MODE
+from sequencer import BEFORE_TIMEBASE, INIT_PERIODS
 
 REG_STATE = 0x014
 REG_LAST_FIRING = 0x02C
@@ -108,6 +109,62 @@ def commit_held(build):
     return _finish(case, period)
 
 
+# W + L of the first-period firings, the large build's initialization minimum, in both builds
+FIRST_PERIOD_WAIT = 24
+FIRST_PERIOD_LAG = INIT_PERIODS["large"] - FIRST_PERIOD_WAIT
+
+
+def _first_period(build, early, period, slot=3):
+    """Descriptor 1 triggered in the given period and slot, after `early` triggers of it
+    that come before the first AFE strobe.
+
+    Period 0 starts in slot 0 eight cycles after the first strobe (Interface specification,
+    Sample timing). The early triggers are ignored as TRIGGER_DISABLED (Sequencer
+    specification, rule 1) and are in no period, so the later trigger is accepted in period
+    0 as in period 1 (rule 2 looks only at triggers of its own period). W + L is 71 periods.
+    """
+    settings = base_settings(decimation=0, gain_shift=2, aperture_min=2.0, f_number=3.0)
+    pitch = PROBE.pitch
+    rng = np.random.default_rng(93)
+    scatterers = Scatterers.speckle(rng, 1000, (-40.0, 40.0), (20.0, 160.0))
+    scatterers.amplitude *= 0.3
+    scatterers += Scatterers.points([(0.0, 40.0), (pitch, 90.0), (0.0, 150.0)])
+    transmit = FocusedTransmit(0.0, 200.0, fire=FIRST_PERIOD_WAIT)
+    case = Case(build, seed=94)
+    begin(case, settings)
+    descriptor = focused_descriptor(build, settings, transmit, 0.0, pitch, 0, 300,
+                                    wait=FIRST_PERIOD_WAIT, lag=FIRST_PERIOD_LAG, line_slot=1,
+                                    trigger=period)
+    if not (fit_lag(build, settings, replace(descriptor), period) <= FIRST_PERIOD_LAG
+            <= fit_lag(build, settings, replace(descriptor), period, late=True)):
+        raise ValueError("the first-period firing would read outside the ring")
+    case.write_descriptor(1, descriptor)
+    enable(case)
+    for _ in range(early):
+        case.timeline.append((BEFORE_TIMEBASE, "TRIGGER", 1))
+    case.trigger(period, 1, transmit, slot)
+    case.scatterers = scatterers
+    return _finish(case, Firing(1, descriptor, settings, period).last_step_period)
+
+
+def early_trigger(build):
+    """Three triggers before the first strobe, then one in period 0, slot 3."""
+    return _first_period(build, 3, 0)
+
+
+def early_trigger_period_1(build):
+    """Three triggers before the first strobe, then one in period 1, slot 3."""
+    return _first_period(build, 3, 1)
+
+
+def trigger_period_0(build):
+    """The first trigger of the run in period 0, slot 3."""
+    return _first_period(build, 0, 0)
+
+
 CONTROL_CASES = {
     "commit_held": commit_held,
+    "early_trigger": early_trigger,
+    "early_trigger_period_1": early_trigger_period_1,
+    "trigger_period_0": trigger_period_0,
 }

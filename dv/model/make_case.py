@@ -23,7 +23,7 @@ from fixed_point import exact_line  # noqa: E402
 from formats import BUILDS, REG_DC_CONTROL, STATUS_BITS  # noqa: E402
 from line_block import line_block  # noqa: E402
 from random_cases import RANDOM_CASES, write_random_case  # noqa: E402
-from sequencer import RELEASE_PERIODS, run_sequencer  # noqa: E402
+from sequencer import BEFORE_TIMEBASE, RELEASE_PERIODS, run_sequencer  # noqa: E402
 from settings_cases import SETTINGS_CASES  # noqa: E402
 from test_pattern import PATTERN_CASES  # noqa: E402
 
@@ -33,7 +33,14 @@ WRITE_GUARD = 4
 
 
 def check_timeline(case):
-    triggers = [event[0] for event in case.timeline if event[1] == "TRIGGER"]
+    # Triggers before the timebase runs are in no period, and the testbench pulses them
+    # before it starts the strobes
+    triggers = [event[0] for event in case.timeline
+                if event[1] == "TRIGGER" and event[0] != BEFORE_TIMEBASE]
+    if any(event[0] < 0 and (event[1] != "TRIGGER" or event[0] != BEFORE_TIMEBASE)
+           for event in case.timeline):
+        raise ValueError(f"only a trigger may come before the timebase, in period "
+                         f"{BEFORE_TIMEBASE}")
     if any(event[1] == "W" and event[2] == REG_DC_CONTROL for event in case.timeline):
         raise ValueError("the model takes DC_CONTROL from the setup only")
     if len(set(triggers)) != len(triggers):

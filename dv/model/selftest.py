@@ -460,6 +460,27 @@ def check_contexts(build):
           "context_release: with the offsets swapped the first trigger is skipped instead")
 
 
+def check_early_triggers(build):
+    """Triggers before the first strobe against the Sequencer specification, rules 1 and 2."""
+    from control_cases import CONTROL_CASES
+
+    for name, early, period in (("early_trigger", 3, 0), ("early_trigger_period_1", 3, 1),
+                                ("trigger_period_0", 0, 0)):
+        case = CONTROL_CASES[name](build)
+        outcome = run_sequencer(build, case.setup, case.timeline)
+        check([d.verdict for d in outcome.decisions] == ["TRIGGER_DISABLED"] * early
+              + ["ACCEPTED"] and outcome.counts == ({"TRIGGER_DISABLED": early} if early else {})
+              and [f.trigger_period for f in outcome.firings] == [period],
+              f"{name}: {early} triggers before the timebase ignored as disabled, the trigger "
+              f"of period {period} accepted")
+
+    # A second trigger in period 0 is still an overrun
+    case = CONTROL_CASES["early_trigger"](build)
+    outcome = run_sequencer(build, case.setup, case.timeline + [(0, "TRIGGER", 1, 9)])
+    check([d.verdict for d in outcome.decisions][-2:] == ["ACCEPTED", "TRIGGER_OVERRUN"],
+          "early_trigger: a second trigger in period 0 is an overrun")
+
+
 def check_fixed_point_twin():
     """A design that follows every stated rounding must reach 60 dB on every case.
 
@@ -523,6 +544,7 @@ def main():
     check_point_target(build, table)
     check_cases(build)
     check_contexts(build)
+    check_early_triggers(build)
     check_fixed_point_twin()
     test_pattern.self_check(check)
     compound.self_check(check, generate)

@@ -150,6 +150,10 @@ CYCLES_PER_PERIOD = 16
 # Slot of a trigger whose timeline entry gives none, as the testbench drives it
 TRIGGER_SLOT = 4
 
+# Period of a trigger pulse before the first AFE strobe, while the timebase does not run.
+# Such a trigger is in no period (Interface specification, Sample timing).
+BEFORE_TIMEBASE = -1
+
 # A pulse on trigger_i finds a line's context free from one cycle before the B handshake
 # of the line's header on
 FREE_AHEAD = 1
@@ -301,7 +305,9 @@ def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=R
 
     Timeline writes take effect before any trigger in a later period. A trigger in the
     same period as a write is not used by the cases. A trigger entry may give its slot
-    as a fourth item. ``holds`` are the response holds of the testbench, and ``busy``
+    as a fourth item. A trigger in period BEFORE_TIMEBASE comes before the first strobe:
+    it is ignored as disabled (rule 1) and, being in no period, makes no later trigger
+    an overrun. ``holds`` are the response holds of the testbench, and ``busy``
     gives the window of a firing that backpressure lengthens (see busy_window). A trigger
     that falls where the firing may or may not be in progress is refused. A case of many
     short lines may bound the header's response closer than RELEASE_PERIODS, and
@@ -331,10 +337,12 @@ def run_sequencer(build, setup, timeline, holds=(), busy=None, release_periods=R
         if desc.frame_end:
             outcome.frame = (outcome.frame + 1) & 0xFFFF
             outcome.advances += 1
-        repeated = period == previous_trigger
-        previous_trigger = period
+        before_timebase = period == BEFORE_TIMEBASE
+        repeated = not before_timebase and period == previous_trigger
+        if not before_timebase:
+            previous_trigger = period
 
-        if not registers.enable:
+        if before_timebase or not registers.enable:
             outcome.decide(index, period, slot, "TRIGGER_DISABLED")
             continue
         if period <= busy_until or repeated:

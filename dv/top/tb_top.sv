@@ -450,6 +450,8 @@ module tb_top;
   typedef struct {
     longint unsigned period;
     bit is_trigger;
+    // A trigger of period -1, pulsed before the first strobe
+    bit early;
     int unsigned slot;
     logic [31:0] value;
     logic [APB_ADDR_W-1:0] addr;
@@ -492,7 +494,8 @@ module tb_top;
     if (word.len() > 0) words.push_back(word);
   endfunction
 
-  // Lines are "<period> TRIGGER <index> [slot]" or "<period> W <addr> <data>"
+  // Lines are "<period> TRIGGER <index> [slot]" or "<period> W <addr> <data>". A trigger
+  // of period -1 comes before the first strobe.
   function automatic void load_timeline(input string path);
     int fd;
     string line;
@@ -504,7 +507,8 @@ module tb_top;
       action_t action;
       split_words(line, words);
       if (words.size() == 0) continue;
-      action.period = longint'(words[0].atoi());
+      action.early  = words[0] == "-1";
+      action.period = action.early ? 0 : longint'(words[0].atoi());
       action.slot   = 4;
       if (words.size() >= 3 && words[1] == "TRIGGER") begin
         action.is_trigger = 1'b1;
@@ -517,6 +521,8 @@ module tb_top;
       end else begin
         fail($sformatf("%s: bad line '%s'", path, line));
       end
+      if (action.early && !action.is_trigger)
+        fail($sformatf("%s: only a trigger comes before the strobes, not '%s'", path, line));
       timeline.push_back(action);
     end
     $fclose(fd);
@@ -524,9 +530,31 @@ module tb_top;
 
   task automatic run_triggers();
     foreach (timeline[i]) begin
-      if (timeline[i].is_trigger)
+      if (timeline[i].is_trigger && !timeline[i].early)
         trigger_at(timeline[i].period, timeline[i].slot, timeline[i].value);
     end
+  endtask
+
+  // Triggers of period -1, one every four cycles while the strobes are stopped. The
+  // strobes start four cycles after the last, so each comes before any afe_valid_i.
+  task automatic run_early_triggers();
+    int unsigned pulses;
+    pulses = 0;
+    foreach (timeline[i]) begin
+      if (timeline[i].is_trigger && timeline[i].early) begin
+        if (u_afe.running) fail("a trigger of period -1 with the strobes running");
+        wait_cycles(3);
+        trigger <= 1'b1;
+        trigger_index <= FIRING_INDEX_W'(timeline[i].value);
+        @(posedge clk);
+        trigger <= 1'b0;
+        trigger_index <= FIRING_INDEX_W'($urandom);
+        $display("trigger of descriptor %0d at cycle %0d, before the first strobe",
+                 timeline[i].value, cycle);
+        pulses++;
+      end
+    end
+    if (pulses > 0) wait_cycles(3);
   endtask
 
   task automatic run_timed_writes();
@@ -553,7 +581,10 @@ module tb_top;
              blocks.size());
 
     apply_setup({dir, "/setup.txt"});
+    run_early_triggers();
     u_afe.start();
+    $display("strobes from cycle %0d, period 0 from cycle %0d", u_afe.base_cycle,
+             u_afe.period_zero_cycle());
     fork
       run_triggers();
       run_timed_writes();
@@ -588,8 +619,9 @@ module tb_top;
       $display("case SER: lowest %0.1f dB over %0d blocks", lowest_ser_db, blocks.size());
   endtask
 
-  // status.txt: "STATUS <value> <mask>", then "COUNT <name> <value>" lines
-  task automatic check_status_file(input string path);
+  // status.txt: "STATUS <value> <mask>", then "COUNT <name> <value>" lines. STATUS is
+  // compared under the file's mask and status_mask both.
+  task automatic check_status_file(input string path, input logic [31:0] status_mask = '1);
     int fd;
     string token;
     string name;
@@ -607,6 +639,8 @@ module tb_top;
     ) == 1) begin
       if (token == "STATUS") begin
         void'($fscanf(fd, "%h %h", value, mask));
+        mask &= status_mask;
+        value &= mask;
         u_apb.expect_read(REG_STATUS, value, mask);
         $display("STATUS matches %h under mask %h", value, mask);
       end else if (token == "COUNT") begin
@@ -704,6 +738,10 @@ module tb_top;
       end
       "descriptor_access_waits": fork test_descriptor_access_waits(); join
       "trigger_rules": fork test_trigger_rules(); join
+      "early_trigger": begin
+        if (!$value$plusargs("case=%s", case_dir)) fail("+case=DIR is required");
+        fork test_early_trigger(case_dir); join
+      end
       "irq_status": fork test_irq_status(); join
       "apb_clock_ratio": fork test_apb_clock_ratio(); join
       default: fail($sformatf("unknown test %s", test_name));

@@ -200,6 +200,91 @@ task automatic test_trigger_rules();
 endtask
 
 // -----------------------------------------------------------------------------
+// early_trigger
+// -----------------------------------------------------------------------------
+
+localparam logic [31:0] TriggerStatusBits = (32'h1 << ST_TRIGGER_OVERRUN) |
+    (32'h1 << ST_TRIGGER_DISABLED) | (32'h1 << ST_DESCRIPTOR_ERROR) | (32'h1 << ST_CONTEXT_FULL);
+
+// A plain line in flight, rst_n three beats into one of its bursts with the strobes
+// stopped, and a trigger in the first cycle after the release, with ENABLE clear. The
+// strobes stay stopped until the case starts them again, and the trigger's status bit
+// and count are cleared for the case's own.
+task automatic reset_mid_line_strobes_stopped();
+  longint unsigned period;
+  start_samples();
+  program_settings(1'b0, 0, 32'h5000_0000);
+  write_plain_descriptor(0, 256);
+  enable_with_commit();
+  u_memory.w_ready_percent = 40;
+  fire(0, period);
+  while (!(u_axi_checker.w_beat >= 3 && u_axi_checker.aw_lengths.size() > 0)) @(posedge clk);
+  $display("core reset at cycle %0d, %0d beats into a burst, strobes stopped", cycle,
+           u_axi_checker.w_beat);
+  #(ClkHalfPs / 3) rst_n = 1'b0;
+  u_afe.running = 1'b0;
+  wait_cycles(12);
+  fork
+    release_core_reset();
+    begin
+      @(posedge rst_n);
+      trigger <= 1'b1;
+      trigger_index <= FIRING_INDEX_W'(1);
+      @(posedge clk);
+      trigger <= 1'b0;
+      $display("trigger of descriptor 1 at cycle %0d, the first after the core reset", cycle);
+    end
+    begin
+      @(posedge rst_n);
+      first_access_after_reset("rst_n");
+    end
+  join
+  wait_bridge_ready();
+  u_memory.w_ready_percent = 100;
+  u_apb.expect_read(REG_STATUS, 32'h1 << ST_TRIGGER_DISABLED);
+  u_apb.expect_read(REG_TRIGGER_DISABLED_COUNT, 32'h1);
+  u_apb.expect_read(REG_CTRL, 32'h0);
+  u_apb.write(REG_STATUS, STATUS_ALL);
+  u_apb.write(REG_TRIGGER_DISABLED_COUNT, 32'h0);
+  wait_idle(50);
+  u_memory.clear_statistics();
+endtask
+
+// Trigger counts and their STATUS bits against the model once the case's last
+// trigger is decided, before its line is written
+task automatic check_trigger_decisions(input string dir);
+  longint unsigned last_pulse;
+  logic [31:0] status;
+  logic [31:0] overruns;
+  logic [31:0] disabled;
+  wait (u_afe.running);
+  last_pulse = 0;
+  foreach (timeline[i])
+    if (timeline[i].is_trigger && !timeline[i].early &&
+        period_cycle(timeline[i].period) + timeline[i].slot > last_pulse)
+      last_pulse = period_cycle(timeline[i].period) + timeline[i].slot;
+  // The event of a trigger in cycle t comes in cycle t + 5
+  wait_until_cycle(last_pulse + 8);
+  u_apb.read(REG_STATUS, status);
+  u_apb.read(REG_TRIGGER_OVERRUN_COUNT, overruns);
+  u_apb.read(REG_TRIGGER_DISABLED_COUNT, disabled);
+  $display("after the last trigger (cycle %0d): STATUS %h, TRIGGER_OVERRUN_COUNT %0d, TRIGGER_DISABLED_COUNT %0d",
+           last_pulse, status, overruns, disabled);
+  check_status_file({dir, "/status.txt"}, TriggerStatusBits);
+endtask
+
+// A model case whose triggers of period -1 come before the first strobe. The counts
+// are checked as soon as the last trigger is decided and again after the line, which
+// must match the model. +reset_mid_line first resets the core in the middle of a line.
+task automatic test_early_trigger(input string dir);
+  if ($test$plusargs("reset_mid_line")) reset_mid_line_strobes_stopped();
+  fork
+    run_case(dir);
+    check_trigger_decisions(dir);
+  join
+endtask
+
+// -----------------------------------------------------------------------------
 // irq_status
 // -----------------------------------------------------------------------------
 
