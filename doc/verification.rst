@@ -1591,7 +1591,11 @@ member to leave in both blocks at any T (step 9 in a cover run of the same
 harness) and a marked data beat at T = 2 (step 20), but not a filtered data
 beat at T = 3 or 4 nor a whole line of several bursts. The others are unbounded (k-induction of
 depth 2), and the two cover runs reach all their covers. ``make formal-sim``
-runs the twins of all their properties. One ``make formal BUILD=build_df
+runs the twins of all their properties, and in the compounding order harness
+it also checks the data of every history read that reaches the wall filter,
+with T = 4 members of up to 64 data beats, whose history takes several
+groups of the proof build's read buffer (Formal proofs specification,
+section Compounding order). One ``make formal BUILD=build_df
 FORMAL_JOBS=1`` run of all 21 proofs, pinned to cores 2 and 3 at a load
 average of 31 to 55, passed in 35 minutes 15 s, of which ``doppler_beats.sby``
 took 1,009 s. The Formal proofs specification gives the harnesses and what

@@ -399,13 +399,22 @@ run from reset (smtbmc yices) at step 6, when such a member opens with an
 earlier line on slot s - 2 or s - 3 still open. Both broken copies were kept outside
 the repository.
 
-The twin found one fault of the RTL that the proof cannot see, because the
-proof cuts the read buffer room. A group of history bursts of a T = 4 member
-needs room for 3 x 15 beats in the proof build's read buffer of 32 beats, and
-the reader's room limit wraps to 51, so the group is issued and overruns the
-buffer (unit assertion ``burst_beats_settled``). It is listed among the
-known issues of the README. Until it is fixed, the twin keeps T = 4 members
-at 10 data beats or fewer, and the stimulus says so where it does.
+The proof cuts the read buffer room, so it cannot see whether the history
+of a filtered member fits the buffer. The twin checks that by the data. It
+answers most history headers with a stored header that counts for the term,
+keeps the data beats that memory returns for each term and place of a
+member, and checks every history read of the wall filter for a term that
+counts against them, or against zero at or past the stored valid length and
+after an error response (``history_data_sva``). Its last reset period runs
+one ensemble of T = 4 members of 11 to 64 data beats and nothing else, whose
+history takes several groups of the proof build's 32-beat buffer. The
+reader's own ``group_inside_buffer`` checks that no group reserves more than
+the buffer. As a check that the twin can fail, a copy of the reader without
+the cap on a group's bursts, kept outside the repository, was run in it. It
+fails on ``burst_beats_settled`` at cycle 41,888, and with that assertion
+and ``reserved_bounded`` taken out, on the engine's ``history_before_beat``.
+With that and the reader's ``free_after_arrival`` taken out as well,
+``history_data_sva`` fails at cycle 75,564.
 
 Output path
 -----------
@@ -1304,29 +1313,34 @@ every 5,000, and fails if fewer than its minimum number of tag windows, valid
 taps, shadow changes, watched delay-state reads, idle passes and loads were
 checked, and likewise for compounding reads and reads after a hold, history
 reads for each T and after a hold, history terms counted by the record,
-capture reads and ends, capture beats, headers, bursts and grants after a
-stop, and copies, pair responses and marked beats in both blocks of the
-Doppler path. Doppler members enter the compounding order harness only in
-the second half of the run, so the first half keeps the plain and
-accumulating traffic of the earlier twin. The capture writer, the Doppler
-members of the compounding order harness and the two Doppler path harnesses
-draw from generators of their own. The other harnesses still see other
+history beats checked at the wall filter and those of them from the 11th
+beat of a T = 4 member on, capture reads and ends, capture beats, headers,
+bursts and grants after a stop, and copies, pair responses and marked beats
+in both blocks of the Doppler path. Doppler members enter the compounding
+order harness only in the second half of the run, so the first half keeps
+the plain and accumulating traffic of the earlier twin. In the second half
+most data bursts go to the oldest line still sending, and a frame gap mostly
+falls on the next angle of the line before, because long members leave
+fewer accumulating lines there. The capture writer, the Doppler members of
+the compounding order harness and the two Doppler path harnesses draw from
+generators of their own. The other harnesses still see other
 stimulus than before, because Verilator draws the random initial values of
 every variable from the generator of ``$urandom``, so any new variable moves
 it. A run of ``make formal-sim`` on the present RTL checked 3,231 tag windows
 with a step, 10,921 valid taps (69 of the watched sample), 252 shadow
-changes, 992 compounding reads (519 of them after a hold on their slot), 47
-lines continued from the slot record and 2 refused after a frame gap, 51, 84
-and 222 history reads at T = 2, 3 and 4 (271 of them after a hold on a
-history slot) and 66 history terms counted by the record, 4,967 reads of the
-watched delay pair, 1,225 idle passes and 1,670 loads, 804 capture reads and
-79 capture ends (48 with OVERFLOW). Through the writer it checked 14,144
-capture beats on W and 1,450 capture headers (232 with WRITE_ERROR and 168
-without a block), with 968 cycles of a request held for FIFO room, 314
-capture bursts cut at a 4 KB boundary and 421 grants that arrived after the
-request had fallen at a stop. On the Doppler path it checked 1,743 copies on
-AW, 1,724 pair responses (409 with an error) and 11 marked beats that left in
-both blocks, two of them headers. The marked beat is given once between
+changes, 899 compounding reads (509 of them after a hold on their slot), 52
+lines continued from the slot record and 7 refused after a frame gap, 34, 66
+and 192 history reads at T = 2, 3 and 4 (236 of them after a hold on a
+history slot), 76 history terms counted by the record and 1,168 history
+beats checked at the filter (700 of them from the 11th beat of a T = 4
+member on), 4,967 reads of the watched delay pair, 1,225 idle passes and
+1,670 loads, 804 capture reads and 79 capture ends (48 with OVERFLOW).
+Through the writer it checked 14,144 capture beats on W and 1,450 capture
+headers (232 with WRITE_ERROR and 168 without a block), with 968 cycles of a
+request held for FIFO room, 314 capture bursts cut at a 4 KB boundary and 421
+grants that arrived after the request had fallen at a stop. On the Doppler
+path it checked 1,743 copies on AW, 1,724 pair responses (409 with an error)
+and 11 marked beats that left in both blocks, two of them headers. The marked beat is given once between
 resets, which keeps that last count small.
 
 As a check that the capture writer's twins can fail, two broken copies of
@@ -1346,12 +1360,13 @@ the read buffer or the write path, which are left to the unit test, and it
 does not check that a read leaves at all (its two cover runs show that
 reads and history reads do). It takes the term of a history read from the
 unit's read order and never its address; only the twin checks that a read
-lies in the block of its slot. The read buffer's room is cut, so the
-fault of a T = 4 group that overruns the proof build's buffer is outside
-it. The proofs of the compounding engine with Doppler members leave out
-accumulating lines, the wall filter's arithmetic (the filter's data outputs
-are cut, and the coefficients are h = [1, 0, 0, 0]), the filtered header's
-fields, the history reads and the slot record, and check the beats of the
+lies in the block of its slot. The read buffer's room is cut, so whether a
+group of history bursts fits the buffer is outside it, and only the twin's
+data check and the reader's assertions look at it. The proofs of the
+compounding engine with Doppler members leave out accumulating lines, the
+wall filter's arithmetic (the filter's data outputs are cut, and the
+coefficients are h = [1, 0, 0, 0]), the filtered header's fields, the
+history reads and the slot record, and check the beats of the
 Doppler path only up to a bound. The slot coverage proof takes the
 step sequence as given and does not include the sequencer. The four
 output path proofs cover the bounded proof's properties without a bound, but

@@ -421,10 +421,17 @@ accumulating line goes through four steps.
    (beat 0) to the last expected data beat with INCR bursts of at most 16
    beats that stop at 4 KB boundaries, one burst every three cycles at most.
    Before each AR it reserves read-buffer entries for the burst's data beats
-   and waits while the buffer cannot take them. When the writer reports the
-   line's end (``line_end_o``), no new burst of that line is issued beyond
-   the first one, which holds the header, because the rest of the line will
-   not be written.
+   and waits while the buffer cannot take them. A filtered Doppler member
+   reads its T - 1 history blocks in groups, one burst of each block over
+   the same beats, and reserves the entries of the whole group before the
+   group's first AR. A group never reserves more than the B beats of the
+   read buffer, so each of its bursts carries at most B / (T - 1) data beats
+   (rounded down) besides the header. In the proof build (B = 32) a T = 4
+   member is therefore read 10 data beats at a time, and in the shipped
+   builds (B = 256) three bursts of 16 beats always fit. When the writer
+   reports the line's end (``line_end_o``), no new burst of that line is
+   issued beyond the first one, which holds the header, because the rest of
+   the line will not be written.
 3. Partial sums. R beats come back in order. The header beat is checked
    against the line's frame and angle, and so is the line's slot record (see
    below). Its valid length and flags are kept in the table. Each data beat is written into the read buffer, or zero
@@ -1010,14 +1017,18 @@ zero. It is a k-induction of depth 2 with ``frame_gap`` driven freely, and the
 Formal proofs specification, section Results, gives its run time. The record
 lookup adds two cycles before a line's read can leave. The same properties
 run as concurrent assertions with random data in ``make formal-sim``, which
-counts 992 reads, 519 of them after a hold, and 357 history reads, 271 of
-them after a hold on a history slot.
+counts 899 reads, 509 of them after a hold, and 292 history reads, 236 of
+them after a hold on a history slot. The twin also checks every history beat
+that the wall filter reads for a term that counts against the beat that
+memory returned for that term and place (``history_data_sva``), 1,168 reads,
+700 of them for beats from the 11th on of T = 4 members, which need more than
+one group in the proof build's buffer.
 The proof does not cover the record itself. In ``make formal-sim`` the
 harness also keeps a shadow of the run rule, with runs that never wrap, and
 checks the outcome of every lookup against it whatever the scrub has done to
 the RAM in between (``record_follows_runs_sva``, with frame numbers 0 and 1,
-``frame_gap`` on one line in 16 and angles 0 to 2 at random). It counts 22
-lines continued from the record and 4 lookups refused only because of
+``frame_gap`` on one line in 16 and angles 0 to 2 at random). It counts 52
+lines continued from the record and 7 lookups refused only because of
 ``frame_gap``, and fails below 10 and 2. The scrub's bound is checked by the
 engine's assertions in simulation only.
 

@@ -450,12 +450,23 @@ module tb_formal_twins;
   logic [ANGLE_W-1:0] ensemble_angle = '0;
   logic [FRAME_W-1:0] ensemble_frame = '0;
 
-  // The last Doppler member reserved
+  logic [LINE_SLOT_W-1:0] last_slot = '0;
+  logic [ANGLE_W-1:0] last_angle = '0;
+  logic [FRAME_W-1:0] last_frame = '0;
+  logic last_doppler = 1'b0;
+
+  // The last Doppler member reserved, and the last line of any kind
   always @(posedge clk) begin
     if (u_compound.opens && open_doppler) begin
       ensemble_slot <= open_slot;
       ensemble_angle <= open_angle;
       ensemble_frame <= open_frame;
+    end
+    if (u_compound.opens) begin
+      last_slot <= open_slot;
+      last_angle <= open_angle;
+      last_frame <= open_frame;
+      last_doppler <= open_doppler;
     end
   end
 
@@ -640,19 +651,52 @@ module tb_formal_twins;
         open_angle = ANGLE_W'(compound_range(5, 0));
       end
     end
+    // Long Doppler members leave fewer accumulating lines in the second half,
+    // so there a frame gap mostly falls on the next angle of the line before,
+    // which the gap then stops from continuing
+    if (cycle >= Cycles / 2 && open_frame_gap && !open_doppler && !last_doppler &&
+        compound_range(3, 0) != 0) begin
+      open_slot = last_slot;
+      open_angle = last_angle + 1'b1;
+      open_frame = last_frame;
+    end
     open_taps = 2'(compound_random());
     open_commit = (compound_range(31, 0) == 0);
     open_stride = compound_random();
-    // A T = 4 member of 11 or more data beats overruns the proof build's
-    // 32-beat read buffer (a known issue of the reader), so the twin keeps
-    // them at 10 until the reader caps its history groups
-    if (open_doppler && (open_taps == 2'd0 || open_taps == 2'd3)) open_beats = open_beats % 6'd10;
     end_line = ($urandom_range(15, 0) == 0);
     end_ctx = CONTEXT_INDEX_W'($urandom);
+    // The last reset period runs one ensemble of long T = 4 members and
+    // nothing else, and its filtered members run to their last beat, so that
+    // the later groups of their history reads reach the wall filter with
+    // terms that count
+    if (cycle >= Cycles - ResetEvery) begin
+      open_doppler = 1'b1;
+      open_taps = 2'd0;
+      open_commit = 1'b0;
+      open_frame_gap = 1'b0;
+      open_beats = 6'd10 + open_beats % 6'd54;
+      open_slot = ensemble_slot + 1'b1;
+      open_angle = ensemble_angle + 1'b1;
+      open_frame = ensemble_frame;
+      if (line_filtered(u_compound.line_ctx[end_ctx])) end_line = 1'b0;
+    end
     command = ($urandom_range(3, 0) == 0);
     command_ctx = CONTEXT_INDEX_W'($urandom);
     command_header = ($urandom_range(3, 0) == 0);
     command_len = 4'($urandom);
+    // In the second half most data bursts go to the oldest line still sending,
+    // as the writer sends them, so a later line's data seldom cut a long
+    // member short
+    if (cycle >= Cycles / 2 && !command_header && compound_range(3, 0) != 0) begin
+      for (int ctx = CONTEXTS - 1; ctx >= 0; ctx--) begin
+        if (u_compound.live_q[ctx] && !u_compound.ended_q[ctx] &&
+            !u_compound.data_closed_q[ctx] && !u_compound.header_sent_q[ctx] &&
+            (u_compound.older_q[ctx] & u_compound.live_q & ~u_compound.ended_q &
+             ~u_compound.data_closed_q & ~u_compound.header_sent_q) == '0) begin
+          command_ctx = CONTEXT_INDEX_W'(ctx);
+        end
+      end
+    end
     beat = ($urandom_range(1, 0) == 0);
     beat_data = {$urandom, $urandom, $urandom, $urandom};
     compound_cmd_ready = ($urandom_range(3, 0) != 0);
@@ -839,6 +883,8 @@ module tb_formal_twins;
         "history reads at T = 2, 3, 4: %0d, %0d, %0d, of them after a hold on a history slot: %0d, history terms counted by the record: %0d",
         compound_history_reads[2], compound_history_reads[3], compound_history_reads[4],
         compound_history_held, u_compound.history_counted);
+    $display("history beats checked at the filter: %0d, of them T = 4 beats from the 11th on: %0d",
+             u_compound.history_checked, u_compound.history_checked_split);
     $display(
         "Doppler copies on AW: %0d, pair responses: %0d (%0d with an error), marked beats in both blocks: %0d (%0d headers)",
         doppler_copies, doppler_pair_responses, doppler_pair_errors, doppler_marks_both,
@@ -858,6 +904,7 @@ module tb_formal_twins;
         u_compound.gap_refused < 2 || compound_history_reads[2] < 20 ||
         compound_history_reads[3] < 20 || compound_history_reads[4] < 20 ||
         compound_history_held < 10 || u_compound.history_counted < 10 ||
+        u_compound.history_checked < 300 || u_compound.history_checked_split < 200 ||
         doppler_copies < 200 || doppler_pair_responses < 100 || doppler_pair_errors < 10 ||
         doppler_marks_both < 5 || doppler_marked_headers < 1 ||
         state_reads < 1000 ||

@@ -579,11 +579,52 @@ module ubf_formal_compound
   assign read_burst_done = rd_data_valid && read_beat_q == read_len_q[read_head_q];
 `endif
 
+`ifndef FORMAL
+  // The twin notes the line, term and first block beat of each read, and
+  // answers most history headers with a stored header that counts for the
+  // term, so that history data reach the wall filter. Beat 0 of a block is
+  // its header.
+  localparam int unsigned BlockBeatW = LINE_BEATS_W + 1;
+  localparam int unsigned DopplerBit = 62;
+  localparam int unsigned CaptureBit = 63;
+  localparam int unsigned FrameLow = 16;
+  localparam int unsigned AngleLow = 42;
+
+  logic [MaxReads-1:0][CONTEXT_INDEX_W-1:0] read_ctx_q = '0;
+  logic [MaxReads-1:0][1:0] read_term_q = '0;
+  logic [MaxReads-1:0][BlockBeatW-1:0] read_first_q = '0;
+  logic [CONTEXT_INDEX_W-1:0] return_ctx;
+  logic [1:0] return_term;
+  logic [BlockBeatW-1:0] return_place;
+  logic history_header;
+  logic [AXI_DATA_W-1:0] stored_header;
+
+  assign return_ctx = read_ctx_q[read_head_q];
+  assign return_term = read_term_q[read_head_q];
+  assign return_place = read_first_q[read_head_q] + BlockBeatW'(read_beat_q);
+  assign history_header = rd_data_valid && return_term != '0 && return_place == '0 &&
+      rd_data_i[127:126] != '0;
+
+  // A third of the stored lines are shorter than the line that reads them
+  always_comb begin
+    stored_header = rd_data_i;
+    stored_header[DopplerBit] = 1'b1;
+    stored_header[CaptureBit] = 1'b0;
+    stored_header[FrameLow+:FRAME_W] = line_ctx[return_ctx].frame;
+    stored_header[AngleLow+:ANGLE_W] = line_ctx[return_ctx].angle - ANGLE_W'(return_term);
+    stored_header[LINE_BEATS_W-1:0] = (rd_data_i[9:8] == '0) ? LINE_BEATS_W'(rd_data_i[5:0]) :
+        line_beats_q[return_ctx];
+  end
+`endif
+
   always_comb begin
     rd_data = '0;
     rd_data.data = rd_data_i;
     rd_data.error = rd_error_i;
     rd_data.last = read_burst_done;
+`ifndef FORMAL
+    if (history_header) rd_data.data = stored_header;
+`endif
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -942,6 +983,98 @@ module ubf_formal_compound
   assert property (@(posedge clk) disable iff (!rst_n)
       read_taken |-> rd_cmd.addr - read_block < block_end - read_block &&
       read_end - read_block <= block_end - read_block && read_end != read_block);
+
+  always_ff @(posedge clk) begin
+    if (read_taken) begin
+      read_ctx_q[read_tail_q] <= read_tag.ctx;
+      read_term_q[read_tail_q] <= read_term;
+      read_first_q[read_tail_q] <= BlockBeatW'((rd_cmd.addr - read_block) >> 4);
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // History data, in simulation only. Every history read of the wall filter
+  // for a term that counts must return the data beat that memory gave for
+  // that term at the place of the filtered beat, or zero when the beat had an
+  // error response or lies at or past the stored line's valid length (Output
+  // path specification, section Compounding engine). A read buffer that a
+  // group overruns fails here.
+  // ---------------------------------------------------------------------------
+
+`ifndef FORMAL
+  localparam int unsigned MaxLineBeats = 64;
+  localparam int unsigned LineIndexW = 6;
+  // Beats of a T = 4 member from here on need more than one group in the
+  // proof build's read buffer
+  localparam int unsigned SplitBeat = 10;
+
+  logic [AXI_DATA_W-1:0] history_beat_q[CONTEXTS][HistoryTerms][MaxLineBeats] = '{default: '0};
+  logic [CONTEXTS-1:0][HistoryTerms-1:0][MaxLineBeats-1:0] history_known_q = '0;
+  logic [CONTEXTS-1:0][HistoryTerms-1:0][LINE_BEATS_W-1:0] history_valid_q = '0;
+  logic [CONTEXTS-1:0][LINE_BEATS_W-1:0] taken_beats_q = '0;
+  logic [LINE_BEATS_W-1:0] offered_index_q = '0;
+  logic filter_takes_beat;
+  logic history_check_q = 1'b0;
+  logic [CONTEXT_INDEX_W-1:0] check_ctx_q = '0;
+  logic [1:0] check_term_q = '0;
+  logic [LINE_BEATS_W-1:0] check_index_q = '0;
+  logic [1:0] return_entry;
+  logic [LINE_BEATS_W:0] return_index;
+  int unsigned history_checked = 0;
+  int unsigned history_checked_split = 0;
+
+  assign filter_takes_beat = u_dut.u_doppler.take && u_dut.u_doppler.pair_beat &&
+      !u_dut.u_doppler.beat_header_i;
+  assign return_entry = return_term - 1'b1;
+  assign return_index = return_place - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (open_q) begin
+      history_known_q[open_ctx_q] <= '0;
+      taken_beats_q[open_ctx_q] <= '0;
+    end
+
+    // Beats of the history lines as memory returns them
+    if (rd_data_valid && return_term != '0) begin
+      if (return_place == '0) begin
+        history_valid_q[return_ctx][return_entry] <= rd_data.data[LINE_BEATS_W-1:0];
+      end else if (32'(return_index) < MaxLineBeats) begin
+        history_known_q[return_ctx][return_entry][LineIndexW'(return_index)] <= 1'b1;
+        history_beat_q[return_ctx][return_entry][LineIndexW'(return_index)] <=
+            (rd_error_i || return_index >= {1'b0, history_valid_q[return_ctx][return_entry]}) ?
+            '0 : rd_data_i;
+      end
+    end
+
+    // Place in its line of the beat that the filter is working on
+    if (filter_takes_beat) begin
+      offered_index_q <= taken_beats_q[u_dut.u_doppler.beat_ctx_i];
+      taken_beats_q[u_dut.u_doppler.beat_ctx_i] <= taken_beats_q[u_dut.u_doppler.beat_ctx_i] + 1'b1;
+    end
+
+    history_check_q <= rst_n && u_dut.u_doppler.filter_read &&
+        u_dut.u_doppler.term_counts[u_dut.u_doppler.filter_term];
+    check_ctx_q <= u_dut.u_doppler.beat_ctx_q;
+    check_term_q <= u_dut.u_doppler.filter_term;
+    check_index_q <= offered_index_q;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && history_check_q) begin
+      history_checked++;
+      if (history_terms_of(check_ctx_q) == 2'd3 && 32'(check_index_q) >= SplitBeat) begin
+        history_checked_split++;
+      end
+    end
+  end
+
+  history_data_sva :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      history_check_q |-> 32'(check_index_q) < MaxLineBeats &&
+      history_known_q[check_ctx_q][check_term_q-1'b1][LineIndexW'(check_index_q)] &&
+      u_dut.u_doppler.history_data_i ==
+      history_beat_q[check_ctx_q][check_term_q-1'b1][LineIndexW'(check_index_q)]);
 `endif
 
   // ---------------------------------------------------------------------------

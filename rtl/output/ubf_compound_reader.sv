@@ -242,6 +242,32 @@ module ubf_compound_reader
       end
     end
     if (issuer_remaining_q < RegionW'(burst_cap)) burst_cap = BurstBeatsW'(issuer_remaining_q);
+
+    // A group may reserve no more than the whole buffer, or the room check
+    // would wrap. Where the buffer holds less than three full bursts, each
+    // burst of a group of n terms carries at most BufferBeats / n data beats,
+    // and the header besides in the first group. We keep this inline under a
+    // constant condition with no new names, so that the shipped builds
+    // elaborate and synthesize exactly as without it.
+    if (HistoryTerms * MaxBurstBeats > BufferBeats) begin
+      case (issuer_terms_q)
+        2'd2: begin
+          if (32'(burst_cap) > BufferBeats / 2 + 32'(issuer_first_q)) begin
+            burst_cap = BurstBeatsW'(BufferBeats / 2 + 32'(issuer_first_q));
+          end
+        end
+        2'd3: begin
+          if (32'(burst_cap) > BufferBeats / 3 + 32'(issuer_first_q)) begin
+            burst_cap = BurstBeatsW'(BufferBeats / 3 + 32'(issuer_first_q));
+          end
+        end
+        default: begin
+          if (32'(burst_cap) > BufferBeats + 32'(issuer_first_q)) begin
+            burst_cap = BurstBeatsW'(BufferBeats + 32'(issuer_first_q));
+          end
+        end
+      endcase
+    end
   end
 
   assign burst_data_beats = burst_cap_q - BurstBeatsW'(issuer_first_q);
@@ -657,6 +683,10 @@ module ubf_compound_reader
 
   reserved_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved_q) <= BufferBeats);
+
+  group_inside_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue && group_start |-> 32'(group_beats_q) <= BufferBeats);
 
   burst_beats_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
