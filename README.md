@@ -277,13 +277,6 @@ weighting) are not built.
   takes no filtered data beat of T = 3 or 4, no line of several bursts and
   never two lines' bursts in flight at once, so these rest on simulation
   alone (Formal proofs).
-- In the proof build, whose read buffer holds 32 beats, the compounding
-  reader can issue a lockstep group of history reads larger than the buffer:
-  a T = 4 member with 11 or more data beats reserves three bursts of up to 15
-  beats, and the room check wraps. The shipped builds have 256-beat buffers
-  and are not affected. The proofs' simulation twin keeps T = 4 members at
-  10 data beats or fewer until the reader caps a group's bursts to the
-  buffer.
 - `ubf_lane_fanout` (21,393 cells, the registers that carry the frame and the
   lane settings to the 64 lanes) is not laid out. As a block of its own its
   21,146 ports need a die perimeter of 2,030 um against the 386 um of its
