@@ -199,9 +199,15 @@ present    The RTL of main as it stands, with the Doppler ensemble, or for a
            cores. The register block, the delay initialization and the beam
            geometry ran one to three at a time beside test runs and proofs,
            and the wall filter and the compounding engine with the Doppler
-           path one at a time beside two CI runs
-release    The RTL of release 1.0 for the register block, the sequencer and
-           the output writer, whose files the Doppler ensemble changed since.
+           path one at a time beside two CI runs. The register block and the
+           sequencer ran on main with the Doppler ensemble, the trigger flag
+           that a trigger before the timebase no longer sets and the APB
+           bridge's registered start, side by side beside test and proof runs,
+           with two and three router threads. Their detailed routing ran a
+           second time from the routed global state, because the first
+           attempt was stopped with the shell that had started it
+release    The RTL of release 1.0 for the output writer, whose files the
+           Doppler ensemble changed since.
            They ran as the present runs of release 1.0 above, and the text
            below calls that RTL present where it speaks of them
 capture    The RTL with the raw channel capture reader and the capture changes
@@ -233,9 +239,9 @@ contexts), and the reader uses none of them. The present RTL also changes
 three units of the earlier RTL: the register block, which now holds the
 window stream (20,455 cells, against 18,468), and the delay initialization
 and the beam geometry, whose context ports are narrower with the same cells.
-All three were laid out again on the RTL of release 1.0, and their rows
-are those runs. The register block's row is marked release, because the
-Doppler ensemble changed it since.
+All three were laid out again on the RTL of release 1.0. The delay
+initialization's and the beam geometry's rows are those runs, and the
+register block's row is its run on main as it stands.
 
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Result
@@ -251,18 +257,17 @@ Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup
 ``ubf_lane``                present  9,759   6       92.8      56.9     774.6     24.6     0    0         pass
 ``ubf_lane_fanout_group``   present  1,996   0       943.1     67.1     1,129.2   45.5     0    0         pass
 ``ubf_output_writer``       release  13,635  12      232.0     73.6      904.8     22.5     0    0         pass
-``ubf_register_block``      release  20,455  0       348.0     66.1     865.6     29.4     0    0         pass
-``ubf_sequencer``           release  13,608  4       333.1     51.5     701.1     28.5     0    0         pass
+``ubf_register_block``      present  21,424  0       296.7     67.5     704.3     30.5     0    0         pass
+``ubf_sequencer``           present  15,121  4       295.5     65.2     617.1     19.2     0    0         pass
 ``ubf_timebase``            earlier  164     0       1,004.6   73.1     1,184.6   38.2     0    0         pass
 ``ubf_wall_filter``         present  2,525   0       342.7     66.9     1,057.9   30.5     0    0         pass
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
 
 Slack is in picoseconds. Every unit of ``PNR_UNITS`` meets every pass
-criterion at both corners, and every one but three on the present RTL or on
-an earlier RTL of its unchanged files. The register block, the sequencer and
-the output writer passed on the RTL of release 1.0 and have changed with the
-Doppler ensemble since (the Doppler registers, its acceptance checks and the
-DOPPLER header bit), and they were not laid out again. No unit has a timing
+criterion at both corners, and every one but one on the present RTL or on
+an earlier RTL of its unchanged files. The output writer passed on the RTL of
+release 1.0 and has changed with the Doppler ensemble since (the DOPPLER
+header bit), and it was not laid out again. No unit has a timing
 exception of its own.
 The worst setup paths at WC of the tightest units are internal: the delay
 initialization's step from ``result_step`` to ``channel_step_q`` (+46.4 ps,
@@ -270,11 +275,12 @@ initialization's step from ``result_step`` to ``channel_step_q`` (+46.4 ps,
 ``coef_q`` to ``u_filter/part_q`` (+66.8 ps) and the beam geometry's
 multiplier, from ``mul_b_q`` to ``u_mult/partial_q`` (+106.9 ps, with its
 84-bit term add from ``result_cycle`` to ``term_q`` next at +123.1 ps). In the register
-block the worst now runs from the port ``window_read_i`` into the window
-stream's output register ``window_load_o`` (+348.0 ps), where on the earlier
-RTL, without the stream, it ran from the port ``accept_i`` to the lane
-settings of the shadow set (+436.8 ps). Its ``pclk`` side is timed at
-1,667 ps like ``clk`` (section Constraints).
+block the worst now runs from the bridge's request register ``reg_req_o`` to
+the lane settings ``u_regs/lane_live_q`` (+296.7 ps). Its ``pclk`` side is
+timed at 1,667 ps like ``clk`` (section Constraints), and the tighter of the
+bridge's two crossings is the held answer into ``prdata_q``, +561.2 ps at WC
+and +704.3 ps at BC against its maximum delay of 833.5 ps. The worst hold
+path at both corners is inside the acknowledge synchronizer.
 
 The capture reader is a 32 x 32 um block with no RAM macro. On the present
 RTL its grant input comes from the writer's ``grant_q``, and its worst setup
@@ -371,8 +377,8 @@ Unit                        RTL      Synth+fp  Place  CTS  Grt  Drt  Finish  Tot
 ``ubf_lane``                present  3         3      1    5    19   1       32     4.2
 ``ubf_lane_fanout_group``   present  1         1      1    2    20   2       26     3.2
 ``ubf_output_writer``       release  2         7      1    5    44   2       61     8.1
-``ubf_register_block``      release  1         2      1    6    31   1       43     6.7
-``ubf_sequencer``           release  1         13     1    6    45   4       71     13.0
+``ubf_register_block``      present  2         4      2    11   56   3       78     7.1
+``ubf_sequencer``           present  1         6      1    5    51   5       68     14.5
 ``ubf_timebase``            earlier  1         1      0    1    1    1       5      0.9
 ``ubf_wall_filter``         present  0         1      0    1    5    0       8      1.7
 ==========================  =======  ========  =====  ===  ===  ===  ======  =====  =======
@@ -583,6 +589,15 @@ reset's removal check at ``init_ctx_o``. The router's peak of 13.0 GB on
 the 193 um die, against 18.8 GB when the third run was stopped on the
 260 um die, follows the tile count of section Sequencer floorplan, so the
 unit needs about 13 GB of the machine's 24 GB on its own.
+
+The fifth run, on main with the Doppler ensemble and the trigger flag that a
+trigger before the timebase no longer sets, has 15,121 cells and passes at
+both corners: WC +295.5 ps setup and +65.2 ps hold, BC +617.1 and +19.2 ps,
+0 DRC and 0 unrouted nets. Detailed routing took 51 minutes with three
+threads and peaked at 14.5 GB. The worst setup path at WC still runs from
+``desc_req_i`` to an address pin of a descriptor RAM macro, and the worst
+hold path at BC from ``trigger0_q`` to a descriptor RAM macro, 10.8 ps under
+the 30 ps margin that the hold repair aims at.
 
 Lane fan-out group
 ------------------

@@ -482,7 +482,7 @@ module tb_gls;
     $display("register_map: reset values match");
 
     // Read-write fields
-    write_read(RegIrqEnable, 32'h0000_07FF);
+    write_read(RegIrqEnable, 32'h0000_0FFF);
     write_read(RegOutputBase, 32'hFFFF_FFF0);
     write_read(RegOutputStride, 32'hFFFF_FFF0);
     write_read(RegOutputMode, 32'h0000_0F31);
@@ -508,7 +508,7 @@ module tb_gls;
 
     // Addresses that do not exist in the proof build
     expect_error(1'b0, RegDeadMask1);
-    expect_error(1'b0, 16'h00F0);
+    expect_error(1'b0, 16'h00A0);
     expect_error(1'b0, RegSaturationCount0 + 16'(4 * Channels));
     expect_error(1'b1, RegDescriptor0 + 16'(32 * 4));
     $display("register_map: strobes, descriptor word and unmapped addresses match");

@@ -173,7 +173,7 @@ model (Layout).
 | Worst setup slack at 1,667 ps (`clk` and `pclk`), WC corner, data pins, before placement | no negative slack | large build +126.7 ps, small build +140.6 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.3 % of lines (3,791 of 3,816), 99.8 % of branches (1,720 of 1,723), 69 of 69 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 53 rows (10 of them, m48 to m58 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary and the lane trims changed): 50 killed, 3 proved equivalent with eqy, none waived, in one `make mutants` run | `make mutants` |
-| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 15 of the 15 units pass, 12 of them on the present RTL or on an earlier RTL of their unchanged files; the register block, the sequencer and the output writer pass on the RTL of release 1.0 and changed with the Doppler ensemble since (Known issues) | `make pnr` |
+| Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 15 of the 15 units pass, 14 of them on the present RTL or on an earlier RTL of their unchanged files; the output writer passes on the RTL of release 1.0 and changed with the Doppler ensemble since (Known issues) | `make pnr` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
 
 Layouts of `make pnr` (`make pnr-unit UNIT=<module>` for each unit, slack in
@@ -200,8 +200,8 @@ Results, gives every run in full:
 | `ubf_lane` | present | 9,759 | 6 | +92.8 / +774.6 | +56.9 / +24.6 | pass |
 | `ubf_lane_fanout_group` | present | 1,996 | 0 | +943.1 / +1,129.2 | +67.1 / +45.5 | pass |
 | `ubf_output_writer` | release | 13,635 | 12 | +232.0 / +904.8 | +73.6 / +22.5 | pass |
-| `ubf_register_block` | release | 20,455 | 0 | +348.0 / +865.6 | +66.1 / +29.4 | pass |
-| `ubf_sequencer` | release | 13,608 | 4 | +333.1 / +701.1 | +51.5 / +28.5 | pass |
+| `ubf_register_block` | present | 21,424 | 0 | +296.7 / +704.3 | +67.5 / +30.5 | pass |
+| `ubf_sequencer` | present | 15,121 | 4 | +295.5 / +617.1 | +65.2 / +19.2 | pass |
 | `ubf_timebase` | earlier | 164 | 0 | +1,004.6 / +1,184.6 | +73.1 / +38.2 | pass |
 | `ubf_wall_filter` | present | 2,525 | 0 | +342.7 / +1,057.9 | +66.9 / +30.5 | pass |
 
@@ -259,8 +259,8 @@ older angle's sum in its padding, are fixed, and each has the test that
 found it (`axi_master`, `idle_short_line`, `compound_mixed_lengths_small`).
 
 Main adds the Doppler ensemble to that release and is not a release itself,
-because the feature is not closed: its mutant rows are not drawn, and three
-units that it changed were not laid out again (Known issues). The other later features of the requirements (synthetic
+because the feature is not closed: its mutant rows are not drawn, and the
+output writer, which it changed, was not laid out again (Known issues). The other later features of the requirements (synthetic
 transmit aperture, row-column and matrix sub-apertures, coherence-factor
 weighting) are not built.
 
