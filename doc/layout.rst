@@ -823,26 +823,30 @@ second descriptor is written while the first line runs.
 Results
 ~~~~~~~
 
-The last ``make gls``, on the RTL of release 1.0, gave these results:
+The last ``make gls``, on main with the Doppler ensemble, the trigger flag, the
+APB bridge's registered start and the reader's cap, gave these results:
 
 =======================================  ==================================================  ======================
 Figure                                   Result                                              Target
 =======================================  ==================================================  ======================
-Netlist of the proof build               170,369 standard cells and 17 RAM macros            ``make gls-synth``
+Netlist of the proof build               183,346 standard cells and 20 RAM macros            ``make gls-synth``
 Tests on the netlist                     ``lines`` 5 of 5 and ``afe`` 3 of 3 pass, no        ``make gls-netlist``
                                          control output unknown at a checked edge
 AXI write beats, netlist against RTL     21 of 21 (``lines``) and 10 of 10 (``afe``) equal   ``make gls``
                                          in address, data and strobes
 Data beats against the reference model   16 of 16 (``lines``) and 8 of 8 (``afe``) equal,    ``make gls``
                                          in the RTL run and in the netlist run
-Simulated time                           8.57 us (``lines``) and 2.41 us (``afe``)           ``make gls-netlist``
-Wall time of the whole check             17 minutes, synthesis included                      ``make gls``
+Simulated time                           8.91 us (``lines``) and 2.50 us (``afe``)           ``make gls-netlist``
+Wall time of the whole check             20 minutes, synthesis included                      ``make gls``
 =======================================  ==================================================  ======================
 
-The run went from a clean clone of main at normal priority, beside three
-unit layouts. The runs on the RTL before raw channel capture (183,429 cells, 28 minutes
-beside a whole-design synthesis and a CI run) and on the RTL before its three
-fixes gave the same beat counts.
+The run went from a copy of main at normal priority, beside a two-core CI
+run and the end of two unit layouts. The testbench's register map test now
+expects the twelve IRQ_ENABLE bits of the Doppler ensemble and takes an
+unmapped address at 0x0A0, because 0x0F0 became DOPPLER_COEF0. The runs on
+release 1.0 (170,369 cells, 17 minutes), on the RTL before raw channel capture
+(183,429 cells, 28 minutes beside a whole-design synthesis and a CI run) and
+on the RTL before its three fixes gave the same beat counts.
 
 The RTL runs take under a second each. Their binary was also run by hand with
 three more random initial states (``+verilator+seed+2`` to ``4``), which gave
