@@ -87,7 +87,7 @@ with an empty HOME:
 
 | Cores | Wall time | Tree and conditions |
 |---|---|---|
-| six (`taskset -c 2-7`) | 46 min | main as it stands, with the Doppler ensemble (171 tests, 21 proofs, 53 mutant rows); a two-core run of `bash .ci/run`, a unit layout and, for its first half hour, the test and proof runs of two other trees shared the machine, at a load average of 11 to 37 |
+| six (`taskset -c 2-7`) | 46 min | main with the Doppler ensemble, before the mends of the trigger flag, the APB bridge's start and the reader's history groups (171 tests, 21 proofs, 53 mutant rows); a two-core run of `bash .ci/run`, a unit layout and, for its first half hour, the test and proof runs of two other trees shared the machine, at a load average of 11 to 37 |
 | two (`taskset -c 0,1`) | 70 min | the same tree, beside the six-core run, a unit layout and, for its first half hour, the test and proof runs of two other trees, at a load average of 2 to 37; from its 20th minute no other process was let onto its two cores |
 | four (`taskset -c 4-7`) | 50 min | release 1.0 but for its documents (128 tests, 17 proofs, 53 mutant rows); the build folder peaked at 1.9 GB; three unit layouts and the test, proof and build jobs of other trees shared the machine |
 | six (`taskset -c 2-7`) | 29.8 min | the RTL of release 1.0, before the build folder was pruned (128 tests, 17 proofs, 53 mutant rows); a two-core run of `bash .ci/run` and a unit layout shared the machine |
