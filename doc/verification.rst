@@ -1635,10 +1635,12 @@ compiles its line. A row is never edited, and it leaves the table only
 when it does not build or its line is gone. A row whose line has moved is
 found by its text, which must then be unique in the file.
 
-The table has 53 rows. Rows m01 to m33 were drawn across all units, and 29 of
+The table has 54 rows. Rows m01 to m33 were drawn across all units, and 28 of
 them remain. Row m26 left the table when the beam geometry's context port was
 renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
-the line of the row, which read ``lane_ctx_i.beam_spacing``. Rows m34 to m43, five control and five data rows, were drawn from the lines
+the line of the row, which read ``lane_ctx_i.beam_spacing``. Row m16 left it
+when the sequencer's trigger flag gained its timebase term, which changed the
+row's line ``seen_in_period_q <= !slot15 && (seen_in_period_q || trigger_i);``. Rows m34 to m43, five control and five data rows, were drawn from the lines
 that raw channel capture added or changed, and rows m44 to
 m47, two control and two data rows, from the capture reader alone, which the
 first capture draw reached only once:
@@ -1741,7 +1743,33 @@ rows were run again with ``MUTANT_JOBS=2 python3 scripts/run_mutants.py`` and
 their ids, niced, in 33 minutes, with an elaboration-time ``$error`` failing
 the build.
 The run killed 40 rows and proved m03, m09 and m12 equivalent, with none
-waived. The 53 rows have not been run together in one ``make mutants``.
+waived.
+
+Rows m59 and m60 come from the lines changed since revision 4b9d342 in the
+sequencer and the APB bridge, which gave the trigger flag its timebase term and
+the bridge its registered start. The compounding reader's group cap changed in
+the same span but was left out of the draw. It applies only where three full
+bursts of history do not fit the read buffer, which is the proof build alone,
+so its lines are dead in every build that a unit test runs and each of their
+mutants would survive. The compounding order twin of ``make formal-sim`` runs
+it instead.
+
+.. code-block:: text
+
+   python3 scripts/draw_mutants.py --count 2 --seed 1 --changed-since 4b9d342 \
+       --files 'rtl/ctrl/(ubf_sequencer|ubf_apb_bridge)\.sv'
+
+===  =============================  ==============================================  ===============  ===================================
+Row  Line                           Change                                          Test             Failure
+===  =============================  ==============================================  ===============  ===================================
+m59  ``ubf_apb_bridge.sv:166``      ``start_q`` reset to 1                          ``apb_bridge``   assertion ``ack_follows_request``
+m60  ``ubf_sequencer.sv:162``       trigger flag kept only in slot 15               ``sequencer``    second trigger in one period not
+                                                                                                     an overrun
+===  =============================  ==============================================  ===============  ===================================
+
+m59 is a control row and m60 a data row. Both were run with
+``python3 scripts/run_mutants.py m59 m60`` and failed their tests on the first
+run.
 
 Deliberate test bugs
 --------------------
