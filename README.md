@@ -90,7 +90,7 @@ with an empty HOME:
 | six (`taskset -c 2-7`) | 46 min | main with the Doppler ensemble, before the mends of the trigger flag, the APB bridge's start and the reader's history groups (171 tests, 21 proofs, 53 mutant rows); a two-core run of `bash .ci/run`, a unit layout and, for its first half hour, the test and proof runs of two other trees shared the machine, at a load average of 11 to 37 |
 | two (`taskset -c 0,1`) | 70 min | the same tree, beside the six-core run, a unit layout and, for its first half hour, the test and proof runs of two other trees, at a load average of 2 to 37; from its 20th minute no other process was let onto its two cores |
 | four (`taskset -c 4-7`) | 50 min | release 1.0 but for its documents (128 tests, 17 proofs, 53 mutant rows); the build folder peaked at 1.9 GB; three unit layouts and the test, proof and build jobs of other trees shared the machine |
-| six (`taskset -c 2-7`) | 29.8 min | the RTL of release 1.0, before the build folder was pruned (128 tests, 17 proofs, 53 mutant rows); a two-core run of `bash .ci/run` and a unit layout shared the machine |
+| six (`taskset -c 2-7`) | 29.8 min | the RTL of release 1.0, before the build folder was pruned (128 tests, 17 proofs, 53 mutant rows); a two-core run of `bash .ci/run` and a unit layout shared the machine; every target passed but coverage, which failed on the same two exclusions as the two-core run below |
 | two (`taskset -c 0,1`) | 75.1 min | the same tree but for the coverage exclusions, beside a six-core run of `bash .ci/run` and two to three unit layouts on the other cores, at a load average of about 20; every target passed but coverage, which failed on two exclusions that named removed functions of the delay engine (fixed since, and `make coverage` on a six-core run's data of that tree then passed) |
 | eight | 32.5 min | with raw channel capture (123 tests, 15 proofs, 44 mutant rows); two layouts, a proof run and, for its first 20 minutes, a second test run shared the machine |
 | two (`taskset -c 0,1`) | 59.1 min | before raw channel capture (106 tests, 14 proofs, 30 mutant rows); two to three layouts and a whole-design synthesis ran on the other six cores |
@@ -165,8 +165,8 @@ model (Layout).
 | RF write rate, all channels and beams, 2 us write latency | 600 MB/s, no lost sample | 609.5 MB/s, no lost sample | `make top TEST=throughput CONFIG=large PLUSARGS=+test=throughput` |
 | IQ compounding, eight beams, 2 us write and read latency | 300 MB/s written and read, no lost sample | 300.0 MB/s written per stepping period, reads in step, no lost sample | `make top TEST=compound_throughput CONFIG=large CASE=compound_throughput PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
-| Capture rate, all 128 channels of the large build, 2 us write latency | every channel at the full rate (7.2 GB/s), no lost sample | 7,227.7 MB/s over the capture's data bursts, every sample equal to the model's | `make top TEST=capture_rate CONFIG=large CASE=capture_rate PLUSARGS="+test=capture +wr_latency=1200"` |
-| Capture with a 2,048-cycle stall every 480 periods | no lost sample | no lost sample, lag of at most 220 samples behind the newest frame | `make top TEST=capture_stalls CONFIG=large CASE=capture_stalls PLUSARGS=+test=capture` |
+| Capture rate, all 128 channels of the large build, 2 us write latency | every channel at the full rate (7.2 GB/s), no lost sample | 7,227.7 MB/s over the capture's data bursts, every sample equal to the model's | `make top TEST=capture_rate CONFIG=large CASE=capture_rate PLUSARGS="+test=capture +wr_latency=1200 +max_cycles=150000"` |
+| Capture with a 2,048-cycle stall every 480 periods | no lost sample | no lost sample, lag of at most 220 samples behind the newest frame | `make top TEST=capture_stalls CONFIG=large CASE=capture_stalls PLUSARGS="+test=capture +max_cycles=200000"` |
 | Doppler, eight beams of IQ at decimation 4, T = 4, a filtered block for every line, 2 us write and read latency, a 2,048-cycle stall | 600 MB/s written and 900 MB/s read, no lost sample | 596.0 MB/s written and 901.8 MB/s read per stepping period, no lost sample, every filtered beat equal to the model's | `make top TEST=doppler_rate_t4 CONFIG=large CASE=doppler_rate_t4 PLUSARGS="+test=doppler_timing +bit_exact +wr_latency=1200 +rd_latency=1200 +max_cycles=250000"` |
 | Zero-sum wall filter [1, -2, 1] over eight members, filtered against raw power in the blocks written | a stationary scatterer cancelled, a moving one passed | stationary point -63.6 dB, moving point +6.0 dB | `make top TEST=doppler_zero_sum CONFIG=large CASE=doppler_zero_sum PLUSARGS="+test=compound +bit_exact +max_cycles=250000"` |
 | Standard cells of the large build, without RAM macros | at most 900,000 | 822,152, with 427 RAM macros, with raw channel capture and the Doppler ensemble (812,442 before the Doppler ensemble) | `make synth SYNTH_BUILD=large` |
