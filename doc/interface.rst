@@ -341,7 +341,7 @@ Word  Bits      Field
 2     3         WINDOW_ERROR: a pair with nonzero weight read outside the ring window, at any depth of the line, also one dropped by an overflow
 2     4         ANGLE_SEQUENCE: the partial line was not the previous angle of the frame
 2     5         SATURATED: a compounded sum or a filtered halfword saturated
-2     6         ENSEMBLE_SEQUENCE: a history term of a filtered block did not count
+2     6         ENSEMBLE_SEQUENCE: a history term of a filtered block did not count or was shorter than the line (a history header read error sets READ_ERROR instead)
 2     8         RF mode
 2     10:9      Decimation, log2
 2     15:12     Beams
