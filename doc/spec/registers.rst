@@ -238,7 +238,7 @@ Bit    Name                 Set by
 8      READ_ERROR           AXI read error response
 9      ANGLE_SEQUENCE       An accumulating line that did not continue its frame
 10     LINE_DONE            A line header received its B response
-11     ENSEMBLE_SEQUENCE    A filtered Doppler line with a history term that did not count
+11     ENSEMBLE_SEQUENCE    A filtered Doppler line with ENSEMBLE_SEQUENCE in its header (Interface specification, section History terms)
 =====  ===================  =========================================================================
 
 A status bit is set in the cycle after its event pulse. ``irq_o`` is a
