@@ -188,7 +188,9 @@ A trigger that passes those rules takes the lowest free of the four line
 contexts, or is skipped with CONTEXT_FULL when all four are in use. A skipped
 trigger neither starts a firing nor makes the next trigger an overrun, and its
 ``frame_end`` still counts. A context stays in use until its line's header has
-its B handshake on the AXI port. Taking that handshake as cycle 0, a trigger
+its B handshake on the AXI port. For a Doppler member with a filtered block
+that is the handshake of the filtered header, the later of its two header
+responses. Taking that handshake as cycle 0, a trigger
 pulse in cycle -1 or later finds the context free and one in cycle -2 or
 earlier does not, which is the rule of the Interface specification, section
 Where requests meet. The model applies it to a window of handshake cycles for
@@ -1193,8 +1195,9 @@ it does not:
   in use at member 5's trigger whatever the latencies, and the later members
   come ``RELEASE_PERIODS`` after the hold ends.
 * ``doppler_period_short`` gives the model a window for the B handshake of
-  every member's header (``header_bounds`` of the case, which the context
-  model takes in place of its default window). The earliest cycle follows
+  every member's header, the filtered one where the member has a filtered
+  block (``header_bounds`` of the case, which the context model takes in
+  place of its default window). The earliest cycle follows
   from the ordering rules alone. A line's last data beat leaves at the end of
   its last step period at the earliest, its burst is answered one write
   latency later and its header one more after that. A member with a filtered
