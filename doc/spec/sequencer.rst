@@ -341,7 +341,8 @@ It is written at the end of t + 4, t + 5 (``commit``) and t + 6 and holds until 
 accepted into that context again. ``ctx_release_i`` frees ``ctx_release_index_i`` at the end of
 its cycle, so a release in cycle t + 3 is seen by the decision in cycle t + 4
 and a release in cycle t + 4 is not. At the top level ``ctx_release_i`` is
-high two cycles after the header's B handshake on AXI (Output path
+high two cycles after the header's B handshake on AXI, that of the filtered
+header for a Doppler member with a filtered block (Output path
 specification, step 5 of a line), which gives the rule at the device port in
 the Interface specification, section Where requests meet.
 
