@@ -577,12 +577,13 @@ the whole-design run of the Synthesis document.
        and an entry counts only within its own run. A line starts a new run
        when its frame number differs from that of the line before it, or
        when the sequencer has counted 65,536 or more frame advances since
-       the previous accepted firing and set ``frame_gap`` in its line
-       context, which covers a gap with no line while the frame number
-       wraps (ENABLE clear for 6.5 s with triggers at 10 kHz). A scrub in
-       the record's idle cycles clears every entry of an older run at most
-       512 runs after it ended (one pass of at most 2,560 cycles), far short
-       of the 65,536 runs that would make it match again.
+       the previous accepted firing, that firing's own frame end included,
+       and set ``frame_gap`` in its line context, which covers a gap with
+       no line while the frame number wraps (ENABLE clear for 6.5 s with
+       triggers at 10 kHz). A scrub in the record's idle cycles clears every
+       entry of an older run at most 512 runs after it ended (one pass of at
+       most 2,560 cycles), far short of the 65,536 runs that would make it
+       match again.
      - Unit test ``compound`` (the frame wrap phase, which fails on the
        engine that kept the frame number, and whose slot 60 sends a line
        with ``frame_gap`` set after 65,536 frames with no line); unit test
