@@ -486,7 +486,8 @@ package ubf_pkg;
     logic [FIRING_INDEX_W-1:0] firing_index;
     logic [FRAME_W-1:0]        frame;
     // The frame number has advanced 2^FRAME_W times or more since the previous
-    // accepted firing, so it cannot tell this line's frame from that firing's
+    // accepted firing, that firing's own frame end included, so it cannot tell
+    // this line's frame from that firing's
     logic                      frame_gap;
     // The acceptance applied a SHADOW_COMMIT, so the line starts a run of its own
     logic                      commit;
