@@ -774,7 +774,10 @@ are set per test in its row. Every test runs on the large build except
      - Register specification, status and error capture
    * - ``apb_pclk_fast``
      - ``apb_clock_ratio`` with ``pclk`` at 1.25 GHz (``+pclk=fast``),
-       twice ``clk``. Register and descriptor accesses and PSLVERR outside
+       twice ``clk``. This is above the largest ``pclk`` of the Register
+       specification (600 MHz), which is a timing limit that an RTL run does
+       not model, so the case checks the bridge's handshake at this ratio
+       only. Register and descriptor accesses and PSLVERR outside
        the map. Three core resets under a stream of ID reads, released on
        three phases of the stream, so that setup phases fall on every edge
        from the first to the sixth after the release. Every read during the
