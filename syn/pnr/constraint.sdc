@@ -3,8 +3,7 @@ current_design $::env(DESIGN_NAME)
 
 set clk_period 1667
 
-# The APB clock may have any ratio to clk, so it is timed at the core clock,
-# which bounds every APB clock up to 600 MHz.
+# The APB clock may have any ratio to clk up to 600 MHz, so it is timed at that rate
 set pclk_period 1667
 
 create_clock -name clk -period $clk_period [get_ports clk]
