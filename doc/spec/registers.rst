@@ -158,7 +158,9 @@ Address          Name                          Type    Reset           Fields
 ===============  ============================  ======  ==============  ===================================================
 0x000            ID                            RO      0x5542_4601
 0x004            CONFIG                        RO      build           [7:0] channels, [11:8] beams, [23:16] lanes
-0x008            CTRL                          RW      0               [0] ENABLE, [1] SHADOW_COMMIT (see below)
+0x008            CTRL                          RW      0               [0] ENABLE, [1] SHADOW_COMMIT: writing 1 sets it,
+                                                                       writing 0 leaves it, and the acceptance that
+                                                                       applies the commit clears it
 0x00C            STATUS                        W1C     0               [11:0], see Status bits
 0x010            IRQ_ENABLE                    RW      0               [11:0], same bits as STATUS
 0x014            STATE                         RO      0               [0] IDLE, [1] FIRING, [2] TIMEBASE_RUNNING,
@@ -198,9 +200,8 @@ Address          Name                          Type    Reset           Fields
 S marks a shadowed setting. The descriptor word layout is given in the
 Interface specification, Firing descriptor.
 
-CTRL.SHADOW_COMMIT is not a plain RW bit. Writing 1 sets it, writing 0 leaves
-it, and the acceptance that applies the commit clears it (section Shadow set).
-So a write of CTRL = 0x1 while a commit is pending keeps the commit pending.
+CTRL.SHADOW_COMMIT is therefore not a plain RW bit, and a write of CTRL = 0x1
+while a commit is pending keeps the commit pending (section Shadow set).
 
 STATE.FIRING is set while a firing is in progress. For a beamforming firing
 that is from its acceptance to the end of the period of its last step, and for
