@@ -167,7 +167,7 @@ model (Layout).
 | Output FIFO sizing case (compounding one slot back to back at D = 1, smallest W + L, 2 us latencies, 2,048-cycle stall) | no lost sample | no lost sample, at most 512 beats waiting for AXI in a 768-beat FIFO | `make top TEST=compound_sizing CONFIG=large CASE=compound_sizing PLUSARGS="+test=compound +wr_latency=1200 +rd_latency=1200 +rates"` |
 | Capture rate, all 128 channels of the large build, 2 us write latency | every channel at the full rate (7.2 GB/s), no lost sample | 7,227.7 MB/s over the capture's data bursts, every sample equal to the model's | `make top TEST=capture_rate CONFIG=large CASE=capture_rate PLUSARGS="+test=capture +wr_latency=1200 +max_cycles=150000"` |
 | Capture with a 2,048-cycle stall every 480 periods | no lost sample | no lost sample, lag of at most 220 samples behind the newest frame | `make top TEST=capture_stalls CONFIG=large CASE=capture_stalls PLUSARGS="+test=capture +max_cycles=200000"` |
-| Doppler, eight beams of IQ at decimation 4, T = 4, a filtered block for every line, 2 us write and read latency, a 2,048-cycle stall | 600 MB/s written and 900 MB/s read, no lost sample | 596.0 MB/s written and 901.8 MB/s read per stepping period, no lost sample, every filtered beat equal to the model's | `make top TEST=doppler_rate_t4 CONFIG=large CASE=doppler_rate_t4 PLUSARGS="+test=doppler_timing +bit_exact +wr_latency=1200 +rd_latency=1200 +max_cycles=250000"` |
+| Doppler, eight beams of IQ at decimation 4, T = 4, a filtered block for every line, 2 us write and read latency, a 2,048-cycle stall | 600 MB/s written and 900 MB/s read, no lost sample | 596.0 MB/s written and 901.8 MB/s read per stepping period, no lost sample, every filtered beat equal to the model's; the lines offer 5,120 data beats in the counted window, exactly 600 MB/s, and the 34 not counted are the last member's, which leave after the window closes (the read figure includes 15 header beats) | `make top TEST=doppler_rate_t4 CONFIG=large CASE=doppler_rate_t4 PLUSARGS="+test=doppler_timing +bit_exact +wr_latency=1200 +rd_latency=1200 +max_cycles=250000"` |
 | Zero-sum wall filter [1, -2, 1] over eight members, filtered against raw power in the blocks written | a stationary scatterer cancelled, a moving one passed | stationary point -63.6 dB, moving point +6.0 dB | `make top TEST=doppler_zero_sum CONFIG=large CASE=doppler_zero_sum PLUSARGS="+test=compound +bit_exact +max_cycles=250000"` |
 | Standard cells of the large build, without RAM macros | at most 900,000 | 822,152, with 427 RAM macros, with raw channel capture and the Doppler ensemble (812,442 before the Doppler ensemble) | `make synth SYNTH_BUILD=large` |
 | Worst setup slack at 1,667 ps (`clk` and `pclk`), WC corner, data pins, before placement | no negative slack | large build +126.7 ps, small build +140.6 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
