@@ -1,7 +1,8 @@
 // APB4 slave that carries one register access at a time from pclk into the clk domain.
 //
 // The pclk side captures the access, flips req_phase one edge later and holds PREADY
-// low until the core side flips ack_phase to match. The phase bits and the held access
+// low until the core side flips ack_phase to match. It keeps a mirror of req_phase
+// (expect_phase) for its own decisions. The phase bits and the held access
 // belong to the core reset domain (rst_n brought into pclk), so a presetn reset alone
 // leaves the handshake in step and the core finishes whatever it has started. The
 // bridge learns of a core reset through its own reset synchronizer and answers PSLVERR
@@ -134,9 +135,9 @@ module ubf_apb_bridge
           if (!link_up) begin
             respond = 1'b1;
             respond_error = 1'b1;
-          end else if (req_phase_q == ack_seen) begin
+          end else if (expect_phase_q == ack_seen) begin
             start = 1'b1;
-            expect_phase_d = !req_phase_q;
+            expect_phase_d = !expect_phase_q;
             apb_state_d = ApbWait;
           end
         end
@@ -157,6 +158,12 @@ module ubf_apb_bridge
     endcase
 
     if (respond) apb_state_d = ApbRespond;
+
+    // Request phase mirror. The pclk side never decides on req_phase_q itself, because a
+    // core reset clears it at any time against pclk. The mirror takes it over while the
+    // side settles after presetn, when it is still, and follows it to zero in a core reset.
+    if (apb_state_q == ApbSettle) expect_phase_d = req_phase_q;
+    else if (!link_up) expect_phase_d = 1'b0;
   end
 
   always_ff @(posedge pclk or negedge presetn) begin
