@@ -73,13 +73,17 @@ synchronizer, without any answer from the core. That path is one stage shorter
 than the acknowledge path, so when a core reset clears the acknowledge bit,
 the bridge sees the reset first.
 
-The request phase bit is cleared as soon as ``rst_n`` falls, but that alone
-never ends an open access. While it waits, the APB side compares the
-acknowledge with the phase it expects, which it keeps in the ``presetn``
-domain, and not with the request phase. The request phase is only compared in
-idle, to decide whether a new access may start. An access that starts in the
-two edges before the bridge sees the core reset waits and ends with PSLVERR
-like any other open access.
+The request phase bit is cleared as soon as ``rst_n`` falls, at any time
+against ``pclk``, so the APB side never decides on it. It keeps a mirror of the
+request phase in the ``presetn`` domain (the expected phase), which flips at
+the start of an access and is compared with the acknowledge both in idle, to
+decide whether a new access may start, and while an access waits. The mirror
+copies the request phase while the APB side settles after ``presetn``, when
+only a core reset can change it, and is cleared while the bridge sees the core
+in reset, as the request phase is. So a core reset at the edge that starts an
+access changes no flip-flop of the APB side there, and an access that starts
+in the two edges before the bridge sees the core reset waits and ends with
+PSLVERR like any other open access.
 
 A ``presetn`` that falls at the edge that stores an access can leave the
 stored access torn, but it clears the registered start, so no request leaves
