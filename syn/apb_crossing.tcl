@@ -2,8 +2,8 @@
 
 # Exception: clk and pclk are asynchronous. The group keeps -allow_paths because OpenSTA
 # drops every path between asynchronous groups, the maximum delays below among them. Each
-# crossing is therefore constrained here, and a crossing not named here is timed as if
-# the two clocks were synchronous, so a new one shows up as a failing path.
+# crossing is therefore constrained here. A crossing not named here is timed as if the
+# two clocks were synchronous, which keeps it constrained but does not flag it.
 set_clock_groups -asynchronous -allow_paths -group {clk} -group {pclk}
 
 proc apb_crossing_cells {patterns} {

@@ -23,9 +23,22 @@ proc unit_reference_pin {clock} {
 }
 set clk_reference [unit_reference_pin clk]
 
-# Unit ports
-set unit_inputs [all_inputs -no_clocks]
-set unit_outputs [all_outputs]
+# Unit ports. The APB ports are left out here and get their pclk delays below, because
+# OpenSTA crashes in its first timing update when a reference-pin input delay on a port
+# is replaced by one on another clock.
+set apb_ports [get_ports -quiet {apb_req_i* presetn apb_resp_o*}]
+set unit_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[lsearch -exact $apb_ports $port] < 0} {
+    lappend unit_inputs $port
+  }
+}
+set unit_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $apb_ports $port] < 0} {
+    lappend unit_outputs $port
+  }
+}
 set_input_delay -max [expr $clk_period * 0.2] -clock clk -reference_pin $clk_reference $unit_inputs
 set_input_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $clk_reference $unit_inputs
 set_output_delay -max [expr $clk_period * 0.2] -clock clk -reference_pin $clk_reference $unit_outputs
