@@ -635,6 +635,296 @@ module tb_apb_bridge;
   endtask
 
   // ---------------------------------------------------------------------------
+  // rst_n inside the setup and hold window of the start edge
+  // ---------------------------------------------------------------------------
+
+  // The core reset clears the request phase at any time against pclk. If that happens
+  // just before the start edge, every pclk-side flop whose next value depends on the
+  // phase settles on its value for rst_n high or for rst_n low, each on its own. We take
+  // both next values at the negedge before the edge, let rst_n fall 1 ps after the edge
+  // and force each flop whose two values differ to one of them at random.
+  typedef struct {
+    logic [1:0] state;
+    logic expect_phase;
+    logic start;
+    logic [APB_ADDR_W-1:0] addr;
+    logic write;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0] strb;
+    logic pready;
+    logic pslverr;
+    logic [APB_DATA_W-1:0] prdata;
+  } pclk_flops_t;
+
+  localparam int unsigned PclkFlops = 10;
+  localparam string PclkFlopNames[PclkFlops] = '{
+      "apb_state_q",
+      "expect_phase_q",
+      "start_q",
+      "hold_addr_q",
+      "hold_write_q",
+      "hold_wdata_q",
+      "hold_strb_q",
+      "pready_q",
+      "pslverr_q",
+      "prdata_q"
+  };
+
+  logic pick_request_phase;
+  pclk_flops_t pick_flops;
+  int unsigned start_edge_trials = 0;
+  int unsigned start_edge_torn = 0;
+
+  function automatic pclk_flops_t sample_next();
+    pclk_flops_t next;
+    next.state = u_dut.apb_state_d;
+    next.expect_phase = u_dut.expect_phase_d;
+    next.start = u_dut.start;
+    if (u_dut.start) begin
+      next.addr  = u_dut.apb_req_i.paddr;
+      next.write = u_dut.apb_req_i.pwrite;
+      next.wdata = u_dut.apb_req_i.pwdata;
+      next.strb  = u_dut.apb_req_i.pwrite ? u_dut.apb_req_i.pstrb : 4'b0000;
+    end else begin
+      next.addr  = u_dut.hold_addr_q;
+      next.write = u_dut.hold_write_q;
+      next.wdata = u_dut.hold_wdata_q;
+      next.strb  = u_dut.hold_strb_q;
+    end
+    next.pready = u_dut.respond;
+    next.pslverr = u_dut.respond && u_dut.respond_error;
+    if (!u_dut.respond) next.prdata = u_dut.prdata_q;
+    else next.prdata = u_dut.respond_error ? '0 : u_dut.rsp_rdata_q;
+    return next;
+  endfunction
+
+  function automatic pclk_flops_t sample_flops();
+    pclk_flops_t flops;
+    flops.state = u_dut.apb_state_q;
+    flops.expect_phase = u_dut.expect_phase_q;
+    flops.start = u_dut.start_q;
+    flops.addr = u_dut.hold_addr_q;
+    flops.write = u_dut.hold_write_q;
+    flops.wdata = u_dut.hold_wdata_q;
+    flops.strb = u_dut.hold_strb_q;
+    flops.pready = u_dut.pready_q;
+    flops.pslverr = u_dut.pslverr_q;
+    flops.prdata = u_dut.prdata_q;
+    return flops;
+  endfunction
+
+  function automatic logic [PclkFlops-1:0] flops_differ(input pclk_flops_t a, input pclk_flops_t b);
+    return {
+      a.prdata != b.prdata,
+      a.pslverr != b.pslverr,
+      a.pready != b.pready,
+      a.strb != b.strb,
+      a.wdata != b.wdata,
+      a.write != b.write,
+      a.addr != b.addr,
+      a.start != b.start,
+      a.expect_phase != b.expect_phase,
+      a.state != b.state
+    };
+  endfunction
+
+  // A forced flop keeps its value after the release until its next load. Flops whose
+  // two next values are equal are left alone.
+  task automatic force_flops(input logic [PclkFlops-1:0] differs);
+    if (differs[0]) begin
+      force u_dut.apb_state_q = type(u_dut.apb_state_q)'(pick_flops.state);
+      release u_dut.apb_state_q;
+    end
+    if (differs[1]) begin
+      force u_dut.expect_phase_q = pick_flops.expect_phase;
+      release u_dut.expect_phase_q;
+    end
+    if (differs[2]) begin
+      force u_dut.start_q = pick_flops.start;
+      release u_dut.start_q;
+    end
+    if (differs[3]) begin
+      force u_dut.hold_addr_q = pick_flops.addr;
+      release u_dut.hold_addr_q;
+    end
+    if (differs[4]) begin
+      force u_dut.hold_write_q = pick_flops.write;
+      release u_dut.hold_write_q;
+    end
+    if (differs[5]) begin
+      force u_dut.hold_wdata_q = pick_flops.wdata;
+      release u_dut.hold_wdata_q;
+    end
+    if (differs[6]) begin
+      force u_dut.hold_strb_q = pick_flops.strb;
+      release u_dut.hold_strb_q;
+    end
+    if (differs[7]) begin
+      force u_dut.pready_q = pick_flops.pready;
+      release u_dut.pready_q;
+    end
+    if (differs[8]) begin
+      force u_dut.pslverr_q = pick_flops.pslverr;
+      release u_dut.pslverr_q;
+    end
+    if (differs[9]) begin
+      force u_dut.prdata_q = pick_flops.prdata;
+      release u_dut.prdata_q;
+    end
+  endtask
+
+  // rst_n falls at the start edge of an access that follows one with request phase 1,
+  // so the request phase goes from 1 to 0 in the window.
+  task automatic rst_n_at_edge(input bit write);
+    access_t previous;
+    access_t issued;
+    pclk_flops_t with_reset_high;
+    pclk_flops_t with_reset_low;
+    logic [PclkFlops-1:0] take_high;
+    logic [PclkFlops-1:0] differs;
+    apb_resp_t response;
+    bit stored_phase;
+    int unsigned edges = 0;
+    string picks = "";
+    string cut_case;
+    int unsigned word = $urandom_range(0, Words - 1);
+
+    previous = '{!write, 16'(4 * word), $urandom(), write ? 4'h0 : 4'($urandom_range(1, 15))};
+    issued = '{
+        write,
+        16'(4 * ((word + $urandom_range(1, Words - 1)) % Words)),
+        ~previous.wdata,
+        write ? 4'($urandom_range(1, 15)) : 4'h0
+    };
+
+    // Pad so that the previous access leaves request phase 1
+    if (u_dut.req_phase_q) checked_access(1'b0, previous.addr, '0, '0, 1'b0);
+    checked_access(previous.write, previous.addr, previous.wdata, previous.strb, 1'b0);
+    check_order();
+    repeat ($urandom_range(0, 2)) @(posedge pclk);
+    @(posedge pclk);
+    #1;
+    if (!(u_dut.req_phase_q && u_dut.ack_seen && u_dut.expect_phase_q && u_dut.link_up))
+      fail({"bridge not idle with request phase 1 before ", describe(issued)});
+
+    // Setup phase
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = issued.write;
+    apb_req.paddr = issued.addr;
+    apb_req.pwdata = issued.wdata;
+    apb_req.pstrb = issued.strb;
+
+    // Next values with the request phase as stored and at its reset value. The clocks
+    // only have edges at even times, so the forced phase never reaches the core side.
+    @(negedge pclk);
+    #1;
+    if (!u_dut.start) fail({"bridge does not start at the start edge of ", describe(issued)});
+    with_reset_high = sample_next();
+    stored_phase = u_dut.req_phase_q;
+    pick_request_phase = 1'b0;
+    force u_dut.req_phase_q = pick_request_phase;
+    #0;
+    with_reset_low = sample_next();
+    pick_request_phase = stored_phase;
+    force u_dut.req_phase_q = pick_request_phase;
+    release u_dut.req_phase_q;
+    #0;
+    if (u_dut.req_phase_q != stored_phase)
+      fail({"req_phase_q not restored after the force, before ", describe(issued)});
+
+    // Picks
+    differs = flops_differ(with_reset_high, with_reset_low);
+    take_high = PclkFlops'($urandom());
+    pick_flops.state = take_high[0] ? with_reset_high.state : with_reset_low.state;
+    pick_flops.expect_phase =
+        take_high[1] ? with_reset_high.expect_phase : with_reset_low.expect_phase;
+    pick_flops.start = take_high[2] ? with_reset_high.start : with_reset_low.start;
+    pick_flops.addr = take_high[3] ? with_reset_high.addr : with_reset_low.addr;
+    pick_flops.write = take_high[4] ? with_reset_high.write : with_reset_low.write;
+    pick_flops.wdata = take_high[5] ? with_reset_high.wdata : with_reset_low.wdata;
+    pick_flops.strb = take_high[6] ? with_reset_high.strb : with_reset_low.strb;
+    pick_flops.pready = take_high[7] ? with_reset_high.pready : with_reset_low.pready;
+    pick_flops.pslverr = take_high[8] ? with_reset_high.pslverr : with_reset_low.pslverr;
+    pick_flops.prdata = take_high[9] ? with_reset_high.prdata : with_reset_low.prdata;
+    for (int flop = 0; flop < PclkFlops; flop++) begin
+      if (differs[flop])
+        picks = {picks, " ", PclkFlopNames[flop], take_high[flop] ? " high" : " low"};
+    end
+    if (picks == "") picks = " none changed";
+    else start_edge_torn++;
+    cut_case = $sformatf(
+        "rst_n at the start edge of %s, after %s, flops (value with rst_n high or low):%s",
+        describe(issued), describe(previous), picks);
+
+    // Cut 1 ps after the start edge
+    @(posedge pclk);
+    #1;
+    rst_n = 1'b0;
+    if (flops_differ(sample_flops(), with_reset_high) != '0)
+      fail({cut_case, ". Flops did not load their next values with rst_n high"});
+    force_flops(differs);
+    #0;
+    if ((flops_differ(sample_flops(), pick_flops) & differs) != '0)
+      fail({cut_case, ". Forced flops did not keep their picks"});
+
+    // Access phase, while rst_n is held low for a few clk cycles and released on a clk edge
+    apb_req.penable = 1'b1;
+    fork
+      begin
+        repeat ($urandom_range(2, 6)) @(posedge clk);
+        #1;
+        rst_n = 1'b1;
+      end
+      begin
+        do begin
+          @(negedge pclk);
+          response = apb_resp;
+          @(posedge pclk);
+          #1;
+          if (++edges == 200) fail({cut_case, ". No answer"});
+        end while (!response.pready);
+        apb_req.psel = 1'b0;
+        apb_req.penable = 1'b0;
+      end
+    join
+    wait_quiet();
+    start_edge_trials++;
+
+    // Nothing, or the issued access whole
+    if (received.size() > 1) fail($sformatf("%s. %0d core accesses", cut_case, received.size()));
+    if (received.size() == 1 && !same_access(received[0].access, issued)) begin
+      fail({
+           cut_case,
+           ". Core access ",
+           describe(received[0].access),
+           ", issued ",
+           describe(issued)
+           });
+    end
+
+    // PSLVERR, or OKAY for an access the core performed with the core's answer
+    if (!response.pslverr) begin
+      if (received.size() == 0) begin
+        fail($sformatf("%s. OKAY (read data %h) although the core never performed the access",
+                       cut_case, response.prdata));
+      end
+      if (!write && response.prdata != expected[issued.addr[7:2]]) begin
+        fail($sformatf("%s. OKAY with read data %h, expected %h", cut_case, response.prdata,
+                       expected[issued.addr[7:2]]));
+      end
+    end
+    if (received.size() == 1 && write)
+      expected[issued.addr[7:2]] = merge(expected[issued.addr[7:2]], issued.wdata, issued.strb);
+    received.delete();
+
+    // Next access, with the handshake back in step
+    if (u_dut.req_phase_q != u_dut.ack_seen) fail({cut_case, ". Handshake out of step"});
+    checked_access(1'b0, issued.addr, '0, '0, 1'b0);
+    check_order();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
 
@@ -730,6 +1020,18 @@ module tb_apb_bridge;
     end
     $display("presetn at an edge: %0d trials, %0d accesses performed", window_trials,
              window_performed);
+
+    // rst_n at the start edge
+    foreach (window_ratios[r]) begin
+      pclk_half = window_ratios[r][0];
+      clk_half  = window_ratios[r][1];
+      wait_quiet();
+      $display("rst_n at the start edge, pclk half period %0d, clk half period %0d", pclk_half,
+               clk_half);
+      for (int k = 0; k < 60; k++) rst_n_at_edge(k[0]);
+    end
+    $display("rst_n at the start edge: %0d trials, %0d with flops torn", start_edge_trials,
+             start_edge_torn);
 
     $display("%0d accesses completed, %0d cut off before reaching the core", completed, dropped);
     if (errors == 0) $display("TEST PASSED");
