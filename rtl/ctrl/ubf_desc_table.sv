@@ -2,9 +2,10 @@
 //
 // A fetch has the port whenever it asks for it, and its entry appears on fetch_desc_o
 // two cycles later. An APB word read takes one RAM read. An APB word write is a read
-// of the entry followed by a write of the merged entry, because the macro has no write
-// mask. If a fetch takes the port in the cycle of the merged write, the write is given
-// up and the entry is read again, so a fetch sees each word write whole or not at all.
+// of the entry, a cycle that decides the write, and a write of the merged entry,
+// because the macro has no write mask. The write goes only if no fetch holds the port
+// in the deciding cycle or asks for it in the next one, and otherwise the entry is
+// read again, so a fetch sees each word write whole or not at all.
 module ubf_desc_table
   import ubf_pkg::*;
 #(
@@ -17,6 +18,7 @@ module ubf_desc_table
     input  logic                       rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                       fetch_i,
+    input  logic                       fetch_next_i,
     input  logic          [IndexW-1:0] fetch_index_i,
     output ubf_desc_t                  fetch_desc_o,
     input  ubf_desc_req_t              desc_req_i,
@@ -25,9 +27,10 @@ module ubf_desc_table
 
   localparam int unsigned WordW = $clog2(DESC_WORDS);
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     TableIdle,
-    TableData
+    TableData,
+    TableWrite
   } table_state_e;
 
   table_state_e state_q;
@@ -41,6 +44,7 @@ module ubf_desc_table
   logic [WordW-1:0] apb_word;
   logic apb_read;
   logic apb_write;
+  logic write_q;
   ubf_desc_t fetch_desc_q;
 
   assign apb_index = IndexW'(desc_req_i.word >> WordW);
@@ -49,18 +53,20 @@ module ubf_desc_table
   // An APB read goes out from TableIdle, and its data (or the old entry for a write)
   // is on ram_rdata in TableData.
   assign apb_read  = !fetch_i && state_q == TableIdle && desc_req_i.valid;
-  assign apb_write = !fetch_i && state_q == TableData && desc_req_i.write;
+  assign apb_write = !fetch_i && !fetch_next_i && state_q == TableData && desc_req_i.write;
 
   always_comb begin
     ram_wdata = ram_rdata;
     ram_wdata[apb_word*32+:32] = desc_req_i.wdata;
   end
 
-  // Port arbitration
+  // Port arbitration. The write is driven only from write_q and the held request, which
+  // rst_n does not clear, so a reset that falls at the write edge leaves the RAM's inputs
+  // as they were. The fetch has no port in that cycle.
   always_comb begin
-    ram_req  = fetch_i || apb_read || apb_write;
-    ram_we   = apb_write;
-    ram_addr = fetch_i ? fetch_index_i : apb_index;
+    ram_req  = fetch_i || apb_read || write_q;
+    ram_we   = write_q;
+    ram_addr = (fetch_i && !write_q) ? fetch_index_i : apb_index;
   end
 
   ubf_ram_1rw #(
@@ -83,10 +89,17 @@ module ubf_desc_table
       fetch_read_q <= fetch_i;
       unique case (state_q)
         TableIdle: if (apb_read) state_q <= TableData;
-        TableData: state_q <= TableIdle;
-        default:   state_q <= TableIdle;
+        TableData: state_q <= apb_write ? TableWrite : TableIdle;
+        TableWrite: state_q <= TableIdle;
+        default: state_q <= TableIdle;
       endcase
     end
+  end
+
+  // Write strobe with a synchronous reset, so that it changes only on a clock edge
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_q <= 1'b0;
+    else write_q <= apb_write;
   end
 
   always_ff @(posedge clk) begin
@@ -96,7 +109,7 @@ module ubf_desc_table
   assign fetch_desc_o = fetch_desc_q;
 
   always_comb begin
-    desc_rsp_o.ready = state_q == TableData && (!desc_req_i.write || !fetch_i);
+    desc_rsp_o.ready = (state_q == TableData && !desc_req_i.write) || state_q == TableWrite;
     desc_rsp_o.rdata = ram_rdata[apb_word*32+:32];
   end
 
@@ -117,6 +130,10 @@ module ubf_desc_table
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_write == (desc_rsp_o.ready && desc_req_i.write) &&
       (!ram_write || u_ram.addr_i == IndexW'(desc_req_i.word >> WordW)));
+
+  // A fetch never finds the port taken by a write
+  no_fetch_at_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write_q |-> !fetch_i);
 `endif
 
 endmodule

@@ -161,7 +161,10 @@ module ubf_regs
 
   access_state_e access_state_q;
   ubf_reg_rsp_t rsp_q;
-  ubf_desc_req_t desc_req_q;
+  logic desc_valid_q;
+  logic desc_write_q;
+  logic [12:0] desc_word_q;
+  logic [APB_DATA_W-1:0] desc_wdata_q;
 
   assign word_addr = reg_req_i.addr[APB_ADDR_W-1:2];
   assign byte_mask = {
@@ -535,7 +538,8 @@ module ubf_regs
     if (!rst_n) begin
       access_state_q <= AccessIdle;
       rsp_q <= '0;
-      desc_req_q <= '0;
+      desc_valid_q <= 1'b0;
+      desc_write_q <= 1'b0;
     end else begin
       rsp_q.ready <= 1'b0;
 
@@ -543,10 +547,8 @@ module ubf_regs
         AccessIdle: begin
           if (take) begin
             if (is_desc && desc_in_range && !(reg_req_i.write && reg_req_i.strb == 4'b0000)) begin
-              desc_req_q.valid <= 1'b1;
-              desc_req_q.write <= reg_req_i.write && reg_req_i.strb == 4'b1111;
-              desc_req_q.word <= DescWordW'(reg_req_i.addr[APB_ADDR_W-2:2]);
-              desc_req_q.wdata <= reg_req_i.wdata;
+              desc_valid_q <= 1'b1;
+              desc_write_q <= reg_req_i.write && reg_req_i.strb == 4'b1111;
               access_state_q <= (reg_req_i.write && reg_req_i.strb != 4'b1111) ?
                   AccessMerge : AccessDesc;
             end else if (!is_desc && hit_saturation && (!reg_req_i.write || write_strobed)) begin
@@ -561,14 +563,13 @@ module ubf_regs
         end
         AccessMerge: begin
           if (desc_rsp_i.ready) begin
-            desc_req_q.write <= 1'b1;
-            desc_req_q.wdata <= merge(desc_rsp_i.rdata, reg_req_i.wdata, byte_mask);
+            desc_write_q <= 1'b1;
             access_state_q   <= AccessDesc;
           end
         end
         AccessDesc: begin
           if (desc_rsp_i.ready) begin
-            desc_req_q.valid <= 1'b0;
+            desc_valid_q <= 1'b0;
             rsp_q.ready <= 1'b1;
             rsp_q.error <= 1'b0;
             rsp_q.rdata <= reg_req_i.write ? '0 : desc_rsp_i.rdata;
@@ -588,12 +589,30 @@ module ubf_regs
     end
   end
 
+  // Descriptor word and data, left out of the core reset. The table writes its RAM from
+  // them, so an rst_n that falls at the edge of that write must not change them there.
+  // They only load while no table write can follow in the next cycles.
+  always_ff @(posedge clk) begin
+    if (access_state_q == AccessIdle && take && is_desc) begin
+      desc_word_q  <= DescWordW'(reg_req_i.addr[APB_ADDR_W-2:2]);
+      desc_wdata_q <= reg_req_i.wdata;
+    end else if (access_state_q == AccessMerge && desc_rsp_i.ready) begin
+      desc_wdata_q <= merge(desc_rsp_i.rdata, reg_req_i.wdata, byte_mask);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
   assign reg_rsp_o = rsp_q;
-  assign desc_req_o = desc_req_q;
+  always_comb begin
+    desc_req_o = '0;
+    desc_req_o.valid = desc_valid_q;
+    desc_req_o.write = desc_write_q;
+    desc_req_o.word = desc_word_q;
+    desc_req_o.wdata = desc_wdata_q;
+  end
   assign enable_o = enable_q;
   assign dc_shift_o = dc_shift_q;
   assign test_pattern_o = test_pattern_q;

@@ -119,6 +119,7 @@ module ubf_sequencer
       .clk          (clk),
       .rst_n        (rst_n),
       .fetch_i      (trigger0_q.valid),
+      .fetch_next_i (trigger_i),
       .fetch_index_i(IndexW'(trigger0_q.index)),
       .fetch_desc_o (fetched_desc),
       .desc_req_i   (desc_req_i),
