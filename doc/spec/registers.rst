@@ -126,7 +126,11 @@ Both resets                                   Everything returns to reset. The h
 
 Because every register of the core is reset by ``rst_n``, a register write cut
 off by ``rst_n`` has no visible effect. The descriptor table is not reset, and
-there a cut-off word write is found either whole or not at all.
+there a cut-off word write is found either whole or not at all, because the
+table writes its RAM only from flip-flops that ``rst_n`` does not clear at
+that edge (Sequencer specification, Descriptor table). For that reason the
+word and data of the descriptor request are not reset, and only its valid and
+write bits are.
 
 Register file
 -------------

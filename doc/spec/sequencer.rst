@@ -357,11 +357,19 @@ Descriptor words).
 A fetch is made in cycle t + 1 and always has the port. An APB read takes the
 port in a cycle without a fetch, and ``desc_rsp_o.ready`` comes in the next
 cycle with the word. Because the RAM has no write mask, an APB word write
-reads the whole entry in a cycle without a fetch, then writes the entry with
-the word replaced in the next cycle and gives ready in that cycle. If a fetch
-takes the port in that second cycle, the write is given up and starts again
+reads the whole entry in a cycle without a fetch, decides the write in the
+next cycle, and writes the entry with the word replaced in the cycle after
+that, giving ready there. The write goes ahead only if no fetch has the port
+in the deciding cycle and no trigger comes in it (its fetch would need the
+port in the write cycle). Otherwise the write is given up and starts again
 with a new read. So a fetch never sees a word in part, and no word write
 disturbs the other words of its entry.
+
+In the write cycle the RAM's inputs come only from the write strobe, which is
+decided in the cycle before and reset synchronously, from the entry read
+before, and from the request's word and data, which the register file does not
+reset. An ``rst_n`` that falls at the write edge therefore changes none of
+them, and the word is written whole or not at all.
 
 The order between software and a trigger is therefore exact. A word write
 whose ready is in cycle t or earlier is seen by the trigger of cycle t. A word
