@@ -840,6 +840,61 @@ module tb_regs;
     access (0, 1'b1, 16'h8000 + 32 * 5, 32'h0, 4'b0000, rdata, error);
     if (error || desc_accesses[0] != value) fail("descriptor write with no strobes");
 
+    // rst_n during a descriptor access clears valid and write of the request, and its word
+    // and data hold until the next access loads them. The three cuts are a full write in
+    // its first cycle, a merged write once its data is merged, and a read.
+    for (int kind = 0; kind < 3; kind++) begin
+      ubf_desc_req_t held;
+      logic [15:0] addr;
+      logic [31:0] data;
+      addr = 16'(16'h8000 + 32 * (200 + kind) + 4 * (kind + 3));
+      @(negedge clk);
+      req[0].valid = 1'b1;
+      req[0].write = kind != 2;
+      req[0].addr = addr;
+      req[0].wdata = 32'h5A3C_96E1 + 32'(kind);
+      req[0].strb = (kind == 0) ? 4'hF : (kind == 1) ? 4'b0110 : 4'h0;
+      @(negedge clk);
+      while (!desc_req[0].valid || (kind == 1 && !desc_req[0].write)) @(negedge clk);
+      if (kind == 2) @(negedge clk);
+      held = desc_req[0];
+      if (held.word != 13'((addr - 16'h8000) >> 2) ||
+          (kind == 0 && held.wdata != req[0].wdata)) begin
+        fail($sformatf("descriptor request %0d before the reset: word %0d data %h", kind,
+                       held.word, held.wdata));
+      end
+      rst_n = 1'b0;
+      req[0] = '0;
+      #1;
+      if (desc_req[0].valid || desc_req[0].write) begin
+        fail($sformatf("descriptor request %0d valid or write kept at the reset", kind));
+      end
+      if (desc_req[0].word != held.word || desc_req[0].wdata != held.wdata) begin
+        fail($sformatf("descriptor request %0d: word %0d data %h at the reset, held %0d %h", kind,
+                       desc_req[0].word, desc_req[0].wdata, held.word, held.wdata));
+      end
+      // The table model's answer to the cut access runs out while rst_n is low
+      repeat (8) @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+      held.valid = 1'b0;
+      held.write = 1'b0;
+      if (desc_req[0] != held) begin
+        fail($sformatf("descriptor request %0d after the reset", kind));
+      end
+
+      // The next access loads word and data as before
+      data = 32'h0F1E_2D3C ^ 32'(kind << 8);
+      write_reg(16'(addr + 32), data);
+      if (desc_req[0].word != 13'((addr + 32 - 16'h8000) >> 2) || desc_req[0].wdata != data) begin
+        fail($sformatf("descriptor request %0d: word %0d data %h after the next write", kind,
+                       desc_req[0].word, desc_req[0].wdata));
+      end
+      expect_reg(16'(addr + 32), data, "descriptor word after a reset");
+      write_reg(16'(addr + 32), 32'hFFFF_0000, 4'b1000);
+      expect_reg(16'(addr + 32), {8'hFF, data[23:0]}, "descriptor merge after a reset");
+    end
+
     // PSLVERR map of both builds
     for (int which = 0; which < 2; which++) begin
       int unsigned channels;

@@ -270,6 +270,13 @@ module tb_sequencer;
 
   int unsigned last_ready_cycle;
 
+  // The register file clears only valid and write of its descriptor request at a core
+  // reset, and keeps word and data until its next access.
+  always @(negedge rst_n) begin
+    desc_req.valid = 1'b0;
+    desc_req.write = 1'b0;
+  end
+
   task automatic desc_access(input bit write, input int unsigned index, input int unsigned word,
                              input logic [31:0] wdata, output logic [31:0] rdata);
     @(negedge clk);
@@ -281,7 +288,8 @@ module tb_sequencer;
     rdata = desc_rsp.rdata;
     last_ready_cycle = cycle;
     @(negedge clk);
-    desc_req = '0;
+    desc_req.valid = 1'b0;
+    desc_req.write = 1'b0;
   endtask
 
   task automatic write_desc(input int unsigned index, input ubf_desc_t desc);
@@ -686,6 +694,249 @@ module tb_sequencer;
     fire_cycle = cycle;
     @(negedge clk);
     trigger = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Core reset at a descriptor write edge
+  // ---------------------------------------------------------------------------
+
+  // rst_n falls 1 ps after an edge, inside its hold window, so each flop that rst_n
+  // clears may reach the RAM's inputs at that edge as cleared or not, on its own path.
+  // We sample the RAM's inputs before the edge as they are and with random subsets of
+  // those flops forced to their reset value. Where the samples disagree and one of them
+  // writes, the RAM takes every input bit from a sample of its own at that edge.
+  localparam int unsigned TableIndexW = descriptor_index_w(Cfg);
+  localparam int unsigned ResetTrials = 400;
+  localparam int unsigned ResetSamples = 7;
+  localparam int unsigned RequestCycle = 3;
+
+  typedef struct packed {
+    logic                   req;
+    logic                   we;
+    logic [TableIndexW-1:0] addr;
+    logic [DESC_W-1:0]      wdata;
+  } ram_inputs_t;
+
+  logic [DESC_W-1:0] table_copy[Cfg.descriptors];
+  int unsigned reset_writing = 0;
+  int unsigned reset_differing = 0;
+  int unsigned reset_undefined = 0;
+  int unsigned reset_overlapped = 0;
+  int unsigned reset_found_new = 0;
+
+  function automatic ram_inputs_t ram_inputs();
+    ram_inputs_t inputs;
+    inputs.req = u_dut.u_desc_table.u_ram.req_i;
+    inputs.we = u_dut.u_desc_table.u_ram.we_i;
+    inputs.addr = u_dut.u_desc_table.u_ram.addr_i;
+    inputs.wdata = u_dut.u_desc_table.u_ram.wdata_i;
+    return inputs;
+  endfunction
+
+  function automatic bit ram_writes(input ram_inputs_t inputs);
+    return inputs.req && inputs.we;
+  endfunction
+
+  // Inputs that the operation does not use are left out
+  function automatic bit same_operation(input ram_inputs_t a, input ram_inputs_t b);
+    if (a.req != b.req) return 1'b0;
+    if (!a.req) return 1'b1;
+    if (a.we != b.we || a.addr != b.addr) return 1'b0;
+    return !a.we || a.wdata == b.wdata;
+  endfunction
+
+  function automatic string ram_inputs_text(input ram_inputs_t inputs, input int unsigned word);
+    return $sformatf("req %0d we %0d addr %0d word %0d data %h", inputs.req, inputs.we,
+                     inputs.addr, word, inputs.wdata[word*32+:32]);
+  endfunction
+
+  // Called 2 ps after an edge. Takes one sample per ps and leaves every flop and the
+  // request as they were 1 ps before the next edge.
+  task automatic sample_ram_inputs(output ram_inputs_t samples[ResetSamples]);
+    logic [7:0] state_saved;
+    logic [63:0] trigger_saved;
+    logic valid_saved;
+    logic write_saved;
+    logic [7:0] state_clear;
+    logic [63:0] trigger_clear;
+    logic [1:0] request_clear;
+    ram_inputs_t restored;
+
+    state_saved = 8'(u_dut.u_desc_table.state_q);
+    trigger_saved = 64'(u_dut.trigger0_q);
+    valid_saved = desc_req.valid;
+    write_saved = desc_req.write;
+    samples[0] = ram_inputs();
+
+    // Cleared subsets of the table state, the fetch stage and the request bits
+    for (int k = 1; k < ResetSamples; k++) begin
+      state_clear = 8'($urandom());
+      trigger_clear = {$urandom(), $urandom()};
+      request_clear = 2'($urandom());
+      force u_dut.u_desc_table.state_q =
+          type(u_dut.u_desc_table.state_q)'(state_saved & ~state_clear);
+      force u_dut.trigger0_q = type(u_dut.trigger0_q)'(trigger_saved & ~trigger_clear);
+      desc_req.valid = valid_saved && !request_clear[0];
+      desc_req.write = write_saved && !request_clear[1];
+      #1;
+      samples[k] = ram_inputs();
+    end
+
+    // A released variable keeps its forced value until its next load, so the saved
+    // value is forced back before the release.
+    force u_dut.u_desc_table.state_q = type(u_dut.u_desc_table.state_q)'(state_saved);
+    force u_dut.trigger0_q = type(u_dut.trigger0_q)'(trigger_saved);
+    release u_dut.u_desc_table.state_q;
+    release u_dut.trigger0_q;
+    desc_req.valid = valid_saved;
+    desc_req.write = write_saved;
+    #1;
+    restored = ram_inputs();
+    if (restored != samples[0]) fail("RAM inputs not restored after sampling");
+  endtask
+
+  // One full-word write with an optional trigger around it and rst_n falling 1 ps after
+  // an edge near the write. The request is up from cycle RequestCycle. The edge is the
+  // first one at which a sample writes, or a set number of edges after the request.
+  task automatic reset_at_write_trial(input int unsigned trial);
+    int unsigned index;
+    int unsigned word;
+    logic [31:0] wdata;
+    logic [DESC_W-1:0] old_entry;
+    logic [DESC_W-1:0] new_entry;
+    logic [DESC_W-1:0] read_entry;
+    logic [DESC_W-1:0] overwritten;
+    bit fetch;
+    int fetch_offset;
+    int unsigned fetch_index;
+    bit first_write;
+    int unsigned edge_offset;
+    int unsigned hold;
+    int unsigned reset_edge;
+    ram_inputs_t samples[ResetSamples];
+    ram_inputs_t picked;
+    bit ready;
+    bit writing;
+    bit differing;
+    bit overlapped;
+    int unsigned source;
+    string report;
+    logic [31:0] rdata;
+
+    index = $urandom_range(0, Cfg.descriptors - 1);
+    word = $urandom_range(0, DESC_WORDS - 1);
+    old_entry = table_copy[index];
+    do wdata = $urandom(); while (wdata == old_entry[word*32+:32]);
+    new_entry = old_entry;
+    new_entry[word*32+:32] = wdata;
+    fetch = $urandom_range(0, 5) != 0;
+    fetch_offset = $urandom_range(0, 4) - 1;
+    fetch_index = ($urandom_range(0, 7) == 0) ? index : $urandom_range(0, Cfg.descriptors - 1);
+    first_write = $urandom_range(0, 1) == 1;
+    edge_offset = $urandom_range(1, 6);
+    hold = $urandom_range(2, 6);
+    ready = 1'b0;
+    overlapped = 1'b0;
+
+    // Request and trigger move 1 ps after each edge, like the flops that drive them
+    @(posedge clk);
+    #1;
+    for (int n = 0; ; n++) begin
+      if (n == RequestCycle) begin
+        desc_req.valid = 1'b1;
+        desc_req.write = 1'b1;
+        desc_req.word  = 13'(index * DESC_WORDS + word);
+        desc_req.wdata = wdata;
+      end else if (ready) begin
+        desc_req.valid = 1'b0;
+        desc_req.write = 1'b0;
+      end
+      trigger = fetch && n + 1 == RequestCycle + fetch_offset;
+      trigger_index = FIRING_INDEX_W'(fetch_index);
+      #1;
+      sample_ram_inputs(samples);
+      ready = desc_req.valid && desc_rsp.ready;
+      if (desc_req.valid && desc_req.write && u_dut.u_desc_table.fetch_i) overlapped = 1'b1;
+      writing = 1'b0;
+      foreach (samples[k]) if (ram_writes(samples[k])) writing = 1'b1;
+      reset_edge = n + 1;
+      if (first_write ? (n >= RequestCycle && writing) || n == RequestCycle + 12 :
+          n + 1 == RequestCycle + edge_offset) begin
+        break;
+      end
+      #2;
+    end
+
+    differing = 1'b0;
+    foreach (samples[k]) if (!same_operation(samples[k], samples[0])) differing = 1'b1;
+    if (ram_writes(samples[0])) begin
+      overwritten = u_dut.u_desc_table.u_ram.g_behavioural.mem[samples[0].addr];
+    end
+    report = $sformatf("trial %0d: entry %0d word %0d, request from cycle %0d", trial, index,
+                       word, RequestCycle);
+    report = {report, $sformatf(", fetch %0s%0d of entry %0d", fetch ? "in cycle " : "none, ",
+                                int'(RequestCycle) + fetch_offset, fetch_index)};
+    report = {report, $sformatf(", reset at edge %0d (%0s)", reset_edge,
+                                first_write ? "first edge with a write" : "set edge")};
+    foreach (samples[k]) begin
+      report = {report, $sformatf("\n  sample %0d: %s", k, ram_inputs_text(samples[k], word))};
+    end
+
+    // rst_n falls 1 ps after the edge. If the samples disagree, the RAM takes at that
+    // edge what the picked bits give instead of what it was driven with.
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    trigger = 1'b0;
+    if (writing) reset_writing++;
+    if (differing) reset_differing++;
+    if (overlapped) reset_overlapped++;
+    if (differing && writing) begin
+      reset_undefined++;
+      source = $urandom_range(0, ResetSamples - 1);
+      picked.req = samples[source].req;
+      report = {report, $sformatf("\n  picked: req from sample %0d", source)};
+      source = $urandom_range(0, ResetSamples - 1);
+      picked.we = samples[source].we;
+      report = {report, $sformatf(", we from sample %0d, addr bits from samples", source)};
+      for (int b = TableIndexW - 1; b >= 0; b--) begin
+        source = $urandom_range(0, ResetSamples - 1);
+        picked.addr[b] = samples[source].addr[b];
+        report = {report, $sformatf(" %0d", source)};
+      end
+      for (int b = 0; b < DESC_W; b++) begin
+        picked.wdata[b] = samples[$urandom_range(0, ResetSamples - 1)].wdata[b];
+      end
+      report = {report, $sformatf("\n  RAM takes %s", ram_inputs_text(picked, word))};
+      if (ram_writes(samples[0])) begin
+        u_dut.u_desc_table.u_ram.g_behavioural.mem[samples[0].addr] = overwritten;
+      end
+      if (ram_writes(picked)) begin
+        u_dut.u_desc_table.u_ram.g_behavioural.mem[picked.addr] = picked.wdata;
+      end
+    end
+    repeat (hold) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // The entry holds the old word or the new one, and no other entry has changed
+    for (int w = 0; w < DESC_WORDS; w++) begin
+      desc_access(1'b0, index, w, '0, rdata);
+      read_entry[w*32+:32] = rdata;
+    end
+    if (read_entry != old_entry && read_entry != new_entry) begin
+      $display("%s", report);
+      fail($sformatf("entry %0d found with word %0d in part: %h, old %h, written %h", index, word,
+                     read_entry[word*32+:32], old_entry[word*32+:32], wdata));
+    end
+    if (read_entry == new_entry) reset_found_new++;
+    table_copy[index] = read_entry;
+    for (int e = 0; e < Cfg.descriptors; e++) begin
+      if (u_dut.u_desc_table.u_ram.g_behavioural.mem[e] != table_copy[e]) begin
+        $display("%s", report);
+        fail($sformatf("entry %0d changed by a write to entry %0d", e, index));
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1422,6 +1673,22 @@ module tb_sequencer;
       capture_firing(96, 0, capture_desc, 0, '1, 1'b0, t);
       finish_capture("capture after the reset");
       release_ctx(0);
+    end
+
+    // Core reset at the edges around descriptor word writes, with and without a fetch.
+    // Enable is clear, so no fetched entry is accepted.
+    enable = 1'b0;
+    table_copy = u_dut.u_desc_table.u_ram.g_behavioural.mem;
+    for (int trial = 0; trial < ResetTrials; trial++) reset_at_write_trial(trial);
+    $display("reset at a descriptor write: %0d trials, %0d with a write at the reset edge",
+             ResetTrials, reset_writing);
+    $display("  %0d with differing samples there, %0d of them with a write", reset_differing,
+             reset_undefined);
+    $display("  %0d with a fetch during the write, %0d found the new word", reset_overlapped,
+             reset_found_new);
+    if (reset_writing < ResetTrials / 8 || reset_differing < ResetTrials / 8 ||
+        reset_overlapped < ResetTrials / 8) begin
+      fail("reset edges did not reach the descriptor write often enough");
     end
 
     if (event_count[0] + event_count[1] + event_count[2] + event_count[3] == 0) fail("no events");
