@@ -1484,13 +1484,22 @@ test in full.
        ``presetn`` domain is then forced to its old or new value at random, as
        a fall inside its setup and hold window can leave it. The core must see
        nothing or the whole access, and the next access must complete.
+       ``rst_n`` also falls at the start edge, and every ``pclk`` flop whose
+       next value differs with the request phase cleared takes either value at
+       random. The access must then end with PSLVERR and the core must see
+       nothing or the whole access.
    * - ``regs``
      - Register map and PSLVERR, strobes, STATUS and interrupt, counters, error
        capture, SHADOW_COMMIT and the descriptor path, on the large and proof
-       builds.
+       builds. The descriptor request's word and data hold through ``rst_n``.
    * - ``sequencer``
      - Trigger acceptance, overruns, each rejected descriptor field at its
        limit, step pacing, contexts and frame counting, on the small build.
+       ``rst_n`` also falls at the edges around 400 descriptor word writes,
+       with and without a colliding fetch, and each input bit of the table's
+       RAM takes its value from one of several samples with random subsets of
+       the reset flops cleared. The entry must hold its old word or the whole
+       new one, and no other entry may change.
    * - ``ingress``
      - Timebase and ingress of the large, small and proof builds against a
        cycle model, with skew, stray strobes, DC removal and the test pattern.

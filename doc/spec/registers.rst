@@ -420,7 +420,11 @@ and 20 at each of the four edges after it, each following an access of the other
 direction that differs in every field. The flops that the edge loads outside the
 ``presetn`` domain (the held access and the request phase) are then forced to
 their old or new value at random, as a fall inside their setup and hold window
-can leave them. It checks every read against a reference memory, that a write
+can leave them. At each of the five ratios it also lets ``rst_n`` fall 1 ps
+after the start edge of 60 accesses. Every ``pclk`` flop whose next value at
+that edge differs with the request phase cleared (as the reset clears it) is
+forced to either value at random, and the access must end with PSLVERR. It
+checks every read against a reference memory, that a write
 cut off by a reset is found whole or not at all, that the core sees the APB
 accesses in order with none duplicated, that an access cut by ``rst_n`` before
 the core answered ends with PSLVERR and one answered before it ends with PSLVERR
@@ -447,7 +451,9 @@ with its interrupt and byte-strobed clear, the interrupt, the
 per-channel alignment bits, the counters and their clear, the error capture,
 SATURATION_COUNT reads and clears against a count model of the ingress, the
 TEST_PATTERN and TEST_PATTERN_INTERVAL fields on ``test_pattern_o`` after whole
-and byte writes, full and partial descriptor writes,
+and byte writes, full and partial descriptor writes, the descriptor request's
+word and data held through an ``rst_n`` that cuts a write or a read while its
+valid and write bits clear,
 and PSLVERR on every word address below 0x8000 and on samples of the
 descriptor space at the edge of each build, against a map written
 independently in the testbench.

@@ -470,6 +470,15 @@ It covers:
 * an APB word write racing a trigger at nine cycle offsets, with the seen
   or not seen outcome checked against the cycle of the write's ready and the
   other words checked intact,
+* ``rst_n`` falling at the edges around 400 full-word writes, most with a
+  trigger whose fetch comes from one cycle before the request to three after
+  it. Each input bit of the table's RAM at that edge takes its value from one
+  of seven samples, taken as is and with random subsets of ``state_q``,
+  ``trigger0_q`` and the request's valid and write bits cleared, as a fall
+  inside the setup and hold window can leave it. The entry must then hold its
+  old word or the whole new one, and the rest of the table must be unchanged.
+  The request's word and data hold through the reset, as the register file
+  keeps them,
 * capture firings against a reader model that raises ``capture_busy_i`` in
   the cycle after the start pulse: accepted with every beamforming check
   failing (W + L = 0, n0 + N above 16,384, S = 0, dr = 0, sin_theta = 8191)
