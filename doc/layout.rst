@@ -76,7 +76,7 @@ gave the same violations after every pass (63, 9, 8 and 0), the same wire length
 (758 um) and the same via count (2,982).
 
 A unit can carry its own settings in ``syn/pnr/<unit>.mk`` and its own
-harness in ``syn/pnr/<unit>.sv``. Four units have settings of their own, and
+harness in ``syn/pnr/<unit>.sv``. Three units have settings of their own, and
 none has a harness:
 
 =========================  ===========================================================
@@ -116,7 +116,11 @@ The APB side is timed at 600 MHz, the largest ``pclk`` of the Register
 specification (section APB bridge), which is also the core clock. Input and
 output delays are 20 % and 5 % of the period. A port then stands for a
 register in the neighbouring unit with 80 % of the cycle left inside this
-one, and the minimum delay keeps a hold check on every port.
+one, and the minimum delay keeps a hold check on every port. The APB ports
+of the register block get only their ``pclk`` delays. OpenSTA 3.1.0 crashes in
+its first timing update when a ``clk`` delay with a reference pin is set on a
+port and then replaced by a ``pclk`` one, so the constraint file leaves those
+ports out of the ``clk`` delays.
 
 The port delays are counted from the clock as it arrives at one flip-flop of
 the unit (``-reference_pin``), not from the ideal clock edge. The register
@@ -151,7 +155,7 @@ unit timing of the Synthesis document):
        them in the analysis, because OpenSTA drops every path between
        asynchronous groups, the maximum delays below among them. A crossing
        that no row below names is therefore timed as if the clocks were
-       synchronous, and it shows up as a failing path.
+       synchronous. It stays constrained, but nothing flags it.
    * - False path from ``req_phase_q`` and ``ack_phase_q`` to the first
        stage of their synchronizers
      - Each phase bit enters a ``ubf_sync`` chain, whose first stage may go
