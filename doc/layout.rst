@@ -237,7 +237,13 @@ broadcast and the return of the blocks), and those units were not run again
 on it.
 
 Each present run was made on a copy of main at a commit of this RTL, and
-the unit's own files are unchanged since that commit. The package
+the unit's own files are unchanged since that commit, but for the compounding
+engine. Its reader has since gained the cap of a history group to the read
+buffer, under a condition that is constant false in the large build. ``make
+synth-unit UNIT=ubf_compound`` at the commit of its layout (6ac3996) and on
+the present RTL gives the same netlist, line for line once the source-location
+attributes are set aside (23,718 cells, 276.19 ps), so its layout was not run
+again. The package
 ``ubf_pkg`` gained types after the capture reader's run (the narrower
 contexts), and the reader uses none of them. The present RTL also changes
 three units of the earlier RTL: the register block, which now holds the
