@@ -1650,7 +1650,7 @@ compiles its line. A row is never edited, and it leaves the table only
 when it does not build or its line is gone. A row whose line has moved is
 found by its text, which must then be unique in the file.
 
-The table has 54 rows. Rows m01 to m33 were drawn across all units, and 28 of
+The table has 58 rows. Rows m01 to m33 were drawn across all units, and 28 of
 them remain. Row m26 left the table when the beam geometry's context port was
 renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
 the line of the row, which read ``lane_ctx_i.beam_spacing``. Row m16 left it
@@ -1785,6 +1785,30 @@ m60  ``ubf_sequencer.sv:162``       trigger flag kept only in slot 15           
 m59 is a control row and m60 a data row. Both were run with
 ``python3 scripts/run_mutants.py m59 m60`` and failed their tests on the first
 run.
+
+Rows m61 to m64, two control and two data rows, come from the lines changed
+since revision 83d6744 in the APB bridge, the descriptor table and the
+register file, which gave the bridge its mirror of the request phase and the
+table its write that an ``rst_n`` at the write edge cannot tear:
+
+.. code-block:: text
+
+   python3 scripts/draw_mutants.py --count 4 --seed 2 --changed-since 83d6744 \
+       --files 'rtl/ctrl/(ubf_apb_bridge|ubf_desc_table|ubf_regs)\.sv'
+
+===  =============================  ==============================================  ===============  ===================================
+Row  Line                           Change                                          Test             Failure
+===  =============================  ==============================================  ===============  ===================================
+m61  ``ubf_desc_table.sv:56``       table write only while a fetch has the port     ``sequencer``    no descriptor write lands,
+                                                                                                     watchdog after 5,000,000 cycles
+m62  ``ubf_regs.sv:550``            descriptor request never valid                  ``regs``         no descriptor answer, watchdog
+                                                                                                     after 200,000 cycles
+m63  ``ubf_desc_table.sv:69``       fetch address only during a write               ``sequencer``    line context 0 fields
+m64  ``ubf_apb_bridge.sv:140``      mirror not flipped at the start of an access    ``apb_bridge``   PSLVERR on the first access
+===  =============================  ==============================================  ===============  ===================================
+
+All four were run with ``MUTANT_JOBS=3 python3 scripts/run_mutants.py m61 m62
+m63 m64`` and failed their tests on the first run.
 
 Deliberate test bugs
 --------------------
