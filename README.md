@@ -343,6 +343,20 @@ weighting) are not built.
   and its check that an idle pass keeps the pair term was dropped with the
   register it read. The delay testbenches cover that add through the tap
   positions (Formal proofs).
+- Yosys merges the APB bridge's two reset synchronizers of `rst_n`
+  (`u_link_reset` and `u_link_status`), which give the same logic, so in the
+  netlist one net both resets the request phase and feeds the link-status
+  synchronizer as data. The RTL keeps them apart so that no net is both, and
+  no keep attribute holds them apart through synthesis. This was seen in the
+  netlist of `make synth-unit UNIT=ubf_register_block` and does not change
+  the logic.
+- Found by reading and not run: for parameter sets that the configuration
+  check allows but no build uses, the output writer's full-burst compare
+  casts the capture burst cap to the width of its claim count, which is too
+  narrow when the FIFO holds fewer beats than a capture burst or fewer than
+  16, and the read buffer's addresses in the compounding engine assume that
+  the buffer's size is a power of two. The large, small and proof builds are
+  not affected.
 - Each unit is laid out alone with port delays of 20 % of the period, so a
   path that leaves one unit through logic and enters another is timed in
   whole only before placement (`make timing`). The three paths between the
