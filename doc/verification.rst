@@ -1484,13 +1484,22 @@ test in full.
        ``presetn`` domain is then forced to its old or new value at random, as
        a fall inside its setup and hold window can leave it. The core must see
        nothing or the whole access, and the next access must complete.
+       ``rst_n`` also falls at the start edge, and every ``pclk`` flop whose
+       next value differs with the request phase cleared takes either value at
+       random. The access must then end with PSLVERR and the core must see
+       nothing or the whole access.
    * - ``regs``
      - Register map and PSLVERR, strobes, STATUS and interrupt, counters, error
        capture, SHADOW_COMMIT and the descriptor path, on the large and proof
-       builds.
+       builds. The descriptor request's word and data hold through ``rst_n``.
    * - ``sequencer``
      - Trigger acceptance, overruns, each rejected descriptor field at its
        limit, step pacing, contexts and frame counting, on the small build.
+       ``rst_n`` also falls at the edges around 400 descriptor word writes,
+       with and without a colliding fetch, and each input bit of the table's
+       RAM takes its value from one of several samples with random subsets of
+       the reset flops cleared. The entry must hold its old word or the whole
+       new one, and no other entry may change.
    * - ``ingress``
      - Timebase and ingress of the large, small and proof builds against a
        cycle model, with skew, stray strobes, DC removal and the test pattern.
@@ -1641,7 +1650,7 @@ compiles its line. A row is never edited, and it leaves the table only
 when it does not build or its line is gone. A row whose line has moved is
 found by its text, which must then be unique in the file.
 
-The table has 54 rows. Rows m01 to m33 were drawn across all units, and 28 of
+The table has 58 rows. Rows m01 to m33 were drawn across all units, and 28 of
 them remain. Row m26 left the table when the beam geometry's context port was
 renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
 the line of the row, which read ``lane_ctx_i.beam_spacing``. Row m16 left it
@@ -1776,6 +1785,30 @@ m60  ``ubf_sequencer.sv:162``       trigger flag kept only in slot 15           
 m59 is a control row and m60 a data row. Both were run with
 ``python3 scripts/run_mutants.py m59 m60`` and failed their tests on the first
 run.
+
+Rows m61 to m64, two control and two data rows, come from the lines changed
+since revision 83d6744 in the APB bridge, the descriptor table and the
+register file, which gave the bridge its mirror of the request phase and the
+table its write that an ``rst_n`` at the write edge cannot tear:
+
+.. code-block:: text
+
+   python3 scripts/draw_mutants.py --count 4 --seed 2 --changed-since 83d6744 \
+       --files 'rtl/ctrl/(ubf_apb_bridge|ubf_desc_table|ubf_regs)\.sv'
+
+===  =============================  ==============================================  ===============  ===================================
+Row  Line                           Change                                          Test             Failure
+===  =============================  ==============================================  ===============  ===================================
+m61  ``ubf_desc_table.sv:56``       table write only while a fetch has the port     ``sequencer``    no descriptor write lands,
+                                                                                                     watchdog after 5,000,000 cycles
+m62  ``ubf_regs.sv:550``            descriptor request never valid                  ``regs``         no descriptor answer, watchdog
+                                                                                                     after 200,000 cycles
+m63  ``ubf_desc_table.sv:69``       fetch address only during a write               ``sequencer``    line context 0 fields
+m64  ``ubf_apb_bridge.sv:140``      mirror not flipped at the start of an access    ``apb_bridge``   PSLVERR on the first access
+===  =============================  ==============================================  ===============  ===================================
+
+All four were run with ``MUTANT_JOBS=3 python3 scripts/run_mutants.py m61 m62
+m63 m64`` and failed their tests on the first run.
 
 Deliberate test bugs
 --------------------

@@ -73,13 +73,17 @@ synchronizer, without any answer from the core. That path is one stage shorter
 than the acknowledge path, so when a core reset clears the acknowledge bit,
 the bridge sees the reset first.
 
-The request phase bit is cleared as soon as ``rst_n`` falls, but that alone
-never ends an open access. While it waits, the APB side compares the
-acknowledge with the phase it expects, which it keeps in the ``presetn``
-domain, and not with the request phase. The request phase is only compared in
-idle, to decide whether a new access may start. An access that starts in the
-two edges before the bridge sees the core reset waits and ends with PSLVERR
-like any other open access.
+The request phase bit is cleared as soon as ``rst_n`` falls, at any time
+against ``pclk``, so the APB side never decides on it. It keeps a mirror of the
+request phase in the ``presetn`` domain (the expected phase), which flips at
+the start of an access and is compared with the acknowledge both in idle, to
+decide whether a new access may start, and while an access waits. The mirror
+copies the request phase while the APB side settles after ``presetn``, when
+only a core reset can change it, and is cleared while the bridge sees the core
+in reset, as the request phase is. So a core reset at the edge that starts an
+access changes no flip-flop of the APB side there, and an access that starts
+in the two edges before the bridge sees the core reset waits and ends with
+PSLVERR like any other open access.
 
 A ``presetn`` that falls at the edge that stores an access can leave the
 stored access torn, but it clears the registered start, so no request leaves
@@ -126,7 +130,11 @@ Both resets                                   Everything returns to reset. The h
 
 Because every register of the core is reset by ``rst_n``, a register write cut
 off by ``rst_n`` has no visible effect. The descriptor table is not reset, and
-there a cut-off word write is found either whole or not at all.
+there a cut-off word write is found either whole or not at all, because the
+table writes its RAM only from flip-flops that ``rst_n`` does not clear at
+that edge (Sequencer specification, Descriptor table). For that reason the
+word and data of the descriptor request are not reset, and only its valid and
+write bits are.
 
 Register file
 -------------
@@ -412,7 +420,11 @@ and 20 at each of the four edges after it, each following an access of the other
 direction that differs in every field. The flops that the edge loads outside the
 ``presetn`` domain (the held access and the request phase) are then forced to
 their old or new value at random, as a fall inside their setup and hold window
-can leave them. It checks every read against a reference memory, that a write
+can leave them. At each of the five ratios it also lets ``rst_n`` fall 1 ps
+after the start edge of 60 accesses. Every ``pclk`` flop whose next value at
+that edge differs with the request phase cleared (as the reset clears it) is
+forced to either value at random, and the access must end with PSLVERR. It
+checks every read against a reference memory, that a write
 cut off by a reset is found whole or not at all, that the core sees the APB
 accesses in order with none duplicated, that an access cut by ``rst_n`` before
 the core answered ends with PSLVERR and one answered before it ends with PSLVERR
@@ -439,7 +451,9 @@ with its interrupt and byte-strobed clear, the interrupt, the
 per-channel alignment bits, the counters and their clear, the error capture,
 SATURATION_COUNT reads and clears against a count model of the ingress, the
 TEST_PATTERN and TEST_PATTERN_INTERVAL fields on ``test_pattern_o`` after whole
-and byte writes, full and partial descriptor writes,
+and byte writes, full and partial descriptor writes, the descriptor request's
+word and data held through an ``rst_n`` that cuts a write or a read while its
+valid and write bits clear,
 and PSLVERR on every word address below 0x8000 and on samples of the
 descriptor space at the edge of each build, against a map written
 independently in the testbench.
