@@ -205,11 +205,12 @@ present    The RTL of main as it stands, with the Doppler ensemble, or for a
            and the wall filter and the compounding engine with the Doppler
            path one at a time beside two CI runs. The register block and the
            sequencer ran on main with the Doppler ensemble, the trigger flag
-           that a trigger before the timebase no longer sets and the APB
-           bridge's registered start, side by side beside test and proof runs,
-           with two and three router threads. Their detailed routing ran a
-           second time from the routed global state, because the first
-           attempt was stopped with the shell that had started it
+           that a trigger before the timebase no longer sets, the APB
+           bridge's registered start and its mirror of the request phase, and
+           the descriptor table's write that a reset at its edge cannot tear,
+           side by side with two router threads each, beside test, mutant,
+           proof and unit synthesis runs for their first 40 minutes, and the
+           sequencer's last 20 minutes beside a two-core CI run
 release    The RTL of release 1.0 for the output writer, whose files the
            Doppler ensemble changed since.
            They ran as the present runs of release 1.0 above, and the text
@@ -267,8 +268,8 @@ Unit                        RTL      Cells   Macros  WC setup  WC hold  BC setup
 ``ubf_lane``                present  9,759   6       92.8      56.9     774.6     24.6     0    0         pass
 ``ubf_lane_fanout_group``   present  1,996   0       943.1     67.1     1,129.2   45.5     0    0         pass
 ``ubf_output_writer``       release  13,635  12      232.0     73.6      904.8     22.5     0    0         pass
-``ubf_register_block``      present  21,424  0       296.7     67.5     704.3     30.5     0    0         pass
-``ubf_sequencer``           present  15,121  4       295.5     65.2     617.1     19.2     0    0         pass
+``ubf_register_block``      present  21,313  0       357.5     65.4     673.4     29.8     0    0         pass
+``ubf_sequencer``           present  15,136  4       334.6     52.1     649.2     24.8     0    0         pass
 ``ubf_timebase``            earlier  164     0       1,004.6   73.1     1,184.6   38.2     0    0         pass
 ``ubf_wall_filter``         present  2,525   0       342.7     66.9     1,057.9   30.5     0    0         pass
 ==========================  =======  ======  ======  ========  =======  ========  =======  ===  ========  =================
@@ -286,11 +287,12 @@ initialization's step from ``result_step`` to ``channel_step_q`` (+46.4 ps,
 multiplier, from ``mul_b_q`` to ``u_mult/partial_q`` (+106.9 ps, with its
 84-bit term add from ``result_cycle`` to ``term_q`` next at +123.1 ps). In the register
 block the worst now runs from the bridge's request register ``reg_req_o`` to
-the lane settings ``u_regs/lane_live_q`` (+296.7 ps). Its ``pclk`` side is
+the lane settings ``u_regs/lane_live_q`` (+357.5 ps). Its ``pclk`` side is
 timed at 1,667 ps like ``clk`` (section Constraints), and the tighter of the
-bridge's two crossings is the held answer into ``prdata_q``, +561.2 ps at WC
-and +704.3 ps at BC against its maximum delay of 833.5 ps. The worst hold
-path at both corners is inside the acknowledge synchronizer.
+bridge's two crossings is the held answer into ``prdata_q``, +483.5 ps at WC
+and +673.4 ps at BC against its maximum delay of 833.5 ps. The worst hold
+path at both corners is inside the link-status synchronizer, +29.8 ps at BC,
+0.2 ps under the 30 ps margin that the hold repair aims at.
 
 The capture reader is a 32 x 32 um block with no RAM macro. On the present
 RTL its grant input comes from the writer's ``grant_q``, and its worst setup
@@ -387,8 +389,8 @@ Unit                        RTL      Synth+fp  Place  CTS  Grt  Drt  Finish  Tot
 ``ubf_lane``                present  3         3      1    5    19   1       32     4.2
 ``ubf_lane_fanout_group``   present  1         1      1    2    20   2       26     3.2
 ``ubf_output_writer``       release  2         7      1    5    44   2       61     8.1
-``ubf_register_block``      present  2         4      2    11   56   3       78     7.1
-``ubf_sequencer``           present  1         6      1    5    51   5       68     14.5
+``ubf_register_block``      present  3         6      2    12   60   2       85     7.0
+``ubf_sequencer``           present  2         14     1    8    70   4       99     13.7
 ``ubf_timebase``            earlier  1         1      0    1    1    1       5      0.9
 ``ubf_wall_filter``         present  0         1      0    1    5    0       8      1.7
 ==========================  =======  ========  =====  ===  ===  ===  ======  =====  =======
@@ -600,14 +602,14 @@ the 193 um die, against 18.8 GB when the third run was stopped on the
 260 um die, follows the tile count of section Sequencer floorplan, so the
 unit needs about 13 GB of the machine's 24 GB on its own.
 
-The fifth run, on main with the Doppler ensemble and the trigger flag that a
-trigger before the timebase no longer sets, has 15,121 cells and passes at
-both corners: WC +295.5 ps setup and +65.2 ps hold, BC +617.1 and +19.2 ps,
-0 DRC and 0 unrouted nets. Detailed routing took 51 minutes with three
-threads and peaked at 14.5 GB. The worst setup path at WC still runs from
-``desc_req_i`` to an address pin of a descriptor RAM macro, and the worst
-hold path at BC from ``trigger0_q`` to a descriptor RAM macro, 10.8 ps under
-the 30 ps margin that the hold repair aims at.
+The present run, on main with the trigger flag and the descriptor table's
+write strobe, has 15,136 cells and passes at both corners: WC +334.6 ps
+setup and +52.1 ps hold, BC +649.2 and +24.8 ps, 0 DRC and 0 unrouted nets.
+Detailed routing took 70 minutes with two threads and peaked at 13.7 GB. The
+worst setup path at WC runs from the macro row register ``read_row_q``
+through the read data to ``desc_rsp_o``, and the worst hold path at BC from
+``trigger0_q`` to a descriptor RAM macro, 5.2 ps under the 30 ps margin that
+the hold repair aims at.
 
 Lane fan-out group
 ------------------

@@ -200,8 +200,8 @@ Results, gives every run in full:
 | `ubf_lane` | present | 9,759 | 6 | +92.8 / +774.6 | +56.9 / +24.6 | pass |
 | `ubf_lane_fanout_group` | present | 1,996 | 0 | +943.1 / +1,129.2 | +67.1 / +45.5 | pass |
 | `ubf_output_writer` | release | 13,635 | 12 | +232.0 / +904.8 | +73.6 / +22.5 | pass |
-| `ubf_register_block` | present | 21,424 | 0 | +296.7 / +704.3 | +67.5 / +30.5 | pass |
-| `ubf_sequencer` | present | 15,121 | 4 | +295.5 / +617.1 | +65.2 / +19.2 | pass |
+| `ubf_register_block` | present | 21,313 | 0 | +357.5 / +673.4 | +65.4 / +29.8 | pass |
+| `ubf_sequencer` | present | 15,136 | 4 | +334.6 / +649.2 | +52.1 / +24.8 | pass |
 | `ubf_timebase` | earlier | 164 | 0 | +1,004.6 / +1,184.6 | +73.1 / +38.2 | pass |
 | `ubf_wall_filter` | present | 2,525 | 0 | +342.7 / +1,057.9 | +66.9 / +30.5 | pass |
 
