@@ -554,6 +554,22 @@ time limits, so every before and after pair was taken in one sitting.
      - The bridge's registered start, one flip-flop, and ``pclk`` at 1,667 ps
        with the crossing exceptions (the slack is on a ``clk`` path in both
        runs)
+   * - ``ubf_sequencer``
+     - 15,330
+     - 15,333
+     - see above
+     - 668
+     - The descriptor table's write strobe decided a cycle ahead, with a
+       synchronous reset, and its third state. The worst path runs from
+       ``desc_req_i`` to a descriptor RAM macro (682 ps of slack before)
+   * - ``ubf_register_block``
+     - 21,424
+     - 21,313
+     - see above
+     - 497
+     - The bridge's mirror of the request phase, and the descriptor request's
+       word and data without a reset. The worst path starts at the bridge's
+       link reset on ``pclk`` (480 ps of slack before)
 
 The control side of the Doppler ensemble was measured with ``make synth-unit``
 on the integration branch before it and on the changed RTL in one sitting.

@@ -530,9 +530,11 @@ Area
 ----
 
 ``make synth-unit UNIT=ubf_sequencer`` (large build, before placement) gives
-15,383 cells and four RAM macros, with 674 ps of worst slack from the
-timebase input into the wait countdown, and 2,904 port bits with the Doppler
-members. The same run on the RTL before them, whose line contexts already
+15,333 cells and four RAM macros, with 668 ps of worst slack from the APB
+request input ``desc_req_i`` into a descriptor RAM macro, and 2,904 port bits.
+With the Doppler members, before the trigger flag's timebase term and the
+table's write strobe, it gave 15,383 cells and 674 ps. The same run on the RTL
+before the Doppler members, whose line contexts already
 carried the 87 Doppler settings bits, gave 15,288 cells, 679 ps and 2,899
 port bits (Synthesis, section Units). Before the Doppler settings the unit
 gave 13,824 cells, 640 ps and 2,455 port bits. With the wider
