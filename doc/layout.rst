@@ -5,7 +5,7 @@ We lay out Unau-BF one unit at a time with the stock OpenROAD flow scripts
 for ASAP7. Each unit is synthesized with the recipe of the Synthesis document,
 then floorplanned, placed, clock-tree synthesized, routed and extracted as a
 block of its own, with its ports as pins on the block edge. The whole design
-is not laid out, because the large build has 886,606 standard cells and 424
+is not laid out, because the large build has 821,453 standard cells and 427
 RAM macros (``make synth SYNTH_BUILD=large``) and the flow needs about an
 hour for 30,000 cells and 18 GB for 60,000.
 
@@ -869,6 +869,6 @@ DECERR), DECERR on a read, an error on a header read, ANGLE_SEQUENCE,
 SATURATED, a compounded IQ line, OVERFLOW (the backpressure never fills the
 output FIFO), alignment errors, test patterns other than the pseudo-random
 one, triggers that overrun or find no free context, descriptor errors, window
-errors, and resets in mid-traffic. The shipped builds (357,872 and 886,606
+errors, and resets in mid-traffic. The shipped builds (349,498 and 821,453
 standard cells by ``make synth SYNTH_BUILD=small`` and ``SYNTH_BUILD=large``)
 are not simulated as netlists.

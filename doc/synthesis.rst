@@ -103,24 +103,28 @@ synth SYNTH_BUILD=<build>`` and ``make timing SYNTH_BUILD=<build>``:
 =======  ===============  ======  ================  ==========  ==============================
 Build    Standard cells   Macros  Worst slack (ps)  TNS (ps)    Synthesis time
 =======  ===============  ======  ================  ==========  ==============================
-Large    822,152          427     +126.7            0           about 7 min, two threads, loaded
-Small    347,670          166     +140.6            0           about 24 min, two threads, loaded
+Large    821,453          427     +126.7            0           about 12 min, two threads, loaded
+Small    349,498          166     +189.7            0           about 11 min, two threads, loaded
 =======  ===============  ======  ================  ==========  ==============================
 
 Both rows are of main as it stands, with the Doppler ensemble, the trigger
 flag that a trigger before the timebase no longer sets (Sequencer
-specification, section Trigger pipeline) and the APB bridge's registered start
-(Register specification, section APB bridge). The large build is 77,848 cells
-below its target of 900,000. The worst path of both builds is the lane's pair
-state read into ``pair_next_q`` (+126.7 ps large, +140.6 ps small). With
-``pclk`` at 1,667 ps the register block's worst path in both builds is the
-held answer of the bridge into ``prdata_q``, +564.7 ps against the crossing's
-maximum delay of 833.5 ps.
+specification, section Trigger pipeline), the APB bridge's registered start
+and its mirror of the request phase (Register specification, section Resets)
+and the descriptor table's write strobe (Sequencer specification, section
+Descriptor table). The large build is 78,547 cells below its target of
+900,000. Its worst path is the ingress's test-pattern divider from the
+timebase into ``u_pattern/remainder_q`` (+126.7 ps), and the small build's
+is the lane's pair state read into ``pair_next_q`` (+189.7 ps). The bridge's
+held answer into ``prdata_q`` has +566.9 ps (large) and +564.7 ps (small)
+against the crossing's maximum delay of 833.5 ps.
 
-The two mends cost nothing that the run-to-run spread hides. The unit runs of
-``make synth-unit``, taken in one sitting on the RTL before and after them,
-give the register block 21,426 and 21,424 cells and the sequencer 15,383 and
-15,330 (section Units). The run with the Doppler ensemble before the mends
+The run before the mends of the table and the bridge's phase mirror gave
+822,152 cells (+126.7 ps, on the lane's pair state) and 347,670 (+140.6 ps).
+The unit runs of ``make synth-unit`` give the register block 21,424 and then
+21,313 cells and the sequencer 15,330 and then 15,333 (section Units), so the
+differences of the whole builds are mostly the mapping's run-to-run spread.
+The run with the Doppler ensemble before the mends
 gave 825,941 cells (+77.4 ps) in the large build and 348,407 (+159.7 ps) in
 the small one. In that run the compounding engine had 21,065 cells in its five
 modules and the glue of its RAM wrappers, the wall filter 2,626, the sequencer

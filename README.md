@@ -169,8 +169,8 @@ model (Layout).
 | Capture with a 2,048-cycle stall every 480 periods | no lost sample | no lost sample, lag of at most 220 samples behind the newest frame | `make top TEST=capture_stalls CONFIG=large CASE=capture_stalls PLUSARGS="+test=capture +max_cycles=200000"` |
 | Doppler, eight beams of IQ at decimation 4, T = 4, a filtered block for every line, 2 us write and read latency, a 2,048-cycle stall | 600 MB/s written and 900 MB/s read, no lost sample | 596.0 MB/s written and 901.8 MB/s read per stepping period, no lost sample, every filtered beat equal to the model's; the lines offer 5,120 data beats in the counted window, exactly 600 MB/s, and the 34 not counted are the last member's, which leave after the window closes (the read figure includes 15 header beats) | `make top TEST=doppler_rate_t4 CONFIG=large CASE=doppler_rate_t4 PLUSARGS="+test=doppler_timing +bit_exact +wr_latency=1200 +rd_latency=1200 +max_cycles=250000"` |
 | Zero-sum wall filter [1, -2, 1] over eight members, filtered against raw power in the blocks written | a stationary scatterer cancelled, a moving one passed | stationary point -63.6 dB, moving point +6.0 dB | `make top TEST=doppler_zero_sum CONFIG=large CASE=doppler_zero_sum PLUSARGS="+test=compound +bit_exact +max_cycles=250000"` |
-| Standard cells of the large build, without RAM macros | at most 900,000 | 822,152, with 427 RAM macros, with raw channel capture and the Doppler ensemble (812,442 before the Doppler ensemble) | `make synth SYNTH_BUILD=large` |
-| Worst setup slack at 1,667 ps (`clk` and `pclk`), WC corner, data pins, before placement | no negative slack | large build +126.7 ps, small build +140.6 ps, TNS 0 in both, on the lane's pair state read into the delay engine's `pair_next_q` | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
+| Standard cells of the large build, without RAM macros | at most 900,000 | 821,453, with 427 RAM macros, with raw channel capture and the Doppler ensemble (812,442 before the Doppler ensemble) | `make synth SYNTH_BUILD=large` |
+| Worst setup slack at 1,667 ps (`clk` and `pclk`), WC corner, data pins, before placement | no negative slack | large build +126.7 ps, on the ingress's test-pattern divider, small build +189.7 ps, on the lane's pair state read into the delay engine's `pair_next_q`, TNS 0 in both | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.3 % of lines (3,791 of 3,816), 99.8 % of branches (1,720 of 1,723), 69 of 69 cover points | `make coverage` |
 | Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 53 rows (10 of them, m48 to m58 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary and the lane trims changed): 50 killed, 3 proved equivalent with eqy, none waived, in one `make mutants` run | `make mutants` |
 | Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 15 of the 15 units pass, 14 of them on the present RTL or on an earlier RTL of their unchanged files; the output writer passes on the RTL of release 1.0 and changed with the Doppler ensemble since (Known issues) | `make pnr` |
@@ -267,10 +267,10 @@ weighting) are not built.
 ## Known issues
 
 - The Doppler ensemble is not closed. Its lines have no mutant rows yet. The
-  output writer, which it changed, was not laid out again. Its cells in
-  `make synth SYNTH_BUILD=large` were 13,499 more than the run before it,
-  against its budget of about 7,000, though the build stays 77,848 cells
-  within its target (Synthesis, section Whole design).
+  output writer, which it changed, was not laid out again. The first
+  `make synth SYNTH_BUILD=large` with it gave 13,499 more cells than the run
+  before it, against its budget of about 7,000, though the build, now 821,453
+  cells, stays 78,547 within its target (Synthesis, section Whole design).
 - The Doppler beat proof (`doppler_beats`) is bounded at 21 cycles from
   reset. Within that bound it takes one T = 2 filtered data beat through
   the wall filter into its copy and the headers and raw beats of every T. It
