@@ -836,27 +836,29 @@ Results
 ~~~~~~~
 
 The last ``make gls``, on main with the Doppler ensemble, the trigger flag, the
-APB bridge's registered start and the reader's cap, gave these results:
+APB bridge's registered start and mirror of the request phase, the reader's
+cap and the descriptor table's write strobe, gave these results:
 
 =======================================  ==================================================  ======================
 Figure                                   Result                                              Target
 =======================================  ==================================================  ======================
-Netlist of the proof build               183,346 standard cells and 20 RAM macros            ``make gls-synth``
+Netlist of the proof build               184,145 standard cells and 20 RAM macros            ``make gls-synth``
 Tests on the netlist                     ``lines`` 5 of 5 and ``afe`` 3 of 3 pass, no        ``make gls-netlist``
                                          control output unknown at a checked edge
 AXI write beats, netlist against RTL     21 of 21 (``lines``) and 10 of 10 (``afe``) equal   ``make gls``
                                          in address, data and strobes
 Data beats against the reference model   16 of 16 (``lines``) and 8 of 8 (``afe``) equal,    ``make gls``
                                          in the RTL run and in the netlist run
-Simulated time                           8.91 us (``lines``) and 2.50 us (``afe``)           ``make gls-netlist``
-Wall time of the whole check             20 minutes, synthesis included                      ``make gls``
+Simulated time                           8.94 us (``lines``) and 2.50 us (``afe``)           ``make gls-netlist``
+Wall time of the whole check             30 minutes, synthesis included                      ``make gls``
 =======================================  ==================================================  ======================
 
-The run went from a copy of main at normal priority, beside a two-core CI
-run and the end of two unit layouts. The testbench's register map test now
+The run went from a copy of main at normal priority, beside a six-core and
+a two-core CI run. The testbench's register map test now
 expects the twelve IRQ_ENABLE bits of the Doppler ensemble and takes an
 unmapped address at 0x0A0, because 0x0F0 became DOPPLER_COEF0. The runs on
-release 1.0 (170,369 cells, 17 minutes), on the RTL before raw channel capture
+release 1.0 (170,369 cells, 17 minutes), on the RTL before the descriptor
+table's write strobe (183,346 cells, 20 minutes), on the RTL before raw channel capture
 (183,429 cells, 28 minutes beside a whole-design synthesis and a CI run) and
 on the RTL before its three fixes gave the same beat counts.
 
