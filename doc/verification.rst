@@ -1650,12 +1650,17 @@ compiles its line. A row is never edited, and it leaves the table only
 when it does not build or its line is gone. A row whose line has moved is
 found by its text, which must then be unique in the file.
 
-The table has 58 rows. Rows m01 to m33 were drawn across all units, and 28 of
+The table has 56 rows. Rows m01 to m33 were drawn across all units, and 26 of
 them remain. Row m26 left the table when the beam geometry's context port was
 renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
 the line of the row, which read ``lane_ctx_i.beam_spacing``. Row m16 left it
 when the sequencer's trigger flag gained its timebase term, which changed the
-row's line ``seen_in_period_q <= !slot15 && (seen_in_period_q || trigger_i);``. Rows m34 to m43, five control and five data rows, were drawn from the lines
+row's line ``seen_in_period_q <= !slot15 && (seen_in_period_q || trigger_i);``.
+Rows m02 and m28 left it when the register file's descriptor request was split
+into flip-flops of its own and the descriptor table's port took the write
+strobe, which changed their lines ``desc_req_q.valid <= 1'b1;`` and
+``ram_req  = fetch_i || apb_read || apb_write;``. Row m62 makes the same change
+as m02 on the new line. Rows m34 to m43, five control and five data rows, were drawn from the lines
 that raw channel capture added or changed, and rows m44 to
 m47, two control and two data rows, from the capture reader alone, which the
 first capture draw reached only once:
