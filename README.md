@@ -87,7 +87,7 @@ with an empty HOME:
 
 | Cores | Wall time | Tree and conditions |
 |---|---|---|
-| six (`taskset -c 2-7`) | not finished, stopped after 70 min | main with the bridge's phase mirror and the descriptor table's write strobe (179 tests, 21 proofs, 58 mutant rows, two of them since removed), beside a two-core run, a whole-design synthesis and `make gls`, at a load average of 12 to 47. In 69 min all 179 tests passed, 20 of the 21 proofs passed, lint, elaboration and formal-sim passed, and coverage failed on an exclusion of the descriptor table's default arm, which its new third state made wrong; with that exclusion removed, `make coverage` on the same data passed. When the run was stopped, `doppler_beats` had run 50 min (it reached step 20 of 21) and the mutants were not finished, so neither has a result from this tree |
+| six (`taskset -c 2-7`) | not finished, stopped after 70 min | main with the bridge's phase mirror and the descriptor table's write strobe (179 tests, 21 proofs, 58 mutant rows, two of them since removed), beside a two-core run, a whole-design synthesis and `make gls`, at a load average of 12 to 47. In 69 min all 179 tests passed, 20 of the 21 proofs passed, and coverage failed on an exclusion of the descriptor table's default arm, which its new third state made wrong; with that exclusion removed, `make coverage` on the same data passed. When the run was stopped, `doppler_beats` had run 50 min (it reached step 20 of 21), the mutants were not finished, and lint, elaboration and formal-sim, which run after the proofs, had not started. Those three were then run on their own on the same tree (`make lint`, `make elab`, `make formal-sim`) |
 | two (`taskset -c 0,1`) | not finished, stopped after 91 min | the same tree, beside the six-core run, a whole-design synthesis, `make gls` and, for its first 20 minutes, a unit layout, at a load average of 12 to 47; 72 tests and 6 proofs had passed and none had failed |
 | six (`taskset -c 2-7`) | 46 min | main with the Doppler ensemble, before the mends of the trigger flag, the APB bridge's start and the reader's history groups (171 tests, 21 proofs, 53 mutant rows); a two-core run of `bash .ci/run`, a unit layout and, for its first half hour, the test and proof runs of two other trees shared the machine, at a load average of 11 to 37 |
 | two (`taskset -c 0,1`) | 70 min | the same tree, beside the six-core run, a unit layout and, for its first half hour, the test and proof runs of two other trees, at a load average of 2 to 37; from its 20th minute no other process was let onto its two cores |
