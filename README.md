@@ -87,7 +87,7 @@ with an empty HOME:
 
 | Cores | Wall time | Tree and conditions |
 |---|---|---|
-| six (`taskset -c 2-7`) | not finished, stopped after 70 min | main with the bridge's phase mirror and the descriptor table's write strobe (179 tests, 21 proofs, 58 mutant rows, two of them since removed), beside a two-core run, a whole-design synthesis and `make gls`, at a load average of 12 to 47. In 69 min all 179 tests passed, 20 of the 21 proofs passed, and coverage failed on an exclusion of the descriptor table's default arm, which its new third state made wrong; with that exclusion removed, `make coverage` on the same data passed. When the run was stopped, `doppler_beats` had run 50 min (it reached step 20 of 21), the mutants were not finished, and lint, elaboration and formal-sim, which run after the proofs, had not started. Those three were then run on their own on the same tree (`make lint`, `make elab`, `make formal-sim`) |
+| six (`taskset -c 2-7`) | not finished, stopped after 78 min | main with the bridge's phase mirror and the descriptor table's write strobe (179 tests, 21 proofs, 58 mutant rows, two of them since removed), beside a two-core run, a whole-design synthesis and `make gls`, at a load average of 12 to 47. In 69 min all 179 tests passed, 20 of the 21 proofs passed, and coverage failed on an exclusion of the descriptor table's default arm, which its new third state made wrong; with that exclusion removed, `make coverage` on the same data passed. When the run was stopped, `doppler_beats` had run 58 min (it reached step 20 of 21), 55 mutant rows were judged and one was running, and lint, elaboration and formal-sim, which run after the proofs, had not started. Those three were then run on their own on the same tree (`make lint`, `make elab`, `make formal-sim`) |
 | two (`taskset -c 0,1`) | not finished, stopped after 91 min | the same tree, beside the six-core run, a whole-design synthesis, `make gls` and, for its first 20 minutes, a unit layout, at a load average of 12 to 47; 72 tests and 6 proofs had passed and none had failed |
 | six (`taskset -c 2-7`) | 46 min | main with the Doppler ensemble, before the mends of the trigger flag, the APB bridge's start and the reader's history groups (171 tests, 21 proofs, 53 mutant rows); a two-core run of `bash .ci/run`, a unit layout and, for its first half hour, the test and proof runs of two other trees shared the machine, at a load average of 11 to 37 |
 | two (`taskset -c 0,1`) | 70 min | the same tree, beside the six-core run, a unit layout and, for its first half hour, the test and proof runs of two other trees, at a load average of 2 to 37; from its 20th minute no other process was let onto its two cores |
@@ -174,7 +174,7 @@ model (Layout).
 | Standard cells of the large build, without RAM macros | at most 900,000 | 821,453, with 427 RAM macros, with raw channel capture and the Doppler ensemble (812,442 before the Doppler ensemble) | `make synth SYNTH_BUILD=large` |
 | Worst setup slack at 1,667 ps (`clk` and `pclk`), WC corner, data pins, before placement | no negative slack | large build +126.7 ps, on the ingress's test-pattern divider, small build +189.7 ps, on the lane's pair state read into the delay engine's `pair_next_q`, TNS 0 in both | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.0 % of lines (3,809 of 3,846), 99.2 % of branches (1,732 of 1,746), 69 of 69 cover points | `make coverage` |
-| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 56 rows (16 of them, m48 to m64 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary, the lane trims, the trigger flag, the bridge's registered start and phase mirror and the descriptor table's write strobe changed). In the six-core `bash .ci/run` of the present tree, stopped before its mutants ended, 53 of these rows were judged: 50 killed and 3 proved equivalent with eqy, none survived or waived. m46, m47 and m50 were still running; they were killed in the last complete `make mutants` run, on the tree before the mends of the trigger flag, the bridge and the table. That six-core run also held rows m02 and m28, whose lines the mends had changed, and it would have failed them as gone; they have left the table since (Verification plan) | `make mutants` |
+| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 56 rows (16 of them, m48 to m64 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary, the lane trims, the trigger flag, the bridge's registered start and phase mirror and the descriptor table's write strobe changed). In the six-core `bash .ci/run` of the present tree, stopped before its mutants ended, 55 of these rows were judged: 52 killed and 3 proved equivalent with eqy, none survived or waived. m50 was still running; it was killed in the last complete `make mutants` run, on the tree before the mends of the trigger flag, the bridge and the table. That six-core run also held rows m02 and m28, whose lines the mends had changed, and it would have failed them as gone; they have left the table since (Verification plan) | `make mutants` |
 | Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 15 of the 15 units pass, 14 of them on the present RTL or on an earlier RTL of their unchanged files; the output writer passes on the RTL of release 1.0 and changed with the Doppler ensemble since (Known issues) | `make pnr` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
 
@@ -244,7 +244,7 @@ passed, and the longest, `doppler_beats`, took 1,516 s in the six-core run
 and 1,365 s in the two-core run, against its limit of 3,600 s. None of the
 mends touches a proof's files but the register file's, whose two proofs
 passed on the present tree, and in the six-core run of the present tree,
-at a load average up to 47, `doppler_beats` had not ended after 50 min when
+at a load average up to 47, `doppler_beats` had not ended after 58 min when
 the run was stopped.
 The document Formal proofs lists every proof with its mode, depth and run
 time.
