@@ -1280,6 +1280,17 @@ those sby runs and other jobs ran beside it: all 21 proofs passed, in 35 minutes
 a load average of 31 to 55 on 8 cores. The bounded ``doppler_beats.sby`` took
 1,009 s of that and the bounded ``output_path.sby`` 63 s.
 
+On the RTL in which the compounding reader's groups and the writer's bursts
+share a small read buffer, the eight proofs whose files hold the reader or
+the writer were run again in one ``make formal FORMAL_JOBS=2`` run, unpinned,
+at a load average of 4 to 7 on 8 cores. All passed: ``capture_writer`` in
+426 s, ``capture_marker`` 416 s, ``compound_cover`` 399 s (its four covers at
+steps 18, 20, 25 and 26), ``output_path`` 133 s, ``compound_order`` 198 s,
+``output_doppler`` 158 s, ``compound_cover_taps4`` 95 s (step 32) and
+``output_writer`` 23 s. After the twin's split beat followed the new group
+size, ``compound_cover``, ``compound_order`` and ``compound_cover_taps4``
+passed once more in 395 s, 233 s and 74 s at a load average of 2 to 4.
+
 The whole ``make formal`` run took 8 minutes 32 s of wall-clock time on the
 two cores. Run alone one after another, the proofs take 7 minutes 32 s, of which
 the output path takes 186 s.
@@ -1313,8 +1324,8 @@ every 5,000, and fails if fewer than its minimum number of tag windows, valid
 taps, shadow changes, watched delay-state reads, idle passes and loads were
 checked, and likewise for compounding reads and reads after a hold, history
 reads for each T and after a hold, history terms counted by the record,
-history beats checked at the wall filter and those of them from the 11th
-beat of a T = 4 member on, capture reads and ends, capture beats, headers,
+history beats checked at the wall filter and those of them that a T = 4
+member's second or a later history group brings (data beat 6 on), capture reads and ends, capture beats, headers,
 bursts and grants after a stop, and copies, pair responses and marked beats
 in both blocks of the Doppler path. Doppler members enter the compounding
 order harness only in the second half of the run, so the first half keeps
@@ -1328,11 +1339,11 @@ stimulus than before, because Verilator draws the random initial values of
 every variable from the generator of ``$urandom``, so any new variable moves
 it. A run of ``make formal-sim`` on the present RTL checked 3,231 tag windows
 with a step, 10,921 valid taps (69 of the watched sample), 252 shadow
-changes, 899 compounding reads (509 of them after a hold on their slot), 52
-lines continued from the slot record and 7 refused after a frame gap, 34, 66
-and 192 history reads at T = 2, 3 and 4 (236 of them after a hold on a
-history slot), 76 history terms counted by the record and 1,168 history
-beats checked at the filter (700 of them from the 11th beat of a T = 4
+changes, 1,073 compounding reads (506 of them after a hold on their slot), 58
+lines continued from the slot record and 11 refused after a frame gap, 40, 88
+and 329 history reads at T = 2, 3 and 4 (361 of them after a hold on a
+history slot), 96 history terms counted by the record and 1,432 history
+beats checked at the filter (1,144 of them from data beat 6 of a T = 4
 member on), 4,967 reads of the watched delay pair, 1,225 idle passes and
 1,670 loads, 804 capture reads and 79 capture ends (48 with OVERFLOW).
 Through the writer it checked 14,144 capture beats on W and 1,450 capture

@@ -86,8 +86,8 @@ Port                      Dir    Type                       Description
 ``busy_o``                out    1                          A line is open, a beat is queued or a header is pending
 ========================  =====  =========================  ==========================================================
 
-``sums_ready_i`` and ``sums_done_i`` are looked at only for accumulating
-lines. Without a compounding engine they are tied to all ones. In the top
+``sums_ready_i`` and ``sums_done_i`` are looked at only for lines that read
+(accumulating lines and filtered Doppler members). Without a compounding engine they are tied to all ones. In the top
 level ``line_in_flight_i`` is the OR of the per-context flags that are set on
 a line's last step and cleared when its last sample reaches the writer.
 
@@ -250,7 +250,10 @@ With ``room = 256 - A[11:4]`` beats left before the next 4 KB boundary and
   ``cap`` remain.
 
 So a burst is shorter than 16 beats only at a 4 KB boundary or at the end of a
-line, and no burst crosses a 4 KB boundary. A capture line follows the same
+line, and no burst crosses a 4 KB boundary. In a build whose read buffer holds
+fewer than 31 beats for each block that a line reads, a line that reads has a
+smaller cap besides, which it shares with its read groups (see Compounding
+engine, step 2). A capture line follows the same
 rule with ``cap = min(capture_burst_beats, room)`` (256 in the shipped builds,
 4 in the proof build), and its line closes with ``capture_end_i``. Its bursts
 are therefore as long as the three limits allow: they end at a 4 KB boundary,
@@ -427,11 +430,19 @@ accumulating line goes through four steps.
    and waits while the buffer cannot take them. A filtered Doppler member
    reads its T - 1 history blocks in groups, one burst of each block over
    the same beats, and reserves the entries of the whole group before the
-   group's first AR. A group never reserves more than the B beats of the
-   read buffer, so each of its bursts carries at most B / (T - 1) data beats
-   (rounded down) besides the header. In the proof build (B = 32) a T = 4
-   member is therefore read 10 data beats at a time, and in the shipped
-   builds (B = 256) three bursts of 16 beats always fit. When the writer
+   group's first AR. A B-beat buffer holds H = floor(B / n) data beats of a
+   line that reads n blocks (T - 1 for a filtered member, 1 for an
+   accumulating line). While a group of g data beats waits for room, at
+   least H - g + 1 beats of the line hold entries, and once their reads are
+   in and the writer's issued bursts have passed, all of them are ready for
+   the writer's next burst. So a write burst of t beats never waits on a
+   read that waits on it as long as t + g <= H + 1. Where H + 1 is 32 or more,
+   both stay at 16. Otherwise the reader's bursts carry g = floor((H + 1) / 2)
+   data beats besides the header and the writer's bursts of the line at most
+   t = H + 1 - g beats. In the proof build (B = 32) a T = 4 member is read 5
+   data beats a group and written in bursts of up to 6 beats, and a T = 3
+   member 8 and 9. T = 2 members, accumulating lines and the shipped builds
+   (B = 256) keep 16 on both sides. When the writer
    reports the line's end (``line_end_o``), no new burst of that line is
    issued beyond the first one, which holds the header, because the rest of
    the line will not be written.
@@ -1021,18 +1032,18 @@ zero. It is a k-induction of depth 2 with ``frame_gap`` driven freely, and the
 Formal proofs specification, section Results, gives its run time. The record
 lookup adds two cycles before a line's read can leave. The same properties
 run as concurrent assertions with random data in ``make formal-sim``, which
-counts 899 reads, 509 of them after a hold, and 292 history reads, 236 of
+counts 1,073 reads, 506 of them after a hold, and 457 history reads, 361 of
 them after a hold on a history slot. The twin also checks every history beat
 that the wall filter reads for a term that counts against the beat that
-memory returned for that term and place (``history_data_sva``), 1,168 reads,
-700 of them for beats from the 11th on of T = 4 members, which need more than
-one group in the proof build's buffer.
+memory returned for that term and place (``history_data_sva``), 1,432 reads,
+1,144 of them for beats from data beat 6 on of T = 4 members, which the
+second or a later group brings in the proof build's buffer.
 The proof does not cover the record itself. In ``make formal-sim`` the
 harness also keeps a shadow of the run rule, with runs that never wrap, and
 checks the outcome of every lookup against it whatever the scrub has done to
 the RAM in between (``record_follows_runs_sva``, with frame numbers 0 and 1,
-``frame_gap`` on one line in 16 and angles 0 to 2 at random). It counts 52
-lines continued from the record and 7 lookups refused only because of
+``frame_gap`` on one line in 16 and angles 0 to 2 at random). It counts 58
+lines continued from the record and 11 lookups refused only because of
 ``frame_gap``, and fails below 10 and 2. The scrub's bound is checked by the
 engine's assertions in simulation only.
 

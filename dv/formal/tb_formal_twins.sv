@@ -883,8 +883,10 @@ module tb_formal_twins;
         "history reads at T = 2, 3, 4: %0d, %0d, %0d, of them after a hold on a history slot: %0d, history terms counted by the record: %0d",
         compound_history_reads[2], compound_history_reads[3], compound_history_reads[4],
         compound_history_held, u_compound.history_counted);
-    $display("history beats checked at the filter: %0d, of them T = 4 beats from the 11th on: %0d",
-             u_compound.history_checked, u_compound.history_checked_split);
+    $display(
+        "history beats checked at the filter: %0d, of them T = 4 beats from data beat %0d on: %0d",
+        u_compound.history_checked, read_group_beats(UBF_PROOF, 3) + 1,
+        u_compound.history_checked_split);
     $display(
         "Doppler copies on AW: %0d, pair responses: %0d (%0d with an error), marked beats in both blocks: %0d (%0d headers)",
         doppler_copies, doppler_pair_responses, doppler_pair_errors, doppler_marks_both,

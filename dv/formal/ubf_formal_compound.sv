@@ -1005,9 +1005,9 @@ module ubf_formal_compound
 `ifndef FORMAL
   localparam int unsigned MaxLineBeats = 64;
   localparam int unsigned LineIndexW = 6;
-  // Beats of a T = 4 member from here on need more than one group in the
-  // proof build's read buffer
-  localparam int unsigned SplitBeat = 10;
+  // Data beats of a T = 4 member from this index on are read by its second
+  // history group or a later one
+  localparam int unsigned SplitBeat = read_group_beats(Cfg, 3);
 
   logic [AXI_DATA_W-1:0] history_beat_q[CONTEXTS][HistoryTerms][MaxLineBeats] = '{default: '0};
   logic [CONTEXTS-1:0][HistoryTerms-1:0][MaxLineBeats-1:0] history_known_q = '0;

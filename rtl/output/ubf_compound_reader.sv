@@ -96,6 +96,10 @@ module ubf_compound_reader
   localparam int unsigned DopplerBit = 62;
   localparam int unsigned CaptureBit = 63;
   localparam int unsigned SlotWrapShift = LINE_SLOT_W;
+  // Data beats of each burst of a group of one, two and three terms
+  localparam int unsigned GroupBeats1 = read_group_beats(Cfg, 1);
+  localparam int unsigned GroupBeats2 = read_group_beats(Cfg, 2);
+  localparam int unsigned GroupBeats3 = read_group_beats(Cfg, 3);
 
   // offset is the term j - 1 of a history burst, 0 for an accumulating line.
   // Each group issues its terms from the farthest back to term 1.
@@ -243,27 +247,26 @@ module ubf_compound_reader
     end
     if (issuer_remaining_q < RegionW'(burst_cap)) burst_cap = BurstBeatsW'(issuer_remaining_q);
 
-    // A group may reserve no more than the whole buffer, or the room check
-    // would wrap. Where the buffer holds less than three full bursts, each
-    // burst of a group of n terms carries at most BufferBeats / n data beats,
-    // and the header besides in the first group. We keep this inline under a
-    // constant condition with no new names, so that the shipped builds
-    // elaborate and synthesize exactly as without it.
-    if (HistoryTerms * MaxBurstBeats > BufferBeats) begin
+    // A group and the write bursts of its line share the buffer as the
+    // package's read_group_beats sets out, so that neither waits on the other.
+    // The first group carries the header besides. In a buffer of at least 31
+    // beats a term this leaves every burst at 16, and the condition is a
+    // constant, so that the shipped builds elaborate as without it.
+    if (GroupBeats3 < MaxBurstBeats) begin
       case (issuer_terms_q)
         2'd2: begin
-          if (32'(burst_cap) > BufferBeats / 2 + 32'(issuer_first_q)) begin
-            burst_cap = BurstBeatsW'(BufferBeats / 2 + 32'(issuer_first_q));
+          if (32'(burst_cap) > GroupBeats2 + 32'(issuer_first_q)) begin
+            burst_cap = BurstBeatsW'(GroupBeats2 + 32'(issuer_first_q));
           end
         end
         2'd3: begin
-          if (32'(burst_cap) > BufferBeats / 3 + 32'(issuer_first_q)) begin
-            burst_cap = BurstBeatsW'(BufferBeats / 3 + 32'(issuer_first_q));
+          if (32'(burst_cap) > GroupBeats3 + 32'(issuer_first_q)) begin
+            burst_cap = BurstBeatsW'(GroupBeats3 + 32'(issuer_first_q));
           end
         end
         default: begin
-          if (32'(burst_cap) > BufferBeats + 32'(issuer_first_q)) begin
-            burst_cap = BurstBeatsW'(BufferBeats + 32'(issuer_first_q));
+          if (32'(burst_cap) > GroupBeats1 + 32'(issuer_first_q)) begin
+            burst_cap = BurstBeatsW'(GroupBeats1 + 32'(issuer_first_q));
           end
         end
       endcase

@@ -61,6 +61,10 @@ module ubf_output_writer
   localparam int unsigned HalfwordsPerDepthIq = 2 * Cfg.beams;
   localparam int unsigned HalfwordCountW = COUNT_W + 5;
   localparam int unsigned SlotSplit = LINE_SLOT_W / 2;
+  // Longest data burst of a line that reads one, two and three blocks
+  localparam int unsigned LineBurstBeats1 = read_line_burst_beats(Cfg, 1);
+  localparam int unsigned LineBurstBeats2 = read_line_burst_beats(Cfg, 2);
+  localparam int unsigned LineBurstBeats3 = read_line_burst_beats(Cfg, 3);
 
   typedef struct packed {
     logic [2:0]                 reserved;
@@ -547,6 +551,29 @@ module ubf_output_writer
     burst_cap = line_ctx_i[head_ctx].capture ? BurstBeatsW'(CaptureBurstBeats)
                                              : BurstBeatsW'(MaxBurstBeats);
     if (boundary_beats < 9'(burst_cap)) burst_cap = BurstBeatsW'(boundary_beats);
+
+    // A line that reads shares the compounding engine's read buffer with the
+    // groups of its reads, as the package's read_line_burst_beats sets out.
+    // An accumulating line reads one block and a filtered member T - 1. In a
+    // buffer of at least 31 beats a block this leaves every burst at 16, and
+    // the condition is a constant, so the shipped builds elaborate as without it.
+    if (LineBurstBeats3 < MaxBurstBeats && line_reads(line_ctx_i[head_ctx])) begin
+      if (line_ctx_i[head_ctx].accumulate) begin
+        if (32'(burst_cap) > LineBurstBeats1) burst_cap = BurstBeatsW'(LineBurstBeats1);
+      end else begin
+        case (line_ctx_i[head_ctx].settings.wall_taps)
+          WALL_TAPS_W'(3): begin
+            if (32'(burst_cap) > LineBurstBeats2) burst_cap = BurstBeatsW'(LineBurstBeats2);
+          end
+          WALL_TAPS_W'(4): begin
+            if (32'(burst_cap) > LineBurstBeats3) burst_cap = BurstBeatsW'(LineBurstBeats3);
+          end
+          default: begin
+            if (32'(burst_cap) > LineBurstBeats1) burst_cap = BurstBeatsW'(LineBurstBeats1);
+          end
+        endcase
+      end
+    end
   end
   // An issued burst leaves the pending count one cycle late, from the issue
   // registers, to keep the burst decision out of the count's adder. The rest

@@ -668,6 +668,25 @@ package ubf_pkg;
     return (cfg.fifo_beats < READ_BUFFER_BEATS) ? cfg.fifo_beats : READ_BUFFER_BEATS;
   endfunction
 
+  // A line that reads n blocks keeps n buffer entries for each of its data
+  // beats. The reader issues a group of g data beats of each block only when
+  // all n * g entries are free, so while it waits it holds at least
+  // floor(B / n) - g + 1 beats that the writer has not yet sent. A write burst
+  // of t beats therefore always comes ready when t + g <= floor(B / n) + 1.
+  // The two functions split that sum, and from 32 up each side keeps 16.
+  function automatic int unsigned read_group_beats(input ubf_cfg_t cfg, input int unsigned terms);
+    int unsigned shared;
+    shared = read_buffer_beats(cfg) / terms + 1;
+    return (shared >= 32) ? 16 : shared / 2;
+  endfunction
+
+  function automatic int unsigned read_line_burst_beats(input ubf_cfg_t cfg,
+                                                        input int unsigned terms);
+    int unsigned shared;
+    shared = read_buffer_beats(cfg) / terms + 1;
+    return (shared >= 32) ? 16 : shared - shared / 2;
+  endfunction
+
   typedef struct packed {
     logic                       valid;
     logic [CONTEXT_INDEX_W-1:0] ctx;

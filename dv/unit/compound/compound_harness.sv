@@ -8,7 +8,9 @@ module compound_harness
     parameter ubf_cfg_t Cfg = UBF_LARGE,
     parameter int unsigned Seed = 1,
     parameter string Name = "large",
-    parameter bit RunSizing = 1'b1
+    parameter bit RunSizing = 1'b1,
+    // The Doppler phases alone, for a build too small for the others
+    parameter bit DopplerOnly = 1'b0
 ) (
     input  logic clk,
     output logic done_o,
@@ -1500,14 +1502,31 @@ module compound_harness
     return value;
   endfunction
 
+  bit hung = 0;
+
   task automatic wait_idle(input string phase);
     int waited = 0;
     while ((open_count() != 0 || writer_busy || compound_busy || axi_busy) && waited < 400000) begin
       @(posedge clk);
       waited++;
     end
-    if (waited >= 400000) fail($sformatf("%s: not idle after 400000 cycles", phase));
+    if (waited >= 400000) begin
+      fail($sformatf("%s: not idle after 400000 cycles", phase));
+      report_open_lines();
+      hung = 1;
+    end
     repeat (4) @(posedge clk);
+  endtask
+
+  task automatic report_open_lines();
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      if (context_busy[ctx]) begin
+        line_t line = open_lines[ctx];
+        $display("[%s] cycle %0d: line %0d (slot %0d, angle %0d, %0d taps, %0d beats) still open on context %0d, %0d history reads issued",
+                 Name, cycle, line.id, line.context_value.line_slot, line.context_value.angle,
+                 line.taps_count(), line.expected_beats, ctx, line.ar_count);
+      end
+    end
   endtask
 
   task automatic apply_reset(input int cycles);
@@ -2411,6 +2430,108 @@ module compound_harness
              Name, doppler_period, period_busy_most, period_release_step);
   endtask
 
+  // Members of many read groups. Where the read buffer holds fewer than 31
+  // beats for each history block, the reader splits a member's history into
+  // groups of a few beats, and the writer sends the line's data in bursts
+  // short enough to leave while the next group waits for room. Blocks near
+  // the end of a 4 KB page split their groups and bursts there too, each
+  // block at a beat of its own.
+  int group_members = 0;
+  int split_members = 0;
+
+  // Beat of a block that opens the next 4 KB page (the header is beat 0), or
+  // 0 when the block ends in its first page
+  function automatic int page_beat(input bit [31:0] block, input int beats);
+    int room = (4096 - int'(block[11:0])) / 16;
+    return (room <= beats) ? room : 0;
+  endfunction
+
+  task automatic send_group_ensemble(input int taps, input int first_slot, input int count,
+                                     input int decimation, input coef_set_e coef_set,
+                                     inout line_t filtered[$]);
+    int beats;
+    if (hung) return;
+    sample_style = (coef_set == CoefLarge) ? 1 : 0;
+    for (int member = 0; member < taps + 2; member++) begin
+      line_t line;
+      line = make_line(doppler_firing((first_slot + member) % 1024, frame_number, member, taps,
+                                      decimation, count, coef_set));
+      line.expect_clean = line.filtered;
+      if (line.filtered) filtered.push_back(line);
+      beats = line.expected_beats;
+      send_line(line, doppler_gap(decimation), 0);
+    end
+    sample_style = 0;
+    taps_seen[taps]++;
+    frame_number++;
+    wait_idle($sformatf("Doppler groups, T = %0d, %0d samples at slot %0d", taps, count, first_slot));
+    if (!hung) begin
+      $display("[%s] cycle %0d: T = %0d, %0d samples, %0d beats at slots %0d to %0d done", Name,
+               cycle, taps, count, beats, first_slot, (first_slot + taps + 1) % 1024);
+    end
+  endtask
+
+  task automatic phase_doppler_groups();
+    line_t filtered[$];
+    ready_percent = 75;
+    r_percent = 75;
+    latency_min = 1;
+    latency_max = 20;
+    read_latency_min = 1;
+    read_latency_max = 20;
+
+    // One data beat more than the buffer holds of each history block, 11 at
+    // T = 4 and 17 at T = 3. The last two members of the second ensemble
+    // cross a page.
+    send_group_ensemble(4, 200, 88, 2, CoefRandom, filtered);
+    send_group_ensemble(3, 248, 136, 2, CoefRandom, filtered);
+
+    // 64 beats at T = 4, every block across a page, with the memory model
+    // stalled for 1,024 cycles in member 3
+    if (!hung) begin
+      int stalled_member = lines_started + 3;
+      fork
+        send_group_ensemble(4, 760, 512, 2, CoefRandom, filtered);
+        begin
+          wait (lines_started > stalled_member);
+          repeat (3000) @(posedge clk);
+          stall = 1;
+          repeat (1024) @(posedge clk);
+          stall = 0;
+        end
+      join
+    end
+
+    // Random lengths: T = 3 of 11 to 64 beats, slot 0 taking its history from
+    // slots 1023 and 1022, T = 4 of 11 to 40 beats at decimation 8 with
+    // clipping coefficients, and T = 3 of 11 to 32 beats with the canceller.
+    // Then T = 2, which reads one block and keeps groups of 16 beats.
+    send_group_ensemble(3, 1021, int'(source_rng.range(81, 512)), 2, CoefRandom, filtered);
+    send_group_ensemble(4, 232, int'(source_rng.range(161, 640)), 3, CoefLarge, filtered);
+    send_group_ensemble(3, 700, int'(source_rng.range(81, 256)), 2, CoefCanceller, filtered);
+    send_group_ensemble(2, 486, 512, 2, CoefRandom, filtered);
+
+    // Each filtered member read more than one group, and some crossed a page
+    // at a beat other than that of their history blocks
+    foreach (filtered[index]) begin
+      line_t line = filtered[index];
+      int terms = line.taps_count() - 1;
+      int own_beat = page_beat(line.address, line.expected_beats);
+      if (line.ar_count > terms) group_members++;
+      else if (!hung) fail($sformatf("line %0d: history read in one group", line.id));
+      for (int term = 1; term <= terms; term++) begin
+        int history_beat = page_beat(line.history_address[term], line.expected_beats);
+        if (own_beat != 0 && history_beat != 0 && history_beat != own_beat) begin
+          split_members++;
+          break;
+        end
+      end
+    end
+    $display("[%s] %0d filtered members over more than one read group, %0d with blocks across a page at different beats",
+             Name, group_members, split_members);
+    if (!hung && split_members == 0) fail("no member across a page at a beat of its own");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -2437,7 +2558,9 @@ module compound_harness
 
     // +frame_wrap_only runs the frame wrap phase alone, without the coverage
     // checks of the whole test
-    if ($test$plusargs("frame_wrap_only")) begin
+    if (DopplerOnly) begin
+      run_doppler();
+    end else if ($test$plusargs("frame_wrap_only")) begin
       phase_frame_wrap();
       report_frame_wrap();
       if (angle_events != mismatch_lines) begin
@@ -2501,6 +2624,54 @@ module compound_harness
     end
     frame_number++;
     wait_idle("capture");
+  endtask
+
+  // A hung engine keeps its line contexts, so the Doppler bench stops at the
+  // first phase that does not go idle
+  task automatic run_doppler();
+    phase_doppler_groups();
+    $display("[%s] cycle %0d: Doppler groups done, %0d lines checked", Name, cycle, lines_checked);
+    if (!hung) begin
+      phase_doppler_ensembles();
+      $display("[%s] cycle %0d: Doppler ensembles done, %0d lines checked", Name, cycle,
+               lines_checked);
+    end
+    if (!hung) begin
+      phase_doppler_interleaved();
+      $display("[%s] cycle %0d: Doppler interleaved done, %0d lines checked", Name, cycle,
+               lines_checked);
+    end
+    if (!hung) begin
+      phase_doppler_errors();
+      $display("[%s] cycle %0d: Doppler errors done, %0d lines checked", Name, cycle, lines_checked);
+    end
+
+    if (lines_checked != lines_started) begin
+      fail($sformatf("%0d lines started, %0d checked", lines_started, lines_checked));
+    end
+    if (read_error_events != read_errors_sent) begin
+      fail($sformatf("%0d read error events for %0d error beats", read_error_events,
+                     read_errors_sent));
+    end
+    if (ensemble_events != ensemble_lines) begin
+      fail($sformatf("%0d ENSEMBLE_SEQUENCE events for %0d lines", ensemble_events, ensemble_lines));
+    end
+    for (int taps = 2; taps <= int'(WALL_TAPS_MAX); taps++) begin
+      if (taps_seen[taps] == 0) fail($sformatf("no ensemble with %0d taps", taps));
+    end
+    if (filtered_lines == 0 || lockstep_groups == 0 || group_members == 0) begin
+      fail("Doppler rules not covered");
+    end
+    $display(
+        "[%s] %0d Doppler lines, %0d filtered (%0d ENSEMBLE_SEQUENCE, %0d saturated, %0d READ_ERROR), %0d terms counted, %0d not, %0d short, %0d carrying flags",
+        Name, doppler_lines, filtered_lines, ensemble_lines, filtered_saturated, filtered_read_errors,
+        terms_counted, terms_not_counted, short_histories, carried_flags);
+    $display(
+        "[%s] %0d history reads, %0d lockstep groups, %0d cycles with the read buffer full, %0d reads outstanding at most",
+        Name, history_reads, lockstep_groups, buffer_full_cycles, max_reads_outstanding);
+    failures_o = failures;
+    checks_o = lines_checked;
+    done_o = 1;
   endtask
 
   task automatic run_all();

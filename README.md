@@ -283,16 +283,6 @@ weighting) are not built.
   takes no filtered data beat of T = 3 or 4, no line of several bursts and
   never two lines' bursts in flight at once, so these rest on simulation
   alone (Formal proofs).
-- In the proof build, whose read buffer holds 32 beats, a Doppler member
-  with T = 4 and more than 10 data beats (or T = 3 and more than 16) would
-  hang the compounding engine with the real output writer. The reader caps a
-  lockstep group to what the buffer holds (10 data beats a burst at T = 4),
-  but the writer sends a data burst of such a line only once the history of
-  a whole 16-beat burst is in the buffer, which at T = 4 needs 48 entries.
-  This was found by reading the RTL and has not been run: no test drives the
-  proof build's engine with the real writer, and the proofs' twin sends
-  bursts of any length. The shipped builds have 256-beat buffers and are not
-  affected.
 - `ubf_lane_fanout` (21,393 cells, the registers that carry the frame and the
   lane settings to the 64 lanes) is not laid out. As a block of its own its
   21,146 ports need a die perimeter of 2,030 um against the 386 um of its
