@@ -1650,7 +1650,7 @@ compiles its line. A row is never edited, and it leaves the table only
 when it does not build or its line is gone. A row whose line has moved is
 found by its text, which must then be unique in the file.
 
-The table has 56 rows. Rows m01 to m33 were drawn across all units, and 26 of
+The table has 63 rows. Rows m01 to m33 were drawn across all units, and 26 of
 them remain. Row m26 left the table when the beam geometry's context port was
 renamed from ``lane_ctx_i`` to ``geometry_ctx_i``, because the rename removed
 the line of the row, which read ``lane_ctx_i.beam_spacing``. Row m16 left it
@@ -1767,12 +1767,7 @@ waived.
 
 Rows m59 and m60 come from the lines changed since revision 4b9d342 in the
 sequencer and the APB bridge, which gave the trigger flag its timebase term and
-the bridge its registered start. The compounding reader's group cap changed in
-the same span but was left out of the draw. It applies only where three full
-bursts of history do not fit the read buffer, which is the proof build alone,
-so its lines are dead in every build that a unit test runs and each of their
-mutants would survive. The compounding order twin of ``make formal-sim`` runs
-it instead.
+the bridge its registered start.
 
 .. code-block:: text
 
@@ -1814,6 +1809,44 @@ m64  ``ubf_apb_bridge.sv:140``      mirror not flipped at the start of an access
 
 All four were run with ``MUTANT_JOBS=3 python3 scripts/run_mutants.py m61 m62
 m63 m64`` and failed their tests on the first run.
+
+Rows m65 to m71 come from the lines of the compounding reader and the output
+writer that split a small read buffer between a member's history groups and
+its write bursts. Those lines are live only in the proof build, which the
+``compound`` unit test now runs as its third bench. They were drawn in two
+runs of seven rows in all:
+
+.. code-block:: text
+
+   python3 scripts/draw_mutants.py --count 6 --seed 1 --changed-since 9bdb48b \
+       --files 'rtl/output/(ubf_compound_reader|ubf_output_writer)\.sv'
+   python3 scripts/draw_mutants.py --count 8 --seed 2 --changed-since 9bdb48b \
+       --files 'rtl/output/(ubf_compound_reader|ubf_output_writer)\.sv'
+
+===  ==================================  =========================================  ==============  ====================================
+Row  Line                                Change                                     Test            Result
+===  ==================================  =========================================  ==============  ====================================
+m65  ``ubf_compound_reader.sv:268``      one-block group cap compared less header   ``compound``    first burst of 1 beat, expected 16
+m66  ``ubf_compound_reader.sv:269``      one-block group cap less header            eqy             equivalent (cap never above 16)
+m67  ``ubf_output_writer.sv:569``        three-block burst clamp at ``>=``          eqy             equivalent
+m68  ``ubf_compound_reader.sv:259``      two-block group cap less header            ``compound``    first burst of 7 beats, expected 9
+m69  ``ubf_output_writer.sv:572``        one-block burst clamp at ``>=``            eqy             equivalent
+m70  ``ubf_output_writer.sv:566``        two-block burst clamp at ``>=``            eqy             equivalent
+m71  ``ubf_compound_reader.sv:264``      three-block group cap less header          ``compound``    first burst of 4 beats, expected 6
+===  ==================================  =========================================  ==============  ====================================
+
+The four equivalence proofs elaborate both sides with the proof build's
+configuration (``-G Cfg=ubf_pkg::UBF_PROOF``), because the other builds remove
+these lines. Each failed as it should on a copy with a change that is not
+equivalent (the writer's clamp at ``> LineBurstBeats3 + 1``, the reader's
+one-block compare less the header). A smaller first group stays live and
+correct, so m68 and m71 are caught only by the harness's check of every
+history burst's length against the Output path specification, section
+Compounding engine, step 2, and the writer's bursts of a line that reads are
+checked against their limit in the same harness. m65, m68 and m71 were run
+with ``MUTANT_JOBS=4 python3 scripts/run_mutants.py m65 m68 m71`` and failed
+their test on the first run. The four eqy files were run with eqy on their
+own and passed.
 
 Deliberate test bugs
 --------------------

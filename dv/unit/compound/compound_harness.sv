@@ -499,6 +499,24 @@ module compound_harness
 
   // The block that a read of the line targets: its own for an accumulating
   // line, a history block for a filtered member, and 0 when it is none of them
+  // Beats of the bursts of a history group that starts at the line's read
+  // offset: 16, cut at the first 4 KB boundary of any history block, at the
+  // block's end and at the buffer's group size, the header besides
+  function automatic int group_burst_beats(input line_t line, input int terms);
+    int beat = int'(line.ar_offset >> 4);
+    int beats = 16;
+    for (int term = 1; term <= terms; term++) begin
+      bit [31:0] address = line.history_address[term] + line.ar_offset;
+      int room = 256 - int'(address[11:4]);
+      if (room < beats) beats = room;
+    end
+    if (line.expected_beats + 1 - beat < beats) beats = line.expected_beats + 1 - beat;
+    if (int'(read_group_beats(Cfg, terms)) + (beat == 0) < beats) begin
+      beats = int'(read_group_beats(Cfg, terms)) + (beat == 0);
+    end
+    return beats;
+  endfunction
+
   function automatic int read_term(input bit [31:0] address, input line_t line);
     if (line.context_value.accumulate) return in_block(address, line.address, line.expected_beats) ? 1 : 0;
     if (!line.filtered) return 0;
@@ -654,6 +672,12 @@ module compound_harness
               last_aw_len != burst.beats)) begin
             fail($sformatf("filtered burst at %h does not follow its raw burst", burst.address));
           end
+          if (!burst.header && (line.filtered || line.context_value.accumulate) &&
+              burst.beats > read_line_burst_beats(Cfg, line.context_value.accumulate ? 1 :
+                                                  line.taps_count() - 1)) begin
+            fail($sformatf("data burst of %0d beats at %h for line %0d, which reads", burst.beats,
+                           burst.address, line.id));
+          end
           if (burst.header && !filtered_burst && line.header_error) burst.error = 1'b1;
           if (burst.header && filtered_burst && line.filtered_header_error) burst.error = 1'b1;
           if (!burst.header && line.data_error && burst.address == line.address + 16) begin
@@ -717,8 +741,17 @@ module compound_harness
               index = line.ar_count % terms;
               if (term != terms - index) fail($sformatf("line %0d reads term %0d out of turn", line.id, term));
               if (index == 0) begin
+                if (line.ar_count != 0 &&
+                    axi_req.ar.addr - target != line.ar_offset + 16 * (line.ar_len + 1)) begin
+                  fail($sformatf("line %0d skips or repeats history beats", line.id));
+                end
                 line.ar_offset = axi_req.ar.addr - target;
                 line.ar_len = int'(axi_req.ar.len);
+                if (line.ar_len + 1 != group_burst_beats(line, terms)) begin
+                  fail($sformatf("line %0d reads a group of %0d beats at offset %h, expected %0d",
+                                 line.id, line.ar_len + 1, line.ar_offset,
+                                 group_burst_beats(line, terms)));
+                end
               end else if (axi_req.ar.addr - target != line.ar_offset ||
                            int'(axi_req.ar.len) != line.ar_len) begin
                 fail($sformatf("line %0d reads its history out of lockstep", line.id));
