@@ -244,7 +244,15 @@ buffer, under a condition that is constant false in the large build. ``make
 synth-unit UNIT=ubf_compound`` at the commit of its layout (6ac3996) and on
 the present RTL gives the same netlist, line for line once the source-location
 attributes are set aside (23,718 cells, 276.19 ps), so its layout was not run
-again. The package
+again. The split of a small read buffer between a member's history groups and
+its write bursts came later still, in the reader and the output writer, under
+conditions that are constant false wherever the buffer holds 31 or more beats
+of each history block, which both shipped builds (256 beats) do. ``make
+synth-unit`` of ``ubf_compound`` and of ``ubf_output_writer`` before and after
+it gives the same netlists line for line once the source-location attributes
+are set aside (23,718 cells, 276.19 ps, and 13,764 cells, 393.46 ps), and
+``make synth`` of both builds gives the same cell counts and worst slacks as
+before it, so no unit was laid out again for it. The package
 ``ubf_pkg`` gained types after the capture reader's run (the narrower
 contexts), and the reader uses none of them. The present RTL also changes
 three units of the earlier RTL: the register block, which now holds the
@@ -842,7 +850,7 @@ cap and the descriptor table's write strobe, gave these results:
 =======================================  ==================================================  ======================
 Figure                                   Result                                              Target
 =======================================  ==================================================  ======================
-Netlist of the proof build               184,145 standard cells and 20 RAM macros            ``make gls-synth``
+Netlist of the proof build               184,020 standard cells and 20 RAM macros            ``make gls-synth``
 Tests on the netlist                     ``lines`` 5 of 5 and ``afe`` 3 of 3 pass, no        ``make gls-netlist``
                                          control output unknown at a checked edge
 AXI write beats, netlist against RTL     21 of 21 (``lines``) and 10 of 10 (``afe``) equal   ``make gls``
@@ -853,8 +861,11 @@ Simulated time                           8.94 us (``lines``) and 2.50 us (``afe`
 Wall time of the whole check             30 minutes, synthesis included                      ``make gls``
 =======================================  ==================================================  ======================
 
-The run went from a copy of main at normal priority, beside a six-core and
-a two-core CI run. The testbench's register map test now
+The run went from a copy of main with the split of a small read buffer
+between a member's history groups and its write bursts, at normal priority,
+beside two whole-design syntheses for its first 15 minutes, and took
+24 minutes. The run on the RTL before that split (184,145 cells, beside a
+six-core and a two-core CI run) gave the same beat counts. The testbench's register map test now
 expects the twelve IRQ_ENABLE bits of the Doppler ensemble and takes an
 unmapped address at 0x0A0, because 0x0F0 became DOPPLER_COEF0. The runs on
 release 1.0 (170,369 cells, 17 minutes), on the RTL before the descriptor

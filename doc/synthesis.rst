@@ -112,7 +112,11 @@ flag that a trigger before the timebase no longer sets (Sequencer
 specification, section Trigger pipeline), the APB bridge's registered start
 and its mirror of the request phase (Register specification, section Resets)
 and the descriptor table's write strobe (Sequencer specification, section
-Descriptor table). The large build is 78,547 cells below its target of
+Descriptor table). Both builds were run again after the compounding reader and
+the output writer split a small read buffer between a member's history groups
+and its write bursts (Output path specification, section Compounding engine),
+which is constant false in builds with a 256-beat buffer, and gave the same
+figures. The large build is 78,547 cells below its target of
 900,000. Its worst path is the ingress's test-pattern divider from the
 timebase into ``u_pattern/remainder_q`` (+126.7 ps), and the small build's
 is the lane's pair state read into ``pair_next_q`` (+189.7 ps). The bridge's

@@ -174,7 +174,7 @@ model (Layout).
 | Standard cells of the large build, without RAM macros | at most 900,000 | 821,453, with 427 RAM macros, with raw channel capture and the Doppler ensemble (812,442 before the Doppler ensemble) | `make synth SYNTH_BUILD=large` |
 | Worst setup slack at 1,667 ps (`clk` and `pclk`), WC corner, data pins, before placement | no negative slack | large build +126.7 ps, on the ingress's test-pattern divider, small build +189.7 ps, on the lane's pair state read into the delay engine's `pair_next_q`, TNS 0 in both | `make timing SYNTH_BUILD=large` and `SYNTH_BUILD=small` after `make synth` of the same build |
 | Coverage of `rtl/` over every test of `make test` | 90 % of lines, 90 % of branches, every cover point | 99.0 % of lines (3,809 of 3,846), 99.2 % of branches (1,732 of 1,746), 69 of 69 cover points | `make coverage` |
-| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 56 rows (16 of them, m48 to m64 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary, the lane trims, the trigger flag, the bridge's registered start and phase mirror and the descriptor table's write strobe changed). In the six-core `bash .ci/run` of the present tree, stopped before its mutants ended, 55 of these rows were judged: 52 killed and 3 proved equivalent with eqy, none survived or waived. m50 was still running; it was killed in the last complete `make mutants` run, on the tree before the mends of the trigger flag, the bridge and the table. That six-core run also held rows m02 and m28, whose lines the mends had changed, and it would have failed them as gone; they have left the table since (Verification plan) | `make mutants` |
+| Mutants: one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its unit test | 30 rows, every one killed or proved equivalent, at most two waived | 63 rows (23 of them, m48 to m71 without m49, drawn from the lines that the registered capture grant, the narrower sequencer boundary, the lane trims, the trigger flag, the bridge's registered start and phase mirror, the descriptor table's write strobe and the split of a small read buffer changed); 7 are proved equivalent with eqy (m03, m09, m12, m66, m67, m69, m70) and none is waived. The CI runs of the final tree are in the table above (Verification plan) | `make mutants` |
 | Layout of every unit of `make pnr` at 1,667 ps, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 15 of the 15 units pass, 14 of them on the present RTL or on an earlier RTL of their unchanged files; the output writer passes on the RTL of release 1.0 and changed with the Doppler ensemble since (Known issues) | `make pnr` |
 | Proof-build netlist from unknown values | every control output known after reset, one top-level test | known from the third `pclk` edge of reset on; `lines` (register map, disabled trigger, one firing, RF and IQ data lines) and `afe` (AFE samples with DC removal, a dead element, AXI backpressure, a compounded line with one SLVERR read) pass; 21 of 21 and 10 of 10 AXI write beats equal to the RTL run, 16 of 16 and 8 of 8 data beats equal to the reference model's fixed-point twin | `make gls` |
 
@@ -238,14 +238,15 @@ once, a pair only with its second B response and both errors ORed
 (`output_doppler`, k-induction). Every beat of the Doppler path leaves on W
 once in its raw burst and once in place in its copy, proved only for 21
 cycles from reset (`doppler_beats`), a bound that leaves out part of the
-path (Known issues). In both runs of `bash .ci/run` on the tree before the
-mends of the trigger flag, the bridge and the descriptor table, all 21 proofs
-passed, and the longest, `doppler_beats`, took 1,516 s in the six-core run
-and 1,365 s in the two-core run, against its limit of 3,600 s. None of the
-mends touches a proof's files but the register file's, whose two proofs
-passed on the present tree, and in the six-core run of the present tree,
-at a load average up to 47, `doppler_beats` had not ended after 58 min when
-the run was stopped.
+path (Known issues). The split of a small read buffer between a filtered member's history groups
+and its write bursts changed the reader and the output writer, which are in
+the files of eight proofs (`compound_order`, `compound_cover`,
+`compound_cover_taps4`, `output_doppler`, `output_writer`, `output_path`,
+`capture_writer` and `capture_marker`). All eight passed on the final RTL in
+one `make formal FORMAL_JOBS=2` run of just those proofs, and the three
+compounding runs once more after their twin's split beat followed the new
+group size (Formal proofs, section Results). `doppler_beats` reads neither
+file. The CI runs of the final tree are in the table above.
 The document Formal proofs lists every proof with its mode, depth and run
 time.
 
@@ -265,14 +266,16 @@ older angle's sum in its padding, are fixed, and each has the test that
 found it (`axi_master`, `idle_short_line`, `compound_mixed_lengths_small`).
 
 Main adds the Doppler ensemble to that release and is not a release itself,
-because the feature is not closed: its mutant rows are not drawn, and the
+because the feature is not closed: its mutant rows are drawn only from the
+lines of the read buffer split, and the
 output writer, which it changed, was not laid out again (Known issues). The other later features of the requirements (synthetic
 transmit aperture, row-column and matrix sub-apertures, coherence-factor
 weighting) are not built.
 
 ## Known issues
 
-- The Doppler ensemble is not closed. Its lines have no mutant rows yet. The
+- The Doppler ensemble is not closed. Its lines have no mutant rows yet but
+  the seven (m65 to m71) of the read buffer split. The
   output writer, which it changed, was not laid out again. The first
   `make synth SYNTH_BUILD=large` with it gave 13,499 more cells than the run
   before it, against its budget of about 7,000, though the build, now 821,453
