@@ -87,6 +87,8 @@ with an empty HOME:
 
 | Cores | Wall time | Tree and conditions |
 |---|---|---|
+| six (`taskset -c 2-7`) | not finished at the stop, after 54 min | main with the split of a small read buffer between a member's history groups and its write bursts (commit ee6c2b1; only documents changed after it), beside the two-core run below at a load average of 13 to 30. In 45 min all 179 tests passed and coverage passed (99.0 % lines, 3,827 of 3,865; 99.6 % branches, 1,754 of 1,761; 69 of 69 cover points). 20 of the 21 proofs had passed; `doppler_beats` had run 39 min and was in step 20 of 21, and the mutant run, which prints its verdicts only at its end, had not ended. lint, elaboration and formal-sim, which run after the proofs, had not started; formal-sim passed on the same RTL on its own before |
+| two (`taskset -c 0,1`) | not finished at the stop, after 54 min | the same tree, beside the six-core run; 14 tests and 6 proofs had passed and none had failed. The two-core timing of this change is therefore not recorded |
 | six (`taskset -c 2-7`) | not finished, stopped after 78 min | main with the bridge's phase mirror and the descriptor table's write strobe (179 tests, 21 proofs, 58 mutant rows, two of them since removed), beside a two-core run, a whole-design synthesis and `make gls`, at a load average of 12 to 47. In 69 min all 179 tests passed, 20 of the 21 proofs passed, and coverage failed on an exclusion of the descriptor table's default arm, which its new third state made wrong; with that exclusion removed, `make coverage` on the same data passed. When the run was stopped, `doppler_beats` had run 58 min (it reached step 20 of 21), 55 mutant rows were judged and one was running, and lint, elaboration and formal-sim, which run after the proofs, had not started. Those three were then run on their own on the same tree (`make lint`, `make elab`, `make formal-sim`) |
 | two (`taskset -c 0,1`) | not finished, stopped after 91 min | the same tree, beside the six-core run, a whole-design synthesis, `make gls` and, for its first 20 minutes, a unit layout, at a load average of 12 to 47; 72 tests and 6 proofs had passed and none had failed |
 | six (`taskset -c 2-7`) | 46 min | main with the Doppler ensemble, before the mends of the trigger flag, the APB bridge's start and the reader's history groups (171 tests, 21 proofs, 53 mutant rows); a two-core run of `bash .ci/run`, a unit layout and, for its first half hour, the test and proof runs of two other trees shared the machine, at a load average of 11 to 37 |
