@@ -497,8 +497,6 @@ module compound_harness
         1 : 0;
   endfunction
 
-  // The block that a read of the line targets: its own for an accumulating
-  // line, a history block for a filtered member, and 0 when it is none of them
   // Beats of the bursts of a history group that starts at the line's read
   // offset: 16, cut at the first 4 KB boundary of any history block, at the
   // block's end and at the buffer's group size, the header besides
@@ -517,6 +515,8 @@ module compound_harness
     return beats;
   endfunction
 
+  // The block that a read of the line targets: its own for an accumulating
+  // line, a history block for a filtered member, and 0 when it is none of them
   function automatic int read_term(input bit [31:0] address, input line_t line);
     if (line.context_value.accumulate) return in_block(address, line.address, line.expected_beats) ? 1 : 0;
     if (!line.filtered) return 0;
